@@ -453,6 +453,39 @@ task automatic test_buffer_full();
   if (partner_delivered != 300) fail("not every tlp was delivered");
 endtask
 
+// a new tlp needs 18 free words, wherever the word pointers stand when the buffer fills
+task automatic test_buffer_full_wrap();
+  localparam int START_WORDS = 18;
+  int stalled;
+  int most;
+  u_partner.set_credits(0, 0, 0, 0, 0, 0);
+  start(RATE_GEN1, WIDTH_X1);
+
+  // fifty acknowledged one-word packets leave both pointers at word 50
+  writes(50, 1);
+  wait_idle(400_000);
+
+  u_partner.ack_delay = 100_000;
+  writes(300, 1, 3);
+  stalled = 0;
+  most = 0;
+  repeat (4000) begin
+    @(posedge clk);
+    if (tx_tlp.valid && !tx_tlp.ready && fc.init_done) stalled++;
+    if (outstanding_words() > most) most = outstanding_words();
+  end
+  $display("buffer_full_wrap: at most %0d words held", most);
+  if (stalled < 1000) fail("new tlps did not wait for buffer room");
+  if (most >= RAM_WORDS) fail($sformatf("%0d words of tlps held in a buffer of 256", most));
+  if (most <= RAM_WORDS - START_WORDS) begin
+    fail($sformatf(
+         "only %0d words were held, a tlp may start with %0d words free", most, START_WORDS));
+  end
+  u_partner.ack_delay = -1;
+  wait_idle(400_000);
+  if (partner_delivered != 350) fail("not every tlp was delivered");
+endtask
+
 task automatic test_contain_mid_replay();
   start();
   u_partner.ack_delay = 700;
@@ -540,6 +573,7 @@ initial begin
     "scrub_race": test_scrub_race();
     "replay_backpressure": test_replay_backpressure();
     "buffer_full": test_buffer_full();
+    "buffer_full_wrap": test_buffer_full_wrap();
     "contain_mid_replay": test_contain_mid_replay();
     "retrain_width": test_retrain_width();
     "reset_mid": test_reset_mid();

@@ -1251,6 +1251,54 @@ module wk_switch_out_tb;
     no_errors();
   endtask
 
+  // each root port contained in turn while the other inputs keep every output busy, so that the
+  // drop of a partial unit can meet the completion of another unit at the same output
+  task automatic test_contain_traffic();
+    for (int dst = 0; dst < NUM_ROOT_PORTS; dst++) ready_percent[dst] = urand(50, 100);
+    reset_dut();
+    for (int round = 0; round < 2 * NUM_ROOT_PORTS; round++) begin
+      int port;
+      logic [NUM_PORTS-1:0] others;
+      port = round % NUM_ROOT_PORTS;
+      others = '1;
+      others[port] = 1'b0;
+      fork
+        traffic(400, '1, '1);
+        wait_cycles(urand(600, 1200));
+      join_any
+      disable fork;
+
+      contain.blocked[port] = 1'b1;
+      in_block[port] = 1;
+      out_block[port] = 1;
+      wait_cycles(8);
+      flush_stores(port);
+      for (int src = 0; src < NUM_PORTS; src++) begin
+        foreach (sb.expected[src][port][k]) begin
+          if (!sb.expected[src][port][k].discard) begin
+            mark(sb.expected[src][port][k], 0, port, wk_discard_e'(sb.expected[src][port][k].cls));
+          end
+        end
+      end
+      fork
+        traffic(100, others, others);
+        contain_port(port);
+      join
+
+      link_up[port] = 1'b0;
+      wait_cycles(20);
+      link_up[port] = 1'b1;
+      contain.blocked[port] = 1'b0;
+      in_block[port] = 0;
+      out_block[port] = 0;
+    end
+    traffic(400, '1, '1);
+    drain();
+    check_idle();
+    check_discards();
+    no_errors();
+  endtask
+
   task automatic wait_host(input int cls, input int count);
     int waited;
     waited = 0;
@@ -1456,6 +1504,7 @@ module wk_switch_out_tb;
       "pool_dbe": test_pool_dbe();
       "ledger": test_ledger();
       "contain": test_contain();
+      "contain_traffic": test_contain_traffic();
       "host_order": test_host_order();
       "scrub": test_scrub();
       "reset": test_reset();

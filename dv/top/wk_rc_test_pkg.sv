@@ -84,10 +84,19 @@ package wk_rc_test_pkg;
       begin
         wk_ep_req dma = ep[1].mem_read(host_addr(1, 'h40), 32);
         wk_ep_req peer = ep[1].mem_read(64'h8000_0100, 32);
+        bytes_t   seen;
         wait_idle(20000);
-        $display("dma read done %0d status %0d, peer read done %0d status %0d", dma.done,
-                 dma.status, peer.done, peer.status);
+        seen = dma.data;
+        if (!dma.done || dma.status != CPL_SC || bytes_diff(seen, data) != "")
+          error($sformatf(
+                "dma read: done %0d status %0d %s", dma.done, dma.status, bytes_diff(seen, data)));
+        seen = peer.data;
+        if (!peer.done || peer.status != CPL_SC || bytes_diff(seen, data) != "")
+          error($sformatf(
+                "peer read: done %0d status %0d %s", peer.done, peer.status, bytes_diff(seen, data)
+                ));
       end
+      for (int p = 0; p < 2; p++) check_error_status(p);
     endtask
 
     // the walk of cocotbext-pcie's root complex model, then the tables it leaves behind

@@ -1293,6 +1293,65 @@ module wk_tracker_tb;
     if (model.timeouts != 40) fail($sformatf("%0d timeouts after the wrap", model.timeouts));
   endtask
 
+  // ticks longer than a pass leave the sweeper idle between passes, so every pass starts at the
+  // index where the last one stopped and a lone tag is visited at the same offset from its tick
+  task automatic test_sweep_idle();
+    localparam int PRESCALE = 99;
+    longint timeout_total = timeout_cycles(PRESCALE, 1);
+    longint least = timeout_total + 1000;
+    longint most = 0;
+    longint base;
+
+    reset_dut(2);
+    configure(PRESCALE, 1);
+    base = cycle + 4;
+
+    // a step of four ticks and one cycle moves the grant through every phase of the tick
+    for (int round = 0; round <= PRESCALE; round++) begin
+      int     tag;
+      longint elapsed;
+      wait_until(base + longint'(round) * (4 * (longint'(PRESCALE) + 1) + 1));
+      grant_now(1'b0, 1'b0, 3, 64, 0, 100 + round, tag);
+      while (!end_at_ctx.exists(100 + round)) @(negedge clk);
+      elapsed = end_at_ctx[100+round] - granted_at_ctx[100+round] - timeout_total;
+      if (elapsed < least) least = elapsed;
+      if (elapsed > most) most = elapsed;
+    end
+    $display("prescale %0d: lone request ends from T + %0d to T + %0d cycles", PRESCALE, least,
+             most);
+    if (most - least != longint'(PRESCALE)) begin
+      fail($sformatf(
+           "expiry spread over %0d cycles, one tick is %0d", most - least + 1, PRESCALE + 1));
+    end
+  endtask
+
+  // a taken tag is replaced at once by the lowest other free tag, so grants run back to back
+  task automatic test_alloc_back_to_back();
+    configure(383, LONG_TIMEOUT);
+    for (int request = 0; request < NUM_TAGS; request++) begin
+      queue_alloc(cycle, 1'b0, 1'b0, request % NUM_ROOT_PORTS, 64, 0, request);
+    end
+    wait_queues();
+    for (int request = 0; request < NUM_TAGS; request++) begin
+      if (tag_of_ctx[request] % NUM_TAGS != request) begin
+        fail($sformatf("request %0d took tag %0h", request, tag_of_ctx[request]));
+      end
+      if (granted_at_ctx[request] != granted_at_ctx[0] + longint'(request)) begin
+        fail($sformatf(
+             "request %0d granted %0d cycles after the first",
+             request,
+             granted_at_ctx[request] - granted_at_ctx[0]
+             ));
+      end
+    end
+
+    for (int request = 0; request < NUM_TAGS; request++) begin
+      queue_lookup(cycle, completion(tag_of_ctx[request], request % NUM_ROOT_PORTS, 64, 0, 16));
+    end
+    wait_queues();
+    while (model.outstanding() != 0) @(negedge clk);
+  endtask
+
   // random traffic from a device model, with late, bad and missing completions
   bit traffic_on;
   int next_ctx;
@@ -1461,6 +1520,8 @@ module wk_tracker_tb;
       "timeout_bound": test_timeout_bound();
       "reset_mid": test_reset_mid();
       "random": test_random();
+      "sweep_idle": test_sweep_idle();
+      "alloc_back_to_back": test_alloc_back_to_back();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
