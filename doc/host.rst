@@ -30,6 +30,10 @@ Ports
    * - ``clk``, ``rst_n``
      - in
      - Core clock and synchronous active-low reset
+   * - ``enable``
+     - in
+     - Every memory of the block is initialized. The subordinate accepts no
+       address or write data before it
    * - ``s_axi_*``
      - sub
      - AXI4 subordinate for CPU requests, 8-bit IDs, named as on ``wk_rc``
@@ -428,10 +432,10 @@ The bridge follows ``rst_n`` alone. Reset loses every burst in progress on
 both AXI interfaces, every read slot, the read buffer contents and the
 credits of input 8, which restart at their full values. While ``rst_n`` is
 low every ready and every valid of the bridge is low, and they stay low in
-the first cycle after it. The read address channel stays closed for 512
-more cycles while every word of the read buffer is written once, so that the
-scrubber never meets a word that was never written. A request accepted in
-the first cycle the channels open is carried out normally. Completions of
+the first cycle after it. The subordinate's address and write data channels
+then stay closed until ``enable`` is asserted, and the read address channel
+also until the read buffer has been initialized. A request accepted in the
+first cycle the channels open is carried out normally. Completions of
 requests sent before the reset find no tag and are dropped as unexpected.
 
 Error events

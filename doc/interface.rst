@@ -224,8 +224,14 @@ low and until initialization ends:
   ``link_retrain`` are low.
 * ``intx`` and ``irq`` are low.
 
-When initialization ends the AXI channels work normally, and each root port
-starts flow-control initialization as soon as its ``link_up`` is high. A block
+Initialization writes every word of every SRAM once with zero data and valid
+check bits, so that no scrub or functional read after a reset finds an error
+in a word that was never written. All memories are written in parallel, and
+the largest has 512 words, so initialization ends about 515 cycles after
+``rst_n`` rises. Until it ends
+each ``link_up`` is treated as low. When initialization ends the AXI channels
+work normally, and each root port starts flow-control initialization as soon
+as its ``link_up`` is high. A block
 reset keeps nothing. An AXI transaction that is outstanding at either AXI port
 when ``rst_n`` falls gets no response, so the CPU model and the AXI memory must
 be reset together with the block. The resets of a single root port are

@@ -245,6 +245,10 @@ data bits as 24. Lane k occupies stored bits 72k and up.
      - out
      - With ``scrub_ack``, the word had an uncorrectable lane and was not
        written
+   * - ``init_done``
+     - 1
+     - out
+     - Every word has been written since the last reset
 
 A functional read issued in cycle t is read from the array at the end of t,
 decoded in t+1 and presented with ``rvalid`` in t+2. The functional port never
@@ -282,10 +286,21 @@ hold correctable errors. Re-encoding it would store the bad lane with valid
 check bits and hide the error.
 
 Reset clears the read pipeline, the scrub state and the pointer, and no access
-offered while ``rst_n`` is low reaches the array. The array itself keeps its
-content through reset. A word that has not been written since power-up holds
-random bits and can report either error on a scrub read, so the owning unit
-must write every word before scrubbing of its memory is enabled.
+offered while ``rst_n`` is low reaches the array. The array keeps its content
+through reset, and after power-up that content is random, so a word never
+written could report either error on a scrub or functional read.
+
+Initialization therefore follows every reset. In the WORDS cycles after
+``rst_n`` rises, the RAM writes zero data with valid check bits to words 0 to
+WORDS-1, one word per cycle, and then asserts ``init_done``, which stays
+asserted until the next reset. The largest memory of the block has 512 words,
+so initialization ends well within INIT_CYCLES. While ``init_done`` is low,
+scrub requests wait, and the owning unit must not assert ``req``, because a
+functional access in that time is ignored. Every owning unit reports its
+``init_done`` on its scrub interface, and the top level holds the links down
+and the AXI subordinate stalled until every memory of the block is
+initialized (see the interface specification, Clocking, reset and
+initialization).
 
 Triplicated register
 --------------------

@@ -10,6 +10,7 @@ module wk_ecc_ram_chk #(
     input logic              rvalid,
     input logic              rd_sbe,
     input logic              rd_dbe,
+    input logic              init_done,
     input logic              scrub_req,
     input logic              scrub_ack,
     input logic [ADDR_W-1:0] scrub_addr,
@@ -43,6 +44,15 @@ module wk_ecc_ram_chk #(
       end
     end
   end
+
+  // initialization
+  a_no_access_before_init :
+  assert property (@(posedge clk) disable iff (!rst_n) !init_done |-> !req)
+  else $error("wk_ecc_ram: functional access before initialization ended");
+
+  a_init_stays_done :
+  assert property (@(posedge clk) disable iff (!rst_n) init_done |=> init_done)
+  else $error("wk_ecc_ram: initialization restarted without a reset");
 
   // functional port
   a_read_latency :

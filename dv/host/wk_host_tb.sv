@@ -106,9 +106,11 @@ module wk_host_tb;
   wk_scrub_if scrub ();
   wk_err_if err ();
 
+  // the block enables the bridge once all of its memories are initialized, here only the read buffer
   wk_host_bridge dut (
       .clk          (clk),
       .rst_n        (rst_n),
+      .enable       (scrub.init_done),
       .s_axi_awid   (s_axi_awid),
       .s_axi_awaddr (s_axi_awaddr),
       .s_axi_awlen  (s_axi_awlen),

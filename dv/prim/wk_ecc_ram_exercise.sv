@@ -9,6 +9,9 @@ module wk_ecc_ram_exercise #(
     output int   errors
 );
 
+  // longest initialization after reset that the block allows
+  localparam int INIT_CYCLES = 1024;
+
   // independent view of the stored word
   localparam int LANE_W = 64;
   localparam int LANES = (DATA_W + LANE_W - 1) / LANE_W;
@@ -57,6 +60,7 @@ module wk_ecc_ram_exercise #(
   logic [ADDR_W-1:0] scrub_addr;
   logic              scrub_sbe;
   logic              scrub_dbe;
+  logic              init_done;
 
   wk_ecc_ram #(
       .WORDS (WORDS),
@@ -76,7 +80,8 @@ module wk_ecc_ram_exercise #(
       .scrub_ack (scrub_ack),
       .scrub_addr(scrub_addr),
       .scrub_sbe (scrub_sbe),
-      .scrub_dbe (scrub_dbe)
+      .scrub_dbe (scrub_dbe),
+      .init_done (init_done)
   );
 
   // model of the array and of the scrub slot
@@ -106,6 +111,8 @@ module wk_ecc_ram_exercise #(
   int                        ack_word;
   bit                        ack_sbe;
   bit                        ack_dbe;
+  int                        init_left;
+  int                        init_cycles;
 
   int                        acks;
   int                        ack_sbe_count;
@@ -236,6 +243,10 @@ module wk_ecc_ram_exercise #(
       fail("scrub flag without ack");
     end
 
+    if (init_done !== (init_left == 0)) begin
+      fail($sformatf("init_done %0b with %0d words left to initialize", init_done, init_left));
+    end
+
     read_pipe[1] = read_pipe[0];
     read_pipe[0] = '{default: 0};
     ack_due = 1'b0;
@@ -252,6 +263,16 @@ module wk_ecc_ram_exercise #(
       read_pipe[1] = '{default: 0};
       scrub_state = MODEL_IDLE;
       scrub_ptr = 0;
+      init_left = WORDS;
+      init_cycles = 0;
+    end else if (init_left != 0) begin
+
+      // initialization writes zero to one word per cycle and ignores both ports
+      mem_model[WORDS-init_left] = '0;
+      flips[WORDS-init_left] = '0;
+      written[WORDS-init_left] = 1'b1;
+      init_left--;
+      init_cycles++;
     end else begin
 
       // the cycle as specified
@@ -340,6 +361,15 @@ module wk_ecc_ram_exercise #(
     reset_request = 1'b1;
     idle(cycles, 1'b0);
     reset_request = 1'b0;
+    wait_init();
+  endtask
+
+  task automatic wait_init();
+    while (init_left != 0) idle(1, 1'b0);
+    idle(1, 1'b0);
+    if (init_cycles > INIT_CYCLES) begin
+      fail($sformatf("initialization took %0d cycles, more than %0d", init_cycles, INIT_CYCLES));
+    end
   endtask
 
   task automatic fill();
@@ -549,6 +579,27 @@ module wk_ecc_ram_exercise #(
     end
   endtask
 
+  // words with random contents and upsets read back as clean zeros after initialization
+  task automatic test_init();
+    fill();
+    for (int word = 0; word < WORDS; word++) begin
+      if (word % 3 == 0) inject(word, $urandom_range(CODE_W - 1));
+      if (word % 3 == 1) begin
+        inject(word, lane_base(0) + 3);
+        inject(word, lane_base(0) + 4);
+      end
+    end
+    reset_request = 1'b1;
+    random_traffic_in_reset(2);
+    reset_request = 1'b0;
+    while (init_left != 0) idle(1, 1'b1);
+    read_all();
+    if (reads_checked != WORDS) fail($sformatf("%0d of %0d words read", reads_checked, WORDS));
+    while (acks < WORDS) idle(1, 1'b1);
+    idle(4, 1'b0);
+    if (ack_sbe_count != 0 || ack_dbe_count != 0) fail("scrub after initialization found errors");
+  endtask
+
   // reset in mid-traffic and mid-scrub, then an access in the first cycle after it
   task automatic test_reset();
     fill();
@@ -558,6 +609,7 @@ module wk_ecc_ram_exercise #(
       step(1'b1, 1'b1, $urandom_range(WORDS - 1), random_data(), 1'b1);
       random_traffic_in_reset($urandom_range(1, 3));
       reset_request = 1'b0;
+      while (init_left != 0) idle(1, $urandom_range(1) == 1);
       if (trial % 2 == 0) read($urandom_range(WORDS - 1));
       else write($urandom_range(WORDS - 1), random_data());
       if (scrub_ptr != 0) fail("scrub pointer not reset");
@@ -584,6 +636,8 @@ module wk_ecc_ram_exercise #(
     ack_due = 1'b0;
     scrub_state = MODEL_IDLE;
     scrub_ptr = 0;
+    init_left = WORDS;
+    init_cycles = 0;
     scrub_raced = 1'b0;
     read_pipe[0] = '{default: 0};
     read_pipe[1] = '{default: 0};
@@ -606,6 +660,7 @@ module wk_ecc_ram_exercise #(
       "ecc_ram_scrub": test_scrub();
       "ecc_ram_race": test_race();
       "ecc_ram_wrap": test_wrap();
+      "ecc_ram_init": test_init();
       default: test_reset();
     endcase
     idle(4, 1'b0);

@@ -41,7 +41,7 @@ module wk_prim_tb;
       "ram_1rw": selected = RAM_1RW;
       "secded": selected = SECDED;
       "ecc_ram_traffic", "ecc_ram_errors", "ecc_ram_scrub", "ecc_ram_race", "ecc_ram_wrap",
-          "ecc_ram_reset":
+          "ecc_ram_reset", "ecc_ram_init":
       selected = ECC_RAM;
       "tmr_reg": selected = TMR_REG;
       "lfsr": selected = LFSR;
@@ -88,6 +88,7 @@ module wk_prim_tb;
       .rvalid     (rvalid),
       .rd_sbe     (rd_sbe),
       .rd_dbe     (rd_dbe),
+      .init_done  (init_done),
       .scrub_req  (scrub_req),
       .scrub_ack  (scrub_ack),
       .scrub_addr (scrub_addr),

@@ -376,7 +376,7 @@ module wk_switch_out_tb;
         in_start[port].delete();
       end
     end else begin
-      if (reset_grant) begin
+      if (reset_grant && pool_ok_seen[HOST_PORT]) begin
         next_valid[HOST_PORT] = 1;
         reset_grant = 0;
         first_grant = 1;
@@ -1428,7 +1428,7 @@ module wk_switch_out_tb;
     join_any
     disable fork;
 
-    // reset in mid-traffic, with a grant toward the host in the first cycle after it
+    // reset in mid-traffic, with a grant toward the host in the first cycle the pool takes one
     hold_reset = 1'b1;
     wait_cycles(1);
     for (int src = 0; src < NUM_PORTS; src++) begin
@@ -1444,7 +1444,9 @@ module wk_switch_out_tb;
     next_cell[HOST_PORT].granted = 1;
     hold_reset = 1'b0;
     wait_cycles(1);
-    if (!first_grant) sb.fail("no grant in the first cycle after reset");
+    while (!pool_ok_seen[HOST_PORT]) wait_cycles(1);
+    wait_cycles(1);
+    if (!first_grant) sb.fail("no grant in the first cycle after the pool was initialized");
 
     traffic(1000, '1, '1);
     drain();

@@ -119,6 +119,7 @@
       .rvalid     (rvalid),
       .rd_sbe     (rd_sbe),
       .rd_dbe     (rd_dbe),
+      .init_done  (init_done),
       .scrub_req  (scrub_req),
       .scrub_ack  (scrub_ack),
       .scrub_addr (scrub_addr),

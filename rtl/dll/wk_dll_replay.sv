@@ -103,16 +103,6 @@ module wk_dll_replay
       .disagree(ackd_disagree)
   );
 
-  // initialization writes every word once after reset
-  logic [WORD_ADDR_W:0] init_count_q;
-
-  assign init_done = init_count_q[WORD_ADDR_W];
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) init_count_q <= '0;
-    else if (!init_done) init_count_q <= init_count_q + 1'b1;
-  end
-
   // descriptor ring, start word and packet bytes per sequence number
   logic [   WORD_ADDR_W-1:0] ring_start      [RING];
   logic [PACKET_BYTES_W-1:0] ring_bytes      [RING];
@@ -313,7 +303,7 @@ module wk_dll_replay
     end
   end
 
-  // ram port, initialization first, then replay reads ahead of new writes
+  // ram port, replay reads ahead of new writes
   logic                   ram_req;
   logic                   ram_we;
   logic [WORD_ADDR_W-1:0] ram_addr;
@@ -330,12 +320,7 @@ module wk_dll_replay
     ram_we    = 1'b0;
     ram_addr  = rd_addr_q;
     ram_wdata = wr_data;
-    if (!init_done) begin
-      ram_req   = rst_n;
-      ram_we    = 1'b1;
-      ram_addr  = init_count_q[WORD_ADDR_W-1:0];
-      ram_wdata = '0;
-    end else if (issue) begin
+    if (issue) begin
       ram_req = 1'b1;
     end else if (wr_valid && wr_ready) begin
       ram_req  = 1'b1;
@@ -362,10 +347,12 @@ module wk_dll_replay
       .scrub_ack (scrub.ack),
       .scrub_addr(scrub.addr[WORD_ADDR_W-1:0]),
       .scrub_sbe (scrub.sbe),
-      .scrub_dbe (scrub.dbe)
+      .scrub_dbe (scrub.dbe),
+      .init_done (init_done)
   );
 
   assign scrub.addr[scrub.ADDR_W-1:WORD_ADDR_W] = '0;
+  assign scrub.init_done = init_done;
   assign scrub.rd_sbe = ram_sbe;
   assign scrub.rd_dbe = ram_dbe;
 

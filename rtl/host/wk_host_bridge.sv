@@ -4,6 +4,7 @@ module wk_host_bridge
 (
     input logic clk,
     input logic rst_n,
+    input logic enable,
 
     // axi4 subordinate for cpu requests
     input  logic [AXI_SUB_ID_W-1:0] s_axi_awid,
@@ -172,6 +173,7 @@ module wk_host_bridge
       .s_axi_bresp  (s_axi_bresp),
       .s_axi_bvalid (s_axi_bvalid),
       .s_axi_bready (s_axi_bready),
+      .enable       (enable),
       .dec_addr     (wr_dec_addr),
       .dec          (wr_dec),
       .req_valid    (wr_req_valid),
@@ -220,7 +222,7 @@ module wk_host_bridge
       .s_axi_arburst     (s_axi_arburst),
       .s_axi_arvalid     (s_axi_arvalid),
       .s_axi_arready     (s_axi_arready),
-      .enable            (rdbuf_ready),
+      .enable            (rdbuf_ready && enable),
       .dec_addr          (rd_dec_addr),
       .dec               (rd_dec),
       .alloc_valid       (alloc_valid),

@@ -70,8 +70,7 @@ module wk_host_rdbuf
   } rbeat_t;
 
   // ram port
-  logic                    init_q;
-  logic [RDBUF_ADDR_W-1:0] init_addr_q;
+  logic                    init_done;
   logic                    gap_q;
   logic                    blocked;
   logic                    ram_req;
@@ -134,30 +133,18 @@ module wk_host_rdbuf
   // waits, so that its read and write-back find the port idle.
   assign blocked = scrub.req && gap_q;
 
-  // Every word is written once after reset, so that the scrubber never
-  // reports the random contents of a word that was not used yet.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      init_q      <= 1'b1;
-      init_addr_q <= '0;
-    end else if (init_q) begin
-      init_addr_q <= init_addr_q + 1'b1;
-      if (init_addr_q == RDBUF_ADDR_W'(RDBUF_WORDS - 1)) init_q <= 1'b0;
-    end
-  end
-
-  assign ready = rst_n && !init_q;
+  assign ready   = rst_n && init_done;
 
   always_ff @(posedge clk) begin
     if (!rst_n) gap_q <= 1'b0;
     else gap_q <= scrub.req && !gap_q;
   end
 
-  assign wr_ready = rst_n && !init_q && !blocked;
+  assign wr_ready = rst_n && init_done && !blocked;
   assign rd_go    = pb_need_read && pb_go;
-  assign ram_req  = init_q || (wr_valid && wr_ready) || rd_go;
-  assign ram_we   = init_q || (wr_valid && wr_ready);
-  assign ram_addr = init_q ? init_addr_q : (wr_valid && wr_ready) ? wr_addr : pb_word;
+  assign ram_req  = (wr_valid && wr_ready) || rd_go;
+  assign ram_we   = wr_valid && wr_ready;
+  assign ram_addr = (wr_valid && wr_ready) ? wr_addr : pb_word;
 
   wk_ecc_ram #(
       .WORDS (RDBUF_WORDS),
@@ -168,26 +155,28 @@ module wk_host_rdbuf
       .req       (ram_req),
       .we        (ram_we),
       .addr      (ram_addr),
-      .wdata     (init_q ? '0 : wr_data),
+      .wdata     (wr_data),
       .rvalid    (ram_rvalid),
       .rdata     (ram_rdata),
       .rd_sbe    (ram_sbe),
       .rd_dbe    (ram_dbe),
-      .scrub_req (scrub.req && !init_q),
+      .scrub_req (scrub.req),
       .scrub_ack (scrub.ack),
       .scrub_addr(scrub.addr),
       .scrub_sbe (scrub.sbe),
-      .scrub_dbe (scrub.dbe)
+      .scrub_dbe (scrub.dbe),
+      .init_done (init_done)
   );
 
-  assign scrub.rd_sbe = ram_sbe;
-  assign scrub.rd_dbe = ram_dbe;
-  assign err_sbe      = ram_sbe;
-  assign err_dbe      = ram_dbe;
+  assign scrub.init_done = init_done;
+  assign scrub.rd_sbe    = ram_sbe;
+  assign scrub.rd_dbe    = ram_dbe;
+  assign err_sbe         = ram_sbe;
+  assign err_dbe         = ram_dbe;
 
   // playback of one slot at a time, beats in burst order
-  assign play_ready   = rst_n && pb_state_q == PB_IDLE;
-  assign slot         = pb_slot_q;
+  assign play_ready      = rst_n && pb_state_q == PB_IDLE;
+  assign slot            = pb_slot_q;
 
   always_comb begin
     pb_rel = BEATS_W'(pb_info_q.half0) + pb_beat_q;
@@ -200,7 +189,7 @@ module wk_host_rdbuf
   assign pb_new_word = pb_first_q || pb_word != pb_word_q;
   assign pb_need_read = !pb_info_q.error && pb_new_word;
   assign pb_last = pb_beat_q == pb_info_q.nbeats - 1'b1;
-  assign pb_go        = pb_state_q == PB_ISSUE && desc_in_ready && !init_q &&
+  assign pb_go        = pb_state_q == PB_ISSUE && desc_in_ready && init_done &&
       (!pb_need_read || (!wr_valid && !blocked && words_out_q < WORD_COUNT_W'(WORD_DEPTH)));
 
   always_comb begin

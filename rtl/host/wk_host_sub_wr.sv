@@ -22,6 +22,7 @@ module wk_host_sub_wr
     output logic [             1:0] s_axi_bresp,
     output logic                    s_axi_bvalid,
     input  logic                    s_axi_bready,
+    input  logic                    enable,
 
     // address decode
     output logic         [AXI_ADDR_W-1:0] dec_addr,
@@ -189,7 +190,7 @@ module wk_host_sub_wr
 
   always_ff @(posedge clk) begin
     if (!rst_n) live_q <= 1'b0;
-    else live_q <= 1'b1;
+    else live_q <= enable;
   end
 
   // address channel register

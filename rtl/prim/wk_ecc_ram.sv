@@ -23,7 +23,9 @@ module wk_ecc_ram
     output logic              scrub_ack,
     output logic [ADDR_W-1:0] scrub_addr,
     output logic              scrub_sbe,
-    output logic              scrub_dbe
+    output logic              scrub_dbe,
+
+    output logic init_done
 );
 
   localparam int READ_LATENCY = 2;
@@ -64,12 +66,29 @@ module wk_ecc_ram
   logic            [       LANES-1:0] lane_sbe;
   logic            [       LANES-1:0] lane_dbe;
   logic            [READ_LATENCY-1:0] read_pipe_q;
+  logic                               init_q;
+  logic            [      ADDR_W-1:0] init_addr_q;
+  logic                               access;
 
-  // port arbitration
-  assign ram_en     = rst_n && (req || scrub_read || scrub_write);
-  assign ram_we     = req ? we : scrub_write;
-  assign ram_addr   = req ? addr : scrub_ptr_q;
-  assign write_data = req ? wdata : scrub_data_q;
+  // initialization writes every word once with valid check bits
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      init_q      <= 1'b1;
+      init_addr_q <= '0;
+    end else if (init_q) begin
+      init_addr_q <= init_addr_q + 1'b1;
+      if (init_addr_q == ADDR_W'(WORDS - 1)) init_q <= 1'b0;
+    end
+  end
+
+  assign init_done  = !init_q;
+
+  // port arbitration, functional accesses are ignored until initialization ends
+  assign access     = req && init_done;
+  assign ram_en     = rst_n && (init_q || access || scrub_read || scrub_write);
+  assign ram_we     = init_q || (access ? we : scrub_write);
+  assign ram_addr   = init_q ? init_addr_q : access ? addr : scrub_ptr_q;
+  assign write_data = init_q ? '0 : access ? wdata : scrub_data_q;
 
   // lanes
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
@@ -120,7 +139,7 @@ module wk_ecc_ram
       rd_sbe      <= 1'b0;
       rd_dbe      <= 1'b0;
     end else begin
-      read_pipe_q <= {read_pipe_q[READ_LATENCY-2:0], req && !we};
+      read_pipe_q <= {read_pipe_q[READ_LATENCY-2:0], access && !we};
       rd_sbe      <= read_pipe_q[0] && (|lane_sbe);
       rd_dbe      <= read_pipe_q[0] && (|lane_dbe);
     end
@@ -133,8 +152,8 @@ module wk_ecc_ram
   assign rvalid      = read_pipe_q[READ_LATENCY-1];
 
   // scrub slot
-  assign scrub_read  = rst_n && (scrub_state_q == SCRUB_IDLE) && scrub_req && !req;
-  assign write_hit   = req && we && (addr == scrub_ptr_q);
+  assign scrub_read  = rst_n && init_done && (scrub_state_q == SCRUB_IDLE) && scrub_req && !req;
+  assign write_hit   = access && we && (addr == scrub_ptr_q);
   assign raced       = raced_q || write_hit;
 
   // A word with an uncorrectable lane is never written back, because the

@@ -334,7 +334,8 @@ module wk_reasm
       .scrub_ack (scrub[0].ack),
       .scrub_addr(scrub_addr0),
       .scrub_sbe (scrub[0].sbe),
-      .scrub_dbe (scrub[0].dbe)
+      .scrub_dbe (scrub[0].dbe),
+      .init_done (scrub[0].init_done)
   );
 
   wk_ecc_ram #(
@@ -355,7 +356,8 @@ module wk_reasm
       .scrub_ack (scrub[1].ack),
       .scrub_addr(scrub_addr1),
       .scrub_sbe (scrub[1].sbe),
-      .scrub_dbe (scrub[1].dbe)
+      .scrub_dbe (scrub[1].dbe),
+      .init_done (scrub[1].init_done)
   );
 
   assign scrub[0].addr   = SCRUB_ADDR_W'(scrub_addr0);
@@ -381,7 +383,7 @@ module wk_reasm
     else available_q <= available_q + freed - CELLS_W'(credit.rsv_valid);
   end
 
-  assign credit.pool_ok = available_q != '0;
+  assign credit.pool_ok = available_q != '0 && scrub[0].init_done && scrub[1].init_done;
 
   // tlps held in the pool by class, counted as discards when the pool is dropped
   logic [NUM_CLASSES-1:0][HELD_W-1:0] held_q;

@@ -30,6 +30,7 @@ module wk_voq
   wk_order_if ord ();
 
   // ingress side
+  logic                                                           init_done;
   logic                                                           reinit;
   logic                                                           pool_pop;
   logic                                                           pool_ok;
@@ -163,6 +164,10 @@ module wk_voq
   logic        [   NUM_CLASSES-1:0][ ACC_DATA_W-1:0]              acc_data_q;
   logic        [               1:0]                               ret_ptr_q;
 
+  // nothing enters before every memory of the input is initialized
+  assign init_done = scrub[0].init_done && scrub[1].init_done && scrub[2].init_done &&
+      scrub[3].init_done && scrub[4].init_done;
+
   // ingress writes
   wk_voq_write #(
       .INPUT(INPUT)
@@ -170,6 +175,7 @@ module wk_voq
       .clk           (clk),
       .rst_n         (rst_n),
       .reinit        (reinit),
+      .init_done     (init_done),
       .tlp_in        (tlp_in),
       .blocked       (contain.blocked),
       .free_cells    (free_cells),
@@ -490,7 +496,8 @@ module wk_voq
         .scrub_ack (scrub[b].ack),
         .scrub_addr(scrub_addr),
         .scrub_sbe (scrub[b].sbe),
-        .scrub_dbe (scrub[b].dbe)
+        .scrub_dbe (scrub[b].dbe),
+        .init_done (scrub[b].init_done)
     );
 
     assign scrub[b].addr   = scrub_addr;

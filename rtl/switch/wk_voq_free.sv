@@ -145,7 +145,8 @@ module wk_voq_free
       .scrub_ack (scrub.ack),
       .scrub_addr(scrub_addr),
       .scrub_sbe (scrub.sbe),
-      .scrub_dbe (scrub.dbe)
+      .scrub_dbe (scrub.dbe),
+      .init_done (scrub.init_done)
   );
 
   assign scrub.addr   = VOQ_CELL_W'(scrub_addr);

@@ -414,7 +414,8 @@ module wk_voq_head
       .scrub_ack (scrub_link.ack),
       .scrub_addr(link_scrub_addr),
       .scrub_sbe (scrub_link.sbe),
-      .scrub_dbe (scrub_link.dbe)
+      .scrub_dbe (scrub_link.dbe),
+      .init_done (scrub_link.init_done)
   );
 
   assign scrub_link.addr   = link_scrub_addr;
@@ -439,7 +440,8 @@ module wk_voq_head
       .scrub_ack (scrub_desc.ack),
       .scrub_addr(desc_scrub_addr),
       .scrub_sbe (scrub_desc.sbe),
-      .scrub_dbe (scrub_desc.dbe)
+      .scrub_dbe (scrub_desc.dbe),
+      .init_done (scrub_desc.init_done)
   );
 
   assign scrub_desc.addr   = desc_scrub_addr;

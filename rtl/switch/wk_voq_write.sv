@@ -7,6 +7,7 @@ module wk_voq_write
     input logic                         clk,
     input logic                         rst_n,
     input logic                         reinit,
+    input logic                         init_done,
           wk_tlp_if.dst                 tlp_in,
     input logic         [NUM_PORTS-1:0] blocked,
     input logic         [ VOQ_CELL_W:0] free_cells,
@@ -82,13 +83,13 @@ module wk_voq_write
       else hold_q <= accept && tlp_in.sop && tlp_in.eop;
     end
 
-    assign tlp_in.ready = rst_n && !reinit && !hold_q &&
+    assign tlp_in.ready = rst_n && init_done && !reinit && !hold_q &&
         (beat_q != '0 || free_cells >= (VOQ_CELL_W + 1)'(HOST_MARGIN));
   end else begin : g_port_ready
     // a root port's ingress is held back by its credits, not by ready
     logic unused_free_cells;
     assign unused_free_cells = ^free_cells;
-    assign tlp_in.ready = rst_n && !reinit;
+    assign tlp_in.ready = rst_n && init_done && !reinit;
   end
 
   // after a reinitialization the rest of a tlp in flight is dropped

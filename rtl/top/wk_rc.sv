@@ -187,6 +187,22 @@ module wk_rc
   logic [         NUM_PORTS-1:0][   NUM_CLASSES-1:0] claim_valid;
   logic [         NUM_PORTS-1:0][   NUM_CLASSES-1:0] claim_valid_q;
   logic [     SCHED_CLAIM_W-1:0]                     claims;
+  logic [          NUM_RAMS-1:0]                     ram_ready;
+  logic                                              ready_q;
+  logic [    NUM_ROOT_PORTS-1:0]                     port_link_up;
+
+  // The block takes no traffic until every memory has been written once, so a
+  // link counts as down and the cpu port stalls until then.
+  for (genvar r = 0; r < NUM_RAMS; r++) begin : g_ram_ready
+    assign ram_ready[r] = scrub_ram[r].init_done;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) ready_q <= 1'b0;
+    else ready_q <= &ram_ready;
+  end
+
+  assign port_link_up = link_up & {NUM_ROOT_PORTS{ready_q}};
 
   // containment views, each unit answers on its own copy
   for (genvar i = 0; i < NUM_PORTS; i++) begin : g_views
@@ -231,7 +247,7 @@ module wk_rc
     ) u_port (
         .clk         (clk),
         .rst_n       (rst_n),
-        .link_up     (link_up[p]),
+        .link_up     (port_link_up[p]),
         .link_rate   (link_rate[p]),
         .link_width  (link_width[p]),
         .link_disable(link_disable[p]),
@@ -356,6 +372,7 @@ module wk_rc
   wk_host_bridge u_host (
       .clk          (clk),
       .rst_n        (rst_n),
+      .enable       (ready_q),
       .s_axi_awid   (s_axi_awid),
       .s_axi_awaddr (s_axi_awaddr),
       .s_axi_awlen  (s_axi_awlen),
@@ -465,7 +482,7 @@ module wk_rc
       .contain    (contain),
       .stat       (contain_stat),
       .upset      (upset[NUM_ROOT_PORTS+:NUM_ROOT_PORTS]),
-      .link_up    (link_up),
+      .link_up    (port_link_up),
       .dl_active  (dl_active),
       .stall_event(stall_event),
       .flushing   (flushing)
