@@ -276,10 +276,9 @@ Output 8 releases whole TLPs with ``meta.cls`` and starts a TLP of a class
 only while ``host_ready`` is set for it. Posted is always ready. Non-posted
 is ready while the bridge's queue of 16 read requests has at least 4 free
 entries. Completion is ready while at most 4 beats wait for the completion
-path. Output 8 does not name the input that sent a TLP, so the bridge takes
-the root port from the requester ID of a request, or from the completer ID
-of a completion. A bus in port p's secondary to subordinate range, or bus 0
-device p + 1, gives port p, and any other ID gives 8.
+path. Output 8 names the input that sent each TLP in ``meta.src``, and the
+bridge takes the source port from it, never from a requester or completer ID,
+because a device may send before its bus number is programmed.
 
 Posted memory writes become one AXI write burst each, with AWID equal to
 the input, 16-byte aligned AWADDR, 16-byte beats, INCR, and strobes from the

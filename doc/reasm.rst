@@ -75,7 +75,8 @@ Reassembly ports
      - ``rsv_valid`` in, ``pool_ok`` out
    * - ``tlp_out``
      - ``wk_tlp_if.src``
-     - Whole TLPs toward the egress or the host bridge
+     - Whole TLPs toward the egress or the host bridge, with the input that
+       sent each one in ``meta.src``
    * - ``host_ready[3]``
      - in
      - Per class, the host bridge can take a TLP of that class. Used at

@@ -991,6 +991,7 @@ module wk_host_tb;
           reasm_tlp = reasm_q[k].tlp;
           reasm_tlp.meta.dest = PORT_W'(HOST_PORT);
           reasm_tlp.meta.cls = class_of(reasm_tlp);
+          reasm_tlp.meta.src = PORT_W'(reasm_q[k].port);
           reasm_tlp.port = reasm_q[k].port;
           reasm_q.delete(k);
           reasm_busy = 1'b1;
@@ -1920,6 +1921,12 @@ module wk_host_tb;
       wait_cycles(20);
       random_read(8'(port), port, 3);
       wait_cycles(400);
+    end
+    drain();
+    // requester ids that no bus range claims, as before enumeration, still take their input's id
+    for (int port = 0; port < NUM_ROOT_PORTS; port++) begin
+      dma_write(port, 64'h0000_0001_9000_0000 + 64'(port) * 64'h1000, 8, 4'hF, 4'hF, 16'h0000,
+                1'b0);
     end
     drain();
   endtask

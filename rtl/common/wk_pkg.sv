@@ -303,6 +303,7 @@ package wk_pkg;
     logic [15:0]       order_id;
     wk_mps_e           split;
     logic              poisoned;
+    logic [PORT_W-1:0] src;
   } wk_tlp_meta_t;
 
   // error events, one bit each, also the bit positions of the error status register

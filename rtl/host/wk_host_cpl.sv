@@ -21,10 +21,6 @@ module wk_host_cpl
     input logic [NUM_PORTS-1:0][ ORDER_SEQ_W-1:0]                  b_seq,
     input logic [NUM_PORTS-1:0][ORDER_HASHES-1:0][ORDER_SEQ_W-1:0] b_seq_hash,
 
-    // bus ranges of the root ports
-    input logic [NUM_ROOT_PORTS-1:0][7:0] sec_bus,
-    input logic [NUM_ROOT_PORTS-1:0][7:0] sub_bus,
-
     // completion lookup and tag end events
     output logic                    lookup_valid,
     input  logic                    lookup_ready,
@@ -189,7 +185,7 @@ module wk_host_cpl
     lookup_byte_count   = cpl_byte_count(cpl_data);
     lookup_lower_addr   = cpl_lower_address(cpl_data);
     lookup_length       = tlp_fmt(cpl_data) [1] ? tlp_length(cpl_data) : '0;
-    lookup_port         = port_of_id(lookup_completer_id[15:3], sec_bus, sub_bus);
+    lookup_port         = cpl_src;
   end
 
   // Every lookup has an item entry set aside for its result, and one more

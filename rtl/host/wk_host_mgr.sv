@@ -11,17 +11,13 @@ module wk_host_mgr
     input  logic         [BEAT_W-1:0] in_data,
     input  logic                      in_sop,
     input  logic                      in_eop,
-    // the class is all of the sideband that the header does not repeat
+    // the class and the source input are all of the sideband that the header does not repeat
     /* verilator lint_off UNUSEDSIGNAL */
     input  wk_tlp_meta_t              in_meta,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // room for another read request
     output logic np_room,
-
-    // bus ranges of the root ports
-    input logic [NUM_ROOT_PORTS-1:0][7:0] sec_bus,
-    input logic [NUM_ROOT_PORTS-1:0][7:0] sub_bus,
 
     // axi4 manager write channels and read address channel
     output logic [AXI_MGR_ID_W-1:0] m_axi_awid,
@@ -196,29 +192,26 @@ module wk_host_mgr
   // the fill level of this fifo is not needed
   /* verilator lint_off PINCONNECTEMPTY */
   wk_fifo #(
-      .WIDTH(BEAT_W + 2 + $bits(wk_class_e)),
+      .WIDTH(BEAT_W + 2 + $bits(wk_class_e) + PORT_W),
       .DEPTH(2)
   ) u_in_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (in_valid),
       .in_ready (in_ready),
-      .in_data  ({in_data, in_sop, in_eop, in_meta.cls}),
+      .in_data  ({in_data, in_sop, in_eop, in_meta.cls, in_meta.src}),
       .out_valid(f_valid),
       .out_ready(f_ready),
-      .out_data ({f_data, f_sop, f_eop, f_cls}),
+      .out_data ({f_data, f_sop, f_eop, f_cls, src}),
       .count    ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // Output 8 does not say which input sent a tlp, so the requester id of a
-  // request or the completer id of a completion names it.
   assign fmt       = tlp_fmt(f_data);
   assign kind      = tlp_type(f_data);
   assign mem_write = fmt[1] && !fmt[2] && kind == TYPE_MEM;
   assign mem_read  = !fmt[1] && !fmt[2] && kind == TYPE_MEM;
   assign src_id    = (f_cls == CLS_CPL) ? cpl_completer_id(f_data) : tlp_requester_id(f_data);
-  assign src       = port_of_id(src_id[15:3], sec_bus, sub_bus);
 
   always_comb begin
     unique case (f_cls)

@@ -212,23 +212,6 @@ package wk_host_pkg;
     endcase
   endfunction
 
-  // Root port behind which a pcie id sits. Root port p itself is bus 0
-  // device p + 1. An id that no port claims gives the host port.
-  function automatic logic [PORT_W-1:0] port_of_id(input logic [15:3] id,
-                                                   input logic [NUM_ROOT_PORTS-1:0][7:0] sec_bus,
-                                                   input logic [NUM_ROOT_PORTS-1:0][7:0] sub_bus);
-    logic [PORT_W-1:0] port;
-    port = PORT_W'(HOST_PORT);
-    if (id[15:8] == 8'd0) begin
-      if (id[7:3] != 5'd0 && id[7:3] <= 5'(NUM_ROOT_PORTS)) port = PORT_W'(id[7:3] - 1'b1);
-    end else begin
-      for (int index = NUM_ROOT_PORTS - 1; index >= 0; index--) begin
-        if (id[15:8] >= sec_bus[index] && id[15:8] <= sub_bus[index]) port = PORT_W'(index);
-      end
-    end
-    return port;
-  endfunction
-
   // order hash of a pcie id
   function automatic logic [1:0] order_hash(input logic [15:0] id);
     logic [1:0] hash;

@@ -92,7 +92,8 @@ module wk_reasm_read
     logic [PORT_W-1:0]   src;
   } entry_t;
 
-  function automatic wk_tlp_meta_t meta_of(input logic [BEAT_W-1:0] hdr, input wk_mps_e split);
+  function automatic wk_tlp_meta_t meta_of(input logic [BEAT_W-1:0] hdr, input wk_mps_e split,
+                                           input logic [PORT_W-1:0] src);
     wk_tlp_meta_t meta;
     logic [4:0] kind;
     kind = tlp_type(hdr);
@@ -114,6 +115,7 @@ module wk_reasm_read
     meta.order_id = (meta.cls == CLS_CPL) ? cpl_completer_id(hdr) : tlp_requester_id(hdr);
     meta.split = split;
     meta.poisoned = tlp_ep(hdr);
+    meta.src = src;
     return meta;
   endfunction
 
@@ -427,7 +429,7 @@ module wk_reasm_read
     tlp_out.nbytes = head.nbytes;
     tlp_out.good = 1'b1;
     tlp_out.nullify = bad_q || head.bad;
-    tlp_out.meta = head.sop ? meta_of(head.data, head.split) : meta_q;
+    tlp_out.meta = head.sop ? meta_of(head.data, head.split, head.src) : meta_q;
     head_ready = 1'b0;
     if (abort_q && !offered_q) begin
       tlp_out.valid = open_q;
@@ -481,7 +483,7 @@ module wk_reasm_read
   always_ff @(posedge clk) begin
     if (head_valid && head_ready && head.sop && !abort_q) begin
       hdr_q  <= head.data;
-      meta_q <= meta_of(head.data, head.split);
+      meta_q <= meta_of(head.data, head.split, head.src);
     end
   end
 
