@@ -23,7 +23,8 @@ BENCHES :=
 -include $(sort $(wildcard dv/*/model.mk))
 -include dv/mutants/mutants.mk
 
-.PHONY: all lint test elab model clean $(addprefix test-,$(BENCHES))
+.PHONY: all lint test test-full elab model clean $(addprefix test-,$(BENCHES)) \
+  $(addsuffix -full,$(addprefix test-,$(BENCHES)))
 
 all: lint test elab
 
@@ -44,6 +45,22 @@ elab:
 test: $(addprefix test-,$(BENCHES))
 	@echo "all benches passed: $(BENCHES)"
 
+# a bench may name a shorter list for ci in <bench>_CI_TESTS; test-full runs every test of every bench
+test-full: $(addsuffix -full,$(addprefix test-,$(BENCHES)))
+
+# every named test of one bench; a listed known failure is reported and does not fail the run
+define RUN_TESTS
+fail=0; for t in $(2); do \
+  log=$(BUILD)/$(1)/$$t.log; \
+  if timeout $(or $($(1)_TIMEOUT),300) $(BUILD)/$(1)/V$($(1)_TOP) +test=$$t \
+       +verilator+rand+reset+2 +verilator+seed+$(or $($(1)_SEED),1) $($(1)_PLUSARGS) > $$log 2>&1 \
+     && grep -q '^TEST PASSED' $$log; then echo "PASS $(1) $$t"; \
+  elif echo " $($(1)_KNOWN_FAIL) " | grep -q " $$t "; then \
+    echo "KNOWN FAIL $(1) $$t (listed in the README known issues, log $$log)"; \
+  else echo "FAIL $(1) $$t (log $$log)"; tail -n 15 $$log; fail=1; fi; \
+done; exit $$fail
+endef
+
 # one verilator build per bench, then every test of the bench
 define BENCH_RULES
 $(BUILD)/$(1)/V$$($(1)_TOP): $$(shell cat $$($(1)_F) 2>/dev/null | grep -v '^[-+]' | sed 's/#.*//') $$($(1)_F) \
@@ -54,15 +71,10 @@ $(BUILD)/$(1)/V$$($(1)_TOP): $$(shell cat $$($(1)_F) 2>/dev/null | grep -v '^[-+
 	  { tail -n 40 $(BUILD)/$(1)/build.log; exit 1; }
 
 test-$(1): $(BUILD)/$(1)/V$$($(1)_TOP)
-	@fail=0; for t in $$($(1)_TESTS); do \
-	  log=$(BUILD)/$(1)/$$$$t.log; \
-	  if timeout $$(or $$($(1)_TIMEOUT),300) $(BUILD)/$(1)/V$$($(1)_TOP) +test=$$$$t \
-	       +verilator+rand+reset+2 +verilator+seed+$$(or $$($(1)_SEED),1) $$($(1)_PLUSARGS) > $$$$log 2>&1 \
-	     && grep -q '^TEST PASSED' $$$$log; then echo "PASS $(1) $$$$t"; \
-	  elif echo " $$($(1)_KNOWN_FAIL) " | grep -q " $$$$t "; then \
-	    echo "KNOWN FAIL $(1) $$$$t (listed in the README known issues, log $$$$log)"; \
-	  else echo "FAIL $(1) $$$$t (log $$$$log)"; tail -n 15 $$$$log; fail=1; fi; \
-	done; exit $$$$fail
+	@$$(call RUN_TESTS,$(1),$$(or $$($(1)_CI_TESTS),$$($(1)_TESTS)))
+
+test-$(1)-full: $(BUILD)/$(1)/V$$($(1)_TOP)
+	@$$(call RUN_TESTS,$(1),$$($(1)_TESTS))
 endef
 $(foreach b,$(BENCHES),$(eval $(call BENCH_RULES,$(b))))
 
