@@ -796,7 +796,9 @@ only after all earlier posted writes from port i have received their B
 responses, unless the relaxations above allow it to pass. Posted writes never wait for
 reads, read data or completions at the host port, so a stalled AXI read
 channel or a CPU that holds ``s_axi_rready`` low does not stop DMA writes and
-MSIs.
+MSIs. A peer non-posted request that waits for a free entry in the target
+port's table of forwarded requests lacks credits in this sense, so posted
+writes toward that port pass it.
 
 Forwarded peer requests
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -986,8 +988,10 @@ transaction of the same ID is still returning its response. A change of
 CPL_PRESCALE changes the tick length for requests already outstanding. A change
 of CPL_TIMEOUT applies to requests that take their tag after the write. A
 request that times out while still queued in the host input is discarded there
-and counted in HOST_DISCARDS, so a configuration write that was reported as
-failed is never carried out. A completion that arrives after its request timed out carries a
+and counted in HOST_DISCARDS, so a configuration write discarded in the host
+input is never carried out. A request that had already left the host input when
+it timed out may still be carried out by its completer, although the CPU was
+given an error. A completion that arrives after its request timed out carries a
 stale generation and is an unexpected completion.
 
 Response summary
@@ -1871,9 +1875,12 @@ bytes of link time and a DLLP 8 bytes.
        transmit beat is presented with ``tx_valid``
      - 48 cycles or fewer
    * - Link utilization
-     - Under full peer-to-peer load on eight Gen3 x4 links, link bytes sent
-       (packets plus framing) over link capacity, counted over the cycles in
-       which the port holds a TLP for which the partner has credits
+     - Under full peer-to-peer load on eight Gen3 x4 links whose partners
+       advertise infinite credits, link bytes sent (packets plus framing) over
+       link capacity, counted over the cycles in which the port has traffic. A
+       port has traffic in a cycle when a TLP toward it has not finished on its
+       link and the TLP's last receive beat was presented at least 48 cycles
+       (the idle latency limit) earlier
      - At least 95% for each egress link
    * - Scrubbing
      - SCRUB_PASSES under full traffic with scrubbing enabled
