@@ -23,7 +23,7 @@ BENCHES :=
 -include $(sort $(wildcard dv/*/model.mk))
 -include dv/mutants/mutants.mk
 
-.PHONY: all lint test elab model clean $(addprefix test-,$(BENCHES))
+.PHONY: all lint test elab synth model clean $(addprefix test-,$(BENCHES))
 
 all: lint test elab
 
@@ -40,6 +40,24 @@ elab:
 	mkdir -p $(BUILD)/elab
 	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
 	$(PYTHON) syn/elab_check.py $(BUILD)/elab/yosys.log
+
+# the whole block, or one unit alone with SYNTH_TOP (for example wk_sched)
+SYNTH_TOP ?= wk_rc
+SYNTH_CORES ?= 2
+SYNTH_PATHS ?= 20000
+SYNTH_WORK = $(abspath $(BUILD))/syn
+SYNTH_REPORTS = $(SYNTH_WORK)/reports/asap7/$(SYNTH_TOP)/base
+ORFS = MAKEFLAGS= TMPDIR=/tmp $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+  DESIGN_NAME=$(SYNTH_TOP) WORK_HOME=$(SYNTH_WORK) NUM_CORES=$(SYNTH_CORES)
+
+synth:
+	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME must name the OpenROAD flow"; exit 1; }
+	$(ORFS) synth
+	WK_LIBS="$$($(ORFS) -s print-LIB_FILES | sed 's/^LIB_FILES: //')" \
+	  WK_NETLIST=$(SYNTH_WORK)/results/asap7/$(SYNTH_TOP)/base/1_2_yosys.v \
+	  WK_SDC=$(CURDIR)/syn/constraint.sdc WK_REPORTS=$(SYNTH_REPORTS) WK_PATHS=$(SYNTH_PATHS) \
+	  DESIGN_NAME=$(SYNTH_TOP) sta -no_splash -exit syn/sta.tcl > $(SYNTH_REPORTS)/sta.log
+	$(PYTHON) syn/paths.py $(SYNTH_REPORTS) | tee $(SYNTH_REPORTS)/summary.txt
 
 test: $(addprefix test-,$(BENCHES))
 	@echo "all benches passed: $(BENCHES)"
