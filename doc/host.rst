@@ -293,7 +293,8 @@ it waits only for those writes whose requester ID has the same order hash
 request from input i waits in the same way before its data reaches R or the
 read buffer, with IDO comparing its completer ID.
 
-Reads use ARID 16, so their data returns in request order. A read is split
+A read from root port i uses ARID 16 + i. The bridge expects the data of
+its reads in AR order, also across ARIDs. A read is split
 into bursts at 4 KB boundaries, which keeps every burst within 256 beats.
 The data returns as completions to the requester's port, cut at every
 address that is a multiple of that port's MPS. Each completion is therefore

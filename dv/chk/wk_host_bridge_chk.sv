@@ -160,9 +160,10 @@ module wk_host_bridge_chk
   ))
   else $error("wk_host_bridge: lookup withdrawn before it was taken");
 
-  // the manager read channel uses one id
+  // manager reads use 16 plus the root port that asked
   a_read_id :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid |-> m_axi_arid == 5'd16)
-  else $error("wk_host_bridge: manager read with another id");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_arvalid |-> m_axi_arid >= 5'd16 && m_axi_arid < 5'(16 + NUM_ROOT_PORTS))
+  else $error("wk_host_bridge: manager read with an id of no root port");
 
 endmodule

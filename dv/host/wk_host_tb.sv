@@ -1269,6 +1269,8 @@ module wk_host_tb;
         first    = (want.bursts == 0) ? want.addr : {want.addr[63:12] + 1'b1, 12'd0};
         last     = want.addr + 64'(4 * want.dwords) - 1;
         page_end = {first[63:12], 12'hFFF};
+        if (int'(m_axi_arid) != 16 + want.src)
+          fail($sformatf("manager read id %0d for a read from input %0d", m_axi_arid, want.src));
         if (want.bursts == 0 && !want.ido && b_count[want.src] < want.snapshot)
           fail($sformatf(
                "read from input %0d issued before its earlier writes were answered", want.src));

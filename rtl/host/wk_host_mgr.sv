@@ -481,23 +481,22 @@ module wk_host_mgr
   // the fill level of this fifo is not needed
   /* verilator lint_off PINCONNECTEMPTY */
   wk_fifo #(
-      .WIDTH(AXI_ADDR_W + 8),
+      .WIDTH(AXI_ADDR_W + 8 + AXI_MGR_ID_W),
       .DEPTH(2)
   ) u_ar_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (ar_push),
       .in_ready (ar_in_ready),
-      .in_data  ({ar_addr, ar_len}),
+      .in_data  ({ar_addr, ar_len, MGR_READ_ID + AXI_MGR_ID_W'(np.port)}),
       .out_valid(ar_valid),
       .out_ready(m_axi_arready),
-      .out_data ({m_axi_araddr, m_axi_arlen}),
+      .out_data ({m_axi_araddr, m_axi_arlen, m_axi_arid}),
       .count    ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
   assign m_axi_arvalid     = rst_n && ar_valid;
-  assign m_axi_arid        = MGR_READ_ID;
   assign m_axi_arsize      = 3'd4;
   assign m_axi_arburst     = BURST_INCR;
 

@@ -456,6 +456,7 @@ module wk_tl_ingress
     first_meta.order_id = tlp_requester_id(b_data_q);
     first_meta.split = MPS_128;
     first_meta.poisoned = b_info_q.tlp.poisoned;
+    first_meta.src = PORT_W'(PORT);
   end
 
   // credit ledger
