@@ -144,8 +144,11 @@ CPU writes
 ----------
 
 Bursts are taken in AW order and their memory writes enter input 8 in that
-order. Write responses are returned in AW order, which also keeps every ID in
-order.
+order. Write responses of one ID are returned in AW order. A response of
+another ID may pass them once its own burst is done, so a configuration write
+that waits for its completion holds back only the responses of its own ID.
+Among responses that are ready together, the lowest of the 16 response
+entries goes first.
 
 Each W beat stands for the 16-byte block that its beat address falls in. The
 dwords of the burst that have at least one strobe set are taken in beat

@@ -1853,6 +1853,25 @@ module wk_host_tb;
     if (err_count[ERR_POISONED] != 1) fail("poisoned completion not reported");
   endtask
 
+  // a configuration write that waits long for its completion holds back only its own id
+  task automatic test_b_order();
+    int waited;
+    ep_delay = 1500;
+    single_write(8'd1, ecam_addr(sec_bus_of(2), 0, 0, 12'h100), 32'h1234, 4'hF, EXPECT_CFG, 2'b00,
+                 2);
+    wait_cycles(50);
+    single_write(8'd2, mem_addr(3, 32'h80), 32'h5678, 4'hF, EXPECT_MEM, 2'b00, 3);
+    single_write(8'd1, mem_addr(3, 32'hC0), 32'h9ABC, 4'hF, EXPECT_MEM, 2'b00, 3);
+    waited = 0;
+    while (exp_b[2].size() != 0 && waited < 1000) begin
+      wait_cycles(1);
+      waited++;
+    end
+    if (exp_b[2].size() != 0) fail("write of id 2 waited behind a configuration write of id 1");
+    if (exp_b[1].size() != 2) fail("write responses of id 1 left out of order or too early");
+    drain();
+  endtask
+
   task automatic test_timeout();
     int seen;
     ep_drop = 1;
@@ -2124,6 +2143,7 @@ module wk_host_tb;
     unique case (test_name)
       "wr_split": test_wr_split();
       "b_timing": test_b_timing();
+      "b_order": test_b_order();
       "rd_order": test_rd_order();
       "rd_buffer": test_rd_buffer();
       "rd_many": test_rd_many();

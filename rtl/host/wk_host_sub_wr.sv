@@ -102,13 +102,17 @@ module wk_host_sub_wr
   logic         [    BENTRIES-1:0]                   b_ext_done_q;
   logic         [    BENTRIES-1:0]                   b_wait_q;
   logic         [    BENTRIES-1:0][     ENTER_W-1:0] b_seq_q;
-  logic         [    BENTRY_W-1:0]                   b_head_q;
-  logic         [    BENTRY_W-1:0]                   b_tail_q;
-  logic         [      BENTRY_W:0]                   b_count_q;
+  logic         [    BENTRIES-1:0]                   b_open_q;
+  logic         [    BENTRIES-1:0][    BENTRIES-1:0] b_behind_q;
+  logic         [    BENTRIES-1:0]                   b_done;
+  logic         [    BENTRY_W-1:0]                   b_alloc;
+  logic         [    BENTRY_W-1:0]                   b_pick;
+  logic                                              b_held_q;
+  logic         [    BENTRY_W-1:0]                   b_held_entry_q;
+  logic         [    BENTRY_W-1:0]                   b_entry;
+  logic                                              b_send;
   logic         [     ENTER_W-1:0]                   entered_q;
   logic         [     ENTER_W-1:0]                   created_q;
-  logic                                              b_head_done;
-  logic         [     ENTER_W-1:0]                   b_head_gap;
 
   // burst queue and write data
   logic                                              burst_valid;
@@ -196,7 +200,7 @@ module wk_host_sub_wr
   // address channel register
   assign s_axi_awready = rst_n && live_q && !aw_valid_q;
   assign dec_addr      = aw_addr_q;
-  assign aw_take       = aw_valid_q && burst_in_ready && (b_count_q != (BENTRY_W + 1)'(BENTRIES));
+  assign aw_take       = aw_valid_q && burst_in_ready && !(&b_open_q);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -228,7 +232,7 @@ module wk_host_sub_wr
       .rst_n    (rst_n),
       .in_valid (aw_take),
       .in_ready (burst_in_ready),
-      .in_data  ({aw_addr_q, aw_len_q, aw_size_q, aw_burst_q, dec, b_tail_q}),
+      .in_data  ({aw_addr_q, aw_len_q, aw_size_q, aw_burst_q, dec, b_alloc}),
       .out_valid(burst_valid),
       .out_ready(burst_ready),
       .out_data (burst),
@@ -555,32 +559,56 @@ module wk_host_sub_wr
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // write responses in request order
-  assign b_head_gap = entered_q - b_seq_q[b_head_q];
-  assign b_head_done = (b_count_q != '0) && b_seg_done_q[b_head_q] &&
-      (!b_need_ext_q[b_head_q] || b_ext_done_q[b_head_q]) &&
-      (!b_wait_q[b_head_q] || !b_head_gap[ENTER_W-1]);
-  assign s_axi_bvalid = rst_n && b_head_done;
-  assign s_axi_bid = b_id_q[b_head_q];
-  assign s_axi_bresp = b_resp_q[b_head_q];
+  // Write responses of one id return in request order, and those of
+  // different ids as they finish, so a slow configuration write holds back
+  // only its own id.
+  always_comb begin
+    b_alloc = '0;
+    b_pick  = '0;
+    for (int e = BENTRIES - 1; e >= 0; e--) begin
+      logic [ENTER_W-1:0] gap;
+      gap = entered_q - b_seq_q[e];
+      b_done[e] = b_open_q[e] && b_behind_q[e] == '0 && b_seg_done_q[e] &&
+          (!b_need_ext_q[e] || b_ext_done_q[e]) && (!b_wait_q[e] || !gap[ENTER_W-1]);
+      if (!b_open_q[e]) b_alloc = BENTRY_W'(e);
+      if (b_done[e]) b_pick = BENTRY_W'(e);
+    end
+  end
+
+  // a response offered on b stays until it is taken
+  assign b_entry = b_held_q ? b_held_entry_q : b_pick;
+  assign s_axi_bvalid = rst_n && (b_held_q || (|b_done));
+  assign s_axi_bid = b_id_q[b_entry];
+  assign s_axi_bresp = b_resp_q[b_entry];
+  assign b_send = s_axi_bvalid && s_axi_bready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      b_head_q     <= '0;
-      b_tail_q     <= '0;
-      b_count_q    <= '0;
-      entered_q    <= '0;
-      b_seg_done_q <= '0;
-      b_ext_done_q <= '0;
+      b_open_q       <= '0;
+      b_behind_q     <= '0;
+      b_held_q       <= 1'b0;
+      b_held_entry_q <= '0;
+      entered_q      <= '0;
+      b_seg_done_q   <= '0;
+      b_ext_done_q   <= '0;
     end else begin
-      b_count_q <= b_count_q + (BENTRY_W + 1)'(aw_take) - (BENTRY_W + 1)'(s_axi_bvalid && s_axi_bready);
-      if (s_axi_bvalid && s_axi_bready) b_head_q <= b_head_q + 1'b1;
+      b_held_q <= s_axi_bvalid && !s_axi_bready;
+      if (!b_held_q) b_held_entry_q <= b_pick;
       if (entered) entered_q <= entered_q + 1'b1;
 
+      for (int e = 0; e < BENTRIES; e++) begin
+        if (b_send) b_behind_q[e][b_entry] <= 1'b0;
+      end
+      if (b_send) b_open_q[b_entry] <= 1'b0;
+
       if (aw_take) begin
-        b_tail_q               <= b_tail_q + 1'b1;
-        b_seg_done_q[b_tail_q] <= 1'b0;
-        b_ext_done_q[b_tail_q] <= 1'b0;
+        b_open_q[b_alloc] <= 1'b1;
+        for (int e = 0; e < BENTRIES; e++) begin
+          b_behind_q[b_alloc][e] <= b_open_q[e] && b_id_q[e] == aw_id_q &&
+              !(b_send && b_entry == BENTRY_W'(e));
+        end
+        b_seg_done_q[b_alloc] <= 1'b0;
+        b_ext_done_q[b_alloc] <= 1'b0;
       end
       if (seg_burst_done) b_seg_done_q[burst.entry] <= 1'b1;
       if (cfg_done) b_ext_done_q[cfg_entry] <= 1'b1;
@@ -590,22 +618,22 @@ module wk_host_sub_wr
 
   always_ff @(posedge clk) begin
     if (aw_take) begin
-      b_id_q[b_tail_q]       <= aw_id_q;
-      b_need_ext_q[b_tail_q] <= 1'b0;
-      b_wait_q[b_tail_q]     <= 1'b0;
-      b_resp_q[b_tail_q]     <= RESP_OKAY;
+      b_id_q[b_alloc]       <= aw_id_q;
+      b_need_ext_q[b_alloc] <= 1'b0;
+      b_wait_q[b_alloc]     <= 1'b0;
+      b_resp_q[b_alloc]     <= RESP_OKAY;
       unique case (dec.target)
-        DEC_MEM: b_wait_q[b_tail_q] <= !dec.blocked;
+        DEC_MEM: b_wait_q[b_alloc] <= !dec.blocked;
         DEC_CFG: begin
-          if (aw_len_q != 8'd0 || dec.blocked) b_resp_q[b_tail_q] <= RESP_SLVERR;
-          else b_need_ext_q[b_tail_q] <= 1'b1;
+          if (aw_len_q != 8'd0 || dec.blocked) b_resp_q[b_alloc] <= RESP_SLVERR;
+          else b_need_ext_q[b_alloc] <= 1'b1;
         end
         DEC_LOCAL, DEC_REG: begin
-          if (aw_len_q != 8'd0) b_resp_q[b_tail_q] <= RESP_SLVERR;
-          else b_need_ext_q[b_tail_q] <= 1'b1;
+          if (aw_len_q != 8'd0) b_resp_q[b_alloc] <= RESP_SLVERR;
+          else b_need_ext_q[b_alloc] <= 1'b1;
         end
-        DEC_CFG_UR: b_resp_q[b_tail_q] <= RESP_SLVERR;
-        default: b_resp_q[b_tail_q] <= RESP_DECERR;
+        DEC_CFG_UR: b_resp_q[b_alloc] <= RESP_SLVERR;
+        default: b_resp_q[b_alloc] <= RESP_DECERR;
       endcase
     end
     if (seg_burst_done) b_seq_q[burst.entry] <= created_q + ENTER_W'(desc_push);
