@@ -121,14 +121,17 @@ of 0xFFFF_FFFF in every dword of every beat.
      - Configuration write. OKAY on SC, SLVERR on any other status,
        poisoned completion or timeout
      - Configuration read. Data on SC, all ones with OKAY otherwise
-   * - ECAM, bus in no root port's range, Type 0 to a device other than 0,
-       or a blocked port
+   * - ECAM, bus in no root port's range
+     - Ignored, OKAY
+     - All ones, OKAY
+   * - ECAM, Type 0 to a device other than 0, or a blocked port
      - SLVERR
      - All ones, OKAY
    * - ECAM bus 0, register window
      - ``wk_cfg`` write, SLVERR when ``rsp_err``
      - ``wk_cfg`` read, SLVERR and all ones when ``rsp_err``
-   * - ECAM or register window, burst of more than one beat
+   * - ECAM or register window, burst of more than one beat or AXI size
+       above 4 bytes
      - SLVERR, nothing written
      - SLVERR, all ones
    * - Unmapped
@@ -205,7 +208,8 @@ A memory read covers whole dwords, with First and Last DW BE marking the
 first and last byte wanted. It uses a 3 DW header below 4 GB and a 4 DW
 header above. Its tag comes
 from the tracker, with byte count and lower address of the first
-completion.
+completion. The bytes of an R beat outside the bytes of its read, including
+the unwanted bytes of the first and last dword, are returned as zero.
 
 R data for one ID returns in AR order. The oldest outstanding read of an ID
 streams its completion data to R as it arrives. A read that is issued behind

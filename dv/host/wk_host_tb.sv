@@ -599,12 +599,17 @@ module wk_host_tb;
                ));
         for (int k = 0; k < 16; k++) begin
           logic [7:0] want;
+          logic       zeroed;
           unique case (expect_r.kind)
             READ_MEM: want = mem_byte({addr[63:4], 4'(k)});
             READ_REPLICATE: want = expect_r.dw[8*(k%4)+:8];
             default: want = 8'hFF;
           endcase
-          if ((lanes[k] || expect_r.kind == READ_ERROR) && s_axi_rdata[8*k+:8] !== want)
+          // bytes outside a full-width incrementing read are zero
+          zeroed = expect_r.kind == READ_MEM && expect_r.size == 4 && expect_r.burst == 2'b01 &&
+              !lanes[k];
+          if (zeroed) want = 8'h00;
+          if ((lanes[k] || expect_r.kind == READ_ERROR || zeroed) && s_axi_rdata[8*k+:8] !== want)
             fail($sformatf(
                  "id %0d addr %h beat %0d byte %0d is %h, expected %h",
                  s_axi_rid,
@@ -1799,7 +1804,8 @@ module wk_host_tb;
              32'hFFFF_FFFF);
     cpu_read(8'd3, ecam_addr(sec_bus_of(1), 5'd3, 0, 12'h0), 0, 2, 2'b01, READ_REPLICATE, 2'b00,
              32'hFFFF_FFFF);
-    single_write(8'd3, ecam_addr(8'hF0, 0, 0, 12'h4), 32'h1, 4'hF, EXPECT_NONE, 2'b10);
+    single_write(8'd3, ecam_addr(8'hF0, 0, 0, 12'h4), 32'h1, 4'hF, EXPECT_NONE, 2'b00);
+    single_write(8'd3, ecam_addr(sec_bus_of(1), 5'd3, 0, 12'h4), 32'h1, 4'hF, EXPECT_NONE, 2'b10);
     cpu_read(8'd3, ecam_addr(sec_bus_of(1), 0, 0, 12'h0), 1, 4, 2'b01, READ_ERROR, 2'b10);
     // register window and bus 0 configuration space
     single_write(8'd4, REG_BASE + 64'h20, 32'hCAFE_F00D, 4'hF, EXPECT_NONE, 2'b00);
@@ -1810,6 +1816,9 @@ module wk_host_tb;
     single_write(8'd4, REG_BASE + 64'h8000, 32'h1, 4'hF, EXPECT_NONE, 2'b10);
     cpu_read(8'd4, REG_BASE + 64'h8004, 0, 2, 2'b01, READ_ERROR, 2'b10);
     cpu_read(8'd4, REG_BASE + 64'h24, 1, 2, 2'b01, READ_ERROR, 2'b10);
+    // wider than one dword
+    cpu_read(8'd4, REG_BASE + 64'h20, 0, 3, 2'b01, READ_ERROR, 2'b10);
+    cpu_read(8'd4, ecam_addr(0, 5'd2, 0, 12'h18), 0, 3, 2'b01, READ_ERROR, 2'b10);
     // ordinary traffic to the other ports carries on
     for (int k = 0; k < 20; k++) begin
       random_read(8'd5, k % 6, 15);

@@ -164,6 +164,8 @@ module wk_host_cpl
   logic          [             1:0] lane_q;
   logic          [     BEATS_W-1:0] first_q;
   logic          [      BEAT_W-1:0] hdr;
+  logic          [      BEAT_W-1:0] window;
+  logic          [  BEAT_BYTES-1:0] in_range;
   logic          [      BEAT_W-1:0] chunk;
   logic          [     BEATS_W-1:0] index;
   logic          [     BEATS_W-1:0] rel;
@@ -291,9 +293,20 @@ module wk_host_cpl
   end
 
   assign has_next = chunk_q + 1'b1 < tlp_beats_q;
-  assign chunk = info_q.replicate ? {4{hold_q[127:96]}} : dw_window(
+  assign window = info_q.replicate ? {4{hold_q[127:96]}} : dw_window(
       {has_next ? beat_data : '0, hold_q}, 3'd3 - 3'(lane_q)
   );
+
+  // bytes of a memory read beat outside the requested bytes read as zero
+  always_comb begin
+    for (int k = 0; k < BEAT_BYTES; k++) begin
+      logic [BYTES_W-1:0] position;
+      position = BYTES_W'({index, 4'(k)});
+      in_range[k] = info_q.replicate || (position >= BYTES_W'(info_q.start_low) &&
+                                       position < BYTES_W'(info_q.start_low) + info_q.total);
+      chunk[8*k+:8] = in_range[k] ? window[8*k+:8] : 8'h00;
+    end
+  end
   assign index = first_q + BEATS_W'(chunk_q);
   assign rel = BEATS_W'(info_q.half0) + index;
   assign last_chunk = chunk_q + 1'b1 == chunks_q;
