@@ -64,7 +64,7 @@ module wk_host_decode
         // a port forwards type 0 requests to device 0 alone
         dec.target  = (bus == sec_bus[bus_port] && device != 5'd0) ? DEC_CFG_UR : DEC_CFG;
       end else begin
-        dec.target = DEC_CFG_UR;
+        dec.target = DEC_CFG_NONE;
       end
     end else if (in_reg) begin
       dec.target = DEC_REG;

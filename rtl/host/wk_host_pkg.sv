@@ -42,7 +42,8 @@ package wk_host_pkg;
     DEC_CFG    = 3'd2,
     DEC_CFG_UR = 3'd3,
     DEC_LOCAL  = 3'd4,
-    DEC_REG    = 3'd5
+    DEC_REG    = 3'd5,
+    DEC_CFG_NONE = 3'd6
   } wk_host_target_e;
 
   typedef struct packed {

@@ -58,6 +58,7 @@ module wk_host_sub_rd
   logic            [  AXI_ADDR_W-1:0] ar_addr_q;
   logic            [             7:0] ar_len_q;
   logic            [             2:0] ar_size_q;
+  logic                               one_dw;
   logic            [             1:0] ar_burst_q;
   logic                               ar_take;
 
@@ -128,7 +129,9 @@ module wk_host_sub_rd
     end
   end
 
-  // burst classification
+  // burst classification, a configuration or register access is one beat inside one dword
+  assign one_dw = ar_len_q == 8'd0 && ar_size_q <= 3'd2;
+
   always_comb begin
     logic crosses;
 
@@ -150,12 +153,12 @@ module wk_host_sub_rd
         end
       end
       DEC_CFG: begin
-        local_resp = (ar_len_q == 8'd0) ? RESP_OKAY : RESP_SLVERR;
-        if (ar_len_q == 8'd0 && !dec.blocked) kind = KIND_CFG;
+        local_resp = one_dw ? RESP_OKAY : RESP_SLVERR;
+        if (one_dw && !dec.blocked) kind = KIND_CFG;
       end
-      DEC_CFG_UR: local_resp = (ar_len_q == 8'd0) ? RESP_OKAY : RESP_SLVERR;
+      DEC_CFG_UR, DEC_CFG_NONE: local_resp = one_dw ? RESP_OKAY : RESP_SLVERR;
       DEC_LOCAL, DEC_REG: begin
-        if (ar_len_q == 8'd0) kind = KIND_MMIO;
+        if (one_dw) kind = KIND_MMIO;
       end
       default: local_resp = RESP_DECERR;
     endcase

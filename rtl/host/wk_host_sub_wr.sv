@@ -152,6 +152,8 @@ module wk_host_sub_wr
   logic                                              share_last;
   logic                                              segment;
   logic                                              single;
+  logic                                              one_dw;
+  logic                                              aw_one_dw;
   logic                                              need_push;
   logic                                              seg_go;
   logic                                              seg_close;
@@ -264,6 +266,10 @@ module wk_host_sub_wr
   assign segment = burst.dec.target == DEC_MEM && !burst.dec.blocked;
   assign single = burst.len == 8'd0;
 
+  // configuration and register accesses are one beat inside one dword
+  assign one_dw = single && burst.size <= 3'd2;
+  assign aw_one_dw = aw_len_q == 8'd0 && aw_size_q <= 3'd2;
+
   // beat address of the next beat
   assign beat_addr = first_beat_q ? burst.addr : beat_addr_q;
   assign size_bytes = AXI_ADDR_W'(1) << burst.size;
@@ -365,9 +371,9 @@ module wk_host_sub_wr
   always_comb begin
     local_go = 1'b0;
     if (burst_valid && w_valid && !segment) begin
-      if (single && burst.dec.target == DEC_CFG && !burst.dec.blocked) begin
+      if (one_dw && burst.dec.target == DEC_CFG && !burst.dec.blocked) begin
         local_go = data_in_ready && desc_in_ready;
-      end else if (single && (burst.dec.target == DEC_LOCAL || burst.dec.target == DEC_REG)) begin
+      end else if (one_dw && (burst.dec.target == DEC_LOCAL || burst.dec.target == DEC_REG)) begin
         local_go = mmio_ready && !mmio_busy_q;
       end else begin
         local_go = 1'b1;
@@ -375,7 +381,7 @@ module wk_host_sub_wr
     end
   end
 
-  assign mmio_valid = burst_valid && w_valid && !segment && single && !mmio_busy_q &&
+  assign mmio_valid = burst_valid && w_valid && !segment && one_dw && !mmio_busy_q &&
       (burst.dec.target == DEC_LOCAL || burst.dec.target == DEC_REG);
   assign mmio_ecam = burst.dec.target == DEC_LOCAL;
   assign mmio_addr = mmio_ecam ? {burst.addr[27:2], 2'b00} : {12'd0, burst.addr[15:2], 2'b00};
@@ -408,9 +414,9 @@ module wk_host_sub_wr
   end
 
   assign desc_push = seg_close ||
-      (local_go && burst.dec.target == DEC_CFG && single && !burst.dec.blocked);
+      (local_go && burst.dec.target == DEC_CFG && one_dw && !burst.dec.blocked);
   assign data_push = (seg_go && need_push) ||
-      (local_go && burst.dec.target == DEC_CFG && single && !burst.dec.blocked);
+      (local_go && burst.dec.target == DEC_CFG && one_dw && !burst.dec.blocked);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -625,14 +631,15 @@ module wk_host_sub_wr
       unique case (dec.target)
         DEC_MEM: b_wait_q[b_alloc] <= !dec.blocked;
         DEC_CFG: begin
-          if (aw_len_q != 8'd0 || dec.blocked) b_resp_q[b_alloc] <= RESP_SLVERR;
+          if (!aw_one_dw || dec.blocked) b_resp_q[b_alloc] <= RESP_SLVERR;
           else b_need_ext_q[b_alloc] <= 1'b1;
         end
         DEC_LOCAL, DEC_REG: begin
-          if (aw_len_q != 8'd0) b_resp_q[b_alloc] <= RESP_SLVERR;
+          if (!aw_one_dw) b_resp_q[b_alloc] <= RESP_SLVERR;
           else b_need_ext_q[b_alloc] <= 1'b1;
         end
         DEC_CFG_UR: b_resp_q[b_alloc] <= RESP_SLVERR;
+        DEC_CFG_NONE: if (!aw_one_dw) b_resp_q[b_alloc] <= RESP_SLVERR;
         default: b_resp_q[b_alloc] <= RESP_DECERR;
       endcase
     end
