@@ -10,7 +10,7 @@ top_SEED := 1
 # the block does not carry traffic end to end yet, so a failing test is cut after thirty seconds
 top_TIMEOUT := 30
 # every test but the reset test fails until then, each listed in the README known issues
-top_KNOWN_FAIL := smoke enumerate cpu_mem cpu_cfg dma peer reset_mid_traffic \
+top_KNOWN_FAIL := cpu_mem cpu_cfg dma reset_mid_traffic \
   link_down_mid hot_reset retrain_width link_faults timeout contain_uncorr contain_peer_table \
   contain_host_read ordering packed_relaxation mps_change mps_split_credits continuation_credits \
   claim_starvation credit_stall host_read_stall host_arbitration cpu_read_buffer fixed_wrap \
