@@ -16,6 +16,9 @@ INPUT_CELLS = 512
 OCCUPANCY_RATIO = 1.5
 WEIGHT_RATIO = 0.9
 
+# saturation of the 10-bit weights
+WEIGHT_MAX = 1023
+
 # exit status when a target is missed, apart from errors
 MISSED = 3
 
@@ -60,12 +63,16 @@ def check_arrivals(name, arrival, diagonal, problems):
             problems.append(f"{name}: diagonal split {own:.3f}/{next_port:.3f}")
 
 
-def replay_switch(name, arrival, grant, problems):
+def replay_switch(name, arrival, grant, weight, problems):
     """Occupancy of the scheduled switch, rebuilt from its grants and arrivals."""
     queue = np.zeros((PORTS, PORTS), dtype=np.int64)
     total = np.zeros(len(arrival), dtype=np.int64)
     peak = 0
     for slot in range(len(arrival)):
+        # the matching of this row was made from the queues left by the previous timeslot
+        if not np.array_equal(np.minimum(queue, WEIGHT_MAX), weight[slot]):
+            problems.append(f"{name}: slot {slot} recorded weights differ from the rebuilt queues")
+            return total, peak
         for source in range(PORTS):
             target = grant[slot, source]
             if target == NONE:
@@ -100,6 +107,191 @@ def mwm_switch(arrival):
     return total
 
 
+# scheduler variants replayed on the recorded arrivals, one cell per matched pair
+ITERATIONS = 4
+VARIANTS = {
+    "planned": dict(draw="independent", snapshot="raw", merge="cycle", fill="wavefront"),
+    "uniform-draw": dict(draw="uniform", snapshot="raw", merge="cycle", fill="wavefront"),
+    "component": dict(draw="uniform", snapshot="raw", merge="component", fill="wavefront"),
+    "offer": dict(draw="uniform", snapshot="raw", merge="component", fill="offer"),
+    "wk_sched": dict(draw="uniform", snapshot="net", merge="component", fill="offer"),
+    "independent": dict(draw="independent", snapshot="net", merge="component", fill="offer"),
+    "greedy-fill": dict(draw="uniform", snapshot="net", merge="component", fill="greedy"),
+}
+
+
+def draw_edges(order, in_marked, out_marked, form):
+    """Edges of one retention iteration, None for an input without one."""
+    if form == "independent":
+        return list(order)
+    edges = [None] * PORTS
+    inputs = [i for i in range(PORTS) if not in_marked[i]]
+    outputs = [j for j in order if not out_marked[j]]
+    for i, j in zip(inputs, outputs):
+        edges[i] = j
+    return edges
+
+
+def retain(weight, orders, form):
+    """Random matching from four permutations, keeping the heaviest half in iterations 1 to 3."""
+    match = [NONE] * PORTS
+    in_marked = [False] * PORTS
+    out_marked = [False] * PORTS
+    for k in range(ITERATIONS):
+        edges = draw_edges(orders[k], in_marked, out_marked, form)
+        edge_weight = [weight[i][edges[i]] if edges[i] is not None else 0 for i in range(PORTS)]
+        live = [edges[i] is not None and edge_weight[i] > 0 and not in_marked[i]
+                and not out_marked[edges[i]] for i in range(PORTS)]
+        total = sum(w for w, alive in zip(edge_weight, live) if alive)
+        keep = []
+        for a in range(PORTS):
+            if not live[a]:
+                continue
+            if k < ITERATIONS - 1:
+                heavier = sum(edge_weight[b] for b in range(PORTS) if live[b] and b != a and (
+                    edge_weight[b] > edge_weight[a] or (edge_weight[b] == edge_weight[a] and b < a)))
+                if 2 * heavier >= total:
+                    continue
+            keep.append(a)
+        for a in keep:
+            match[a] = edges[a]
+            in_marked[a] = True
+            out_marked[edges[a]] = True
+    return match
+
+
+def complete(match):
+    free = iter(j for j in range(PORTS) if j not in match)
+    return [j if j != NONE else next(free) for j in match]
+
+
+def groups(prev, random, form):
+    """Group label per input: cycles of the completed union, or components of the union."""
+    label = list(range(PORTS))
+
+    def find(i):
+        while label[i] != i:
+            i = label[i]
+        return i
+
+    if form == "cycle":
+        sigma = complete(prev)
+        pi = complete(random)
+        sigma_inverse = [0] * PORTS
+        for i in range(PORTS):
+            sigma_inverse[sigma[i]] = i
+        links = [(i, sigma_inverse[pi[i]]) for i in range(PORTS)]
+    else:
+        owner = [None] * PORTS
+        for i in range(PORTS):
+            if prev[i] != NONE:
+                owner[prev[i]] = i
+        links = [(i, owner[random[i]]) for i in range(PORTS)
+                 if random[i] != NONE and owner[random[i]] is not None]
+    for a, b in links:
+        label[find(a)] = find(b)
+    return [find(i) for i in range(PORTS)]
+
+
+def merge(prev, random, weight, form):
+    """Heavier half of every group, ties to the previous matching, zero weights dropped."""
+    label = groups(prev, random, form)
+    delta = {}
+    for i in range(PORTS):
+        step = (weight[i][prev[i]] if prev[i] != NONE else 0) - (
+            weight[i][random[i]] if random[i] != NONE else 0)
+        delta[label[i]] = delta.get(label[i], 0) + step
+    result = [NONE] * PORTS
+    for i in range(PORTS):
+        target = random[i] if delta[label[i]] < 0 else prev[i]
+        if target != NONE and weight[i][target] > 0:
+            result[i] = target
+    return result
+
+
+def fill(match, weight, top, form):
+    """Maximal matching over the non-zero weights of the ports left free."""
+    result = list(match)
+    in_free = [j == NONE for j in result]
+    out_free = [True] * PORTS
+    for j in result:
+        if j != NONE:
+            out_free[j] = False
+
+    def rank(i, j):
+        return (j - i - top) % PORTS
+
+    def take(i, j):
+        result[i] = j
+        in_free[i] = False
+        out_free[j] = False
+
+    if form == "greedy":
+        edges = [(-weight[i][j], rank(i, j), i, j) for i in range(PORTS) for j in range(PORTS)
+                 if weight[i][j] > 0]
+        for _, _, i, j in sorted(edges):
+            if in_free[i] and out_free[j]:
+                take(i, j)
+        return result
+
+    if form == "offer":
+        offers = [[] for _ in range(PORTS)]
+        for j in range(PORTS):
+            requests = [(weight[i][j], -rank(i, j), i) for i in range(PORTS)
+                        if in_free[i] and out_free[j] and weight[i][j] > 0]
+            if requests:
+                offers[max(requests)[2]].append(j)
+        for i in range(PORTS):
+            if offers[i]:
+                best = max((weight[i][j], -rank(i, j), j) for j in offers[i])
+                take(i, best[2])
+
+    for step in range(PORTS):
+        for i in range(PORTS):
+            j = (i + top + step) % PORTS
+            if weight[i][j] > 0 and in_free[i] and out_free[j]:
+                take(i, j)
+    return result
+
+
+def scheduled_switch(arrival, variant, seed):
+    """Occupancy and matched weights of a variant with the pipeline delays of wk_sched."""
+    settings = VARIANTS[variant]
+    random = np.random.default_rng(seed)
+    orders = np.argsort(random.random((len(arrival), ITERATIONS, PORTS)), axis=2).tolist()
+    queue = [[0] * PORTS for _ in range(PORTS)]
+    slot_match = [NONE] * PORTS
+    random_match = [NONE] * PORTS
+    total = np.zeros(len(arrival), dtype=np.int64)
+    matched = np.zeros(len(arrival), dtype=np.int64)
+    best = np.zeros(len(arrival), dtype=np.int64)
+    peak = 0
+    for slot in range(len(arrival)):
+        # grants of the matching made in the previous timeslot, then this slot's arrivals
+        grant = slot_match
+        for source in range(PORTS):
+            if arrival[slot, source] != NONE:
+                queue[source][arrival[slot, source]] += 1
+        snapshot = [row[:] for row in queue]
+        for source in range(PORTS):
+            if grant[source] != NONE and queue[source][grant[source]] > 0:
+                queue[source][grant[source]] -= 1
+
+        # stage a of the next matching, stage b of this one on weights net of every grant
+        if settings["snapshot"] == "net":
+            snapshot = queue
+        next_random = retain(snapshot, orders[slot], settings["draw"])
+        merged = merge(slot_match, random_match, queue, settings["merge"])
+        slot_match = fill(merged, queue, slot % PORTS, settings["fill"])
+        random_match = next_random
+
+        matched[slot] = sum(queue[i][slot_match[i]] for i in range(PORTS) if slot_match[i] != NONE)
+        best[slot], _, _ = max_weight(np.array(queue))
+        total[slot] = sum(map(sum, queue))
+        peak = max(peak, max(map(sum, queue)))
+    return total, peak, matched.sum() / best.sum() if best.sum() else 1.0
+
+
 def check_matchings(name, grant, match, matched, weight, problems):
     """Recorded matchings against the weights they were computed from."""
     best_total = 0
@@ -129,6 +321,11 @@ def check_matchings(name, grant, match, matched, weight, problems):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("records", nargs="+", help="timeslot records, one per traffic scenario")
+    parser.add_argument("--slots", type=int, help="timeslots every record must hold")
+    parser.add_argument("--variants", nargs="*", default=[], choices=sorted(VARIANTS),
+                        help="scheduler variants to replay on the recorded arrivals")
+    parser.add_argument("--variant-slots", type=int, help="replay only the first timeslots")
+    parser.add_argument("--seed", type=int, default=1, help="seed of the variants' permutations")
     args = parser.parse_args()
 
     broken = 0
@@ -139,10 +336,14 @@ def main():
         name = pathlib.Path(path).stem
         problems = []
         misses = []
-        _, arrival, grant, match, matched, weight = load_record(path)
+        slots, arrival, grant, match, matched, weight = load_record(path)
+        if not np.array_equal(np.diff(slots), np.ones(len(slots) - 1, dtype=np.int64)):
+            problems.append(f"{name}: timeslots are not consecutive")
+        if args.slots is not None and len(slots) != args.slots:
+            problems.append(f"{name}: {len(slots)} timeslots recorded, {args.slots} expected")
         check_arrivals(name, arrival, "diagonal" in name, problems)
 
-        occupancy, peak = replay_switch(name, arrival, grant, problems)
+        occupancy, peak = replay_switch(name, arrival, grant, weight, problems)
         reference = mwm_switch(arrival)
         best_total = check_matchings(name, grant, match, matched, weight, problems)
 
@@ -165,6 +366,17 @@ def main():
             print(f"  {line}")
         broken += bool(problems)
         missed += bool(misses)
+
+        # variants are reported for comparison and do not decide the result
+        span = slice(0, args.variant_slots)
+        if args.variants and span != slice(0, None):
+            mean_reference = mwm_switch(arrival[span]).mean()
+        for variant in args.variants:
+            variant_occupancy, variant_peak, variant_weight = scheduled_switch(
+                arrival[span], variant, args.seed)
+            variant_mean = variant_occupancy.mean()
+            print(f"  {variant:<14}{variant_peak:>12}{variant_mean:>11.2f}{mean_reference:>9.2f}"
+                  f"{variant_mean / mean_reference:>8.3f}{variant_weight:>14.4f}  model")
 
     print(f"targets: peak input <= {INPUT_CELLS} cells, occupancy ratio <= {OCCUPANCY_RATIO}, "
           f"weight ratio >= {WEIGHT_RATIO}")

@@ -8,6 +8,10 @@ sched_VFLAGS :=
 # 100,000-timeslot runs at 0.9 load, then the maximum-weight-matching check
 SCHED_PERF_RUNS := uniform diagonal
 SCHED_PERF_SLOTS ?= 100000
+# scheduler variants of dv/model/sched_model.py replayed on the same arrivals,
+# for example SCHED_PERF_VARIANTS="planned wk_sched" SCHED_PERF_VARIANT_SLOTS=20000
+SCHED_PERF_VARIANTS ?=
+SCHED_PERF_VARIANT_SLOTS ?=
 # set to yes while the missed targets stand in the README known issues
 SCHED_PERF_KNOWN_FAIL ?= yes
 
@@ -22,7 +26,10 @@ sched-perf: $(BUILD)/sched/V$(sched_TOP)
 	       > $$log 2>&1 && grep -q '^TEST PASSED' $$log; then echo "PASS sched perf_$$run"; \
 	  else echo "FAIL sched perf_$$run (log $$log)"; tail -n 15 $$log; exit 1; fi; \
 	done
-	@set +e; $(PYTHON) dv/model/sched_model.py $(foreach run,$(SCHED_PERF_RUNS),$(BUILD)/sched/perf_$(run).txt) \
+	@set +e; $(PYTHON) dv/model/sched_model.py --slots $(SCHED_PERF_SLOTS) \
+	  $(if $(SCHED_PERF_VARIANTS),--variants $(SCHED_PERF_VARIANTS)) \
+	  $(if $(SCHED_PERF_VARIANT_SLOTS),--variant-slots $(SCHED_PERF_VARIANT_SLOTS)) \
+	  $(foreach run,$(SCHED_PERF_RUNS),$(BUILD)/sched/perf_$(run).txt) \
 	  | tee $(BUILD)/sched/perf_model.log; status=$${PIPESTATUS[0]}; set -e; \
 	if [ $$status -eq 0 ]; then echo "PASS sched-perf"; \
 	elif [ $$status -eq 3 ] && [ "$(SCHED_PERF_KNOWN_FAIL)" = yes ]; then \
