@@ -7,6 +7,7 @@ module wk_sched_chk
     input logic [NUM_PORTS-1:0][NUM_PORTS-1:0][WEIGHT_W-1:0] weight,
     input logic [NUM_PORTS-1:0][NUM_PORTS-1:0]               random_match,
     input logic [NUM_PORTS-1:0][NUM_PORTS-1:0]               merged_match,
+    input logic [NUM_PORTS-1:0][NUM_PORTS-1:0]               used_nonzero,
     input logic [NUM_PORTS-1:0][NUM_PORTS-1:0]               slot_match,
     input logic [NUM_PORTS-1:0][NUM_PORTS-1:0]               grant_match,
     input logic [NUM_PORTS-1:0]                              grant_valid,
@@ -63,6 +64,48 @@ module wk_sched_chk
 
   assert property (@(posedge clk) disable iff (!rst_n) (grant_match & ~slot_match) == '0)
   else $error("grant outside the timeslot matching");
+
+  // merge and fill
+  function automatic logic maximal(input matrix_t match, input matrix_t nonzero);
+    logic [NUM_PORTS-1:0] in_used;
+    logic [NUM_PORTS-1:0] out_used;
+    out_used = '0;
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      in_used[i] = |match[i];
+      out_used |= match[i];
+    end
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      for (int j = 0; j < NUM_PORTS; j++) begin
+        if (nonzero[i][j] && !in_used[i] && !out_used[j]) return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  matrix_t random_sampled;
+
+  always_ff @(posedge clk) if (phase == 2'd0) random_sampled <= random_match;
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      phase == 2'd2 |-> (merged_match & ~(slot_match | random_sampled)) == '0)
+  else $error("merged pair in neither S(t-1) nor M(t)");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      phase == 2'd2 |-> (merged_match & ~used_nonzero) == '0)
+  else $error("merged pair of zero weight");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      phase == 2'd3 |-> (merged_match & ~slot_match) == '0)
+  else $error("fill dropped a merged pair");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      phase == 2'd3 |-> (slot_match & ~used_nonzero) == '0)
+  else $error("timeslot matching holds a pair of zero weight");
+
+  assert property (@(posedge clk) disable iff (!rst_n) phase == 2'd3 |-> maximal(
+      slot_match, used_nonzero
+  ))
+  else $error("timeslot matching is not maximal over non-zero weights");
 
   // grants
   assert property (@(posedge clk) disable iff (!rst_n) grant_valid != '0 |-> phase == 2'd0)

@@ -33,12 +33,14 @@ package wk_sched_ref_pkg;
     return is_partial_permutation(order);
   endfunction
 
-  // random matching, three retention iterations then one that keeps all live edges
+  // random matching over the unmarked ports, three retention iterations then
+  // one that keeps all live edges
   function automatic void retain(input perms_t perm, input weights_t weight, output match_t match);
     bit in_marked[N];
     bit out_marked[N];
     bit live[N];
     bit keep[N];
+    int edge_out[N];
     int edge_weight[N];
 
     clear_match(match);
@@ -48,11 +50,16 @@ package wk_sched_ref_pkg;
     end
 
     for (int k = 0; k < ITERATIONS; k++) begin
+      int free_out[$];
       int total;
+
+      for (int q = 0; q < N; q++) if (!out_marked[perm[k][q]]) free_out.push_back(perm[k][q]);
       total = 0;
       for (int i = 0; i < N; i++) begin
-        edge_weight[i] = weight[i][perm[k][i]];
-        live[i] = edge_weight[i] > 0 && !in_marked[i] && !out_marked[perm[k][i]];
+        edge_out[i] = NONE;
+        if (!in_marked[i]) edge_out[i] = free_out.pop_front();
+        edge_weight[i] = edge_out[i] == NONE ? 0 : weight[i][edge_out[i]];
+        live[i] = edge_weight[i] > 0;
         if (live[i]) total += edge_weight[i];
       end
 
@@ -77,71 +84,75 @@ package wk_sched_ref_pkg;
 
       for (int a = 0; a < N; a++) begin
         if (!keep[a]) continue;
-        match[a] = perm[k][a];
+        match[a] = edge_out[a];
         in_marked[a] = 1;
-        out_marked[perm[k][a]] = 1;
+        out_marked[edge_out[a]] = 1;
       end
     end
   endfunction
 
-  // free inputs paired with free outputs, both in ascending order
-  function automatic void complete(input match_t match, output match_t order);
-    bit out_used[N];
-    int free_out[$];
-    for (int j = 0; j < N; j++) out_used[j] = 0;
-    for (int i = 0; i < N; i++) if (match[i] != NONE) out_used[match[i]] = 1;
-    for (int j = 0; j < N; j++) if (!out_used[j]) free_out.push_back(j);
-    for (int i = 0; i < N; i++) begin
-      if (match[i] != NONE) order[i] = match[i];
-      else order[i] = free_out.pop_front();
-    end
+  // position of pair (i, j) in the fill order that starts at diagonal top
+  function automatic int diagonal_rank(input int i, input int j, input int top);
+    return (j - i - top + 2 * N) % N;
   endfunction
 
-  // merge by cycles of the union, then fill along the wrapped diagonals
+  // pair (i, j) is preferred to pair (k, m) that shares a port with it
+  function automatic bit preferred(input weights_t weight, input int i, input int j, input int k,
+                                   input int m, input int top);
+    if (weight[i][j] != weight[k][m]) return weight[i][j] > weight[k][m];
+    return diagonal_rank(i, j, top) < diagonal_rank(k, m, top);
+  endfunction
+
+  // merge by components of the union, then one offer and accept round on the
+  // heaviest requests and a fill along the wrapped diagonals
   function automatic void merge_fill(input match_t prev, input match_t random,
                                      input weights_t weight, input int top, output match_t result);
-    match_t sigma;
-    match_t pi;
-    int sigma_inverse[N];
-    bit visited[N];
+    int label[N];
     bit in_used[N];
     bit out_used[N];
+    int offer_to[N];
 
-    complete(prev, sigma);
-    complete(random, pi);
-    for (int i = 0; i < N; i++) sigma_inverse[sigma[i]] = i;
-    for (int i = 0; i < N; i++) visited[i] = 0;
+    // components: inputs whose edges of the two matchings share an output
+    for (int i = 0; i < N; i++) label[i] = i;
+    for (int pass = 0; pass < N; pass++) begin
+      for (int i = 0; i < N; i++) begin
+        for (int k = 0; k < N; k++) begin
+          if ((prev[i] != NONE && prev[i] == random[k]) || (random[i] != NONE && random[i] == prev[k]))
+          begin
+            if (label[k] < label[i]) label[i] = label[k];
+            else label[k] = label[i];
+          end
+        end
+      end
+    end
+
     clear_match(result);
-
     for (int start = 0; start < N; start++) begin
-      int members[$];
       int prev_sum;
       int random_sum;
-      int input_index;
+      int members;
       bit take_random;
       bit differ;
 
-      if (visited[start]) continue;
-      input_index = start;
+      if (label[start] != start) continue;
       prev_sum = 0;
       random_sum = 0;
+      members = 0;
       differ = 0;
-      do begin
-        visited[input_index] = 1;
-        members.push_back(input_index);
-        if (prev[input_index] != NONE) prev_sum += weight[input_index][prev[input_index]];
-        if (random[input_index] != NONE) random_sum += weight[input_index][random[input_index]];
-        if (prev[input_index] != random[input_index]) differ = 1;
-        input_index = sigma_inverse[pi[input_index]];
-      end while (input_index != start);
+      for (int i = 0; i < N; i++) begin
+        if (label[i] != start) continue;
+        members++;
+        if (prev[i] != NONE) prev_sum += weight[i][prev[i]];
+        if (random[i] != NONE) random_sum += weight[i][random[i]];
+        if (prev[i] != random[i]) differ = 1;
+      end
 
       take_random = random_sum > prev_sum;
       if (differ && random_sum == prev_sum) ref_tied_cycles++;
-      if (members.size() > 1) ref_split_cycles++;
-      foreach (members[m]) begin
-        int i;
+      if (members > 1) ref_split_cycles++;
+      for (int i = 0; i < N; i++) begin
         int j;
-        i = members[m];
+        if (label[i] != start) continue;
         j = take_random ? random[i] : prev[i];
         if (j != NONE && weight[i][j] > 0) result[i] = j;
       end
@@ -152,6 +163,31 @@ package wk_sched_ref_pkg;
       out_used[k] = 0;
     end
     for (int i = 0; i < N; i++) if (result[i] != NONE) out_used[result[i]] = 1;
+
+    // every free output offers to its preferred free input
+    for (int j = 0; j < N; j++) begin
+      offer_to[j] = NONE;
+      if (out_used[j]) continue;
+      for (int i = 0; i < N; i++) begin
+        if (in_used[i] || weight[i][j] == 0) continue;
+        if (offer_to[j] == NONE || preferred(weight, i, j, offer_to[j], j, top)) offer_to[j] = i;
+      end
+    end
+
+    // every input accepts its preferred offer
+    for (int i = 0; i < N; i++) begin
+      int best;
+      best = NONE;
+      for (int j = 0; j < N; j++) begin
+        if (offer_to[j] != i) continue;
+        if (best == NONE || preferred(weight, i, j, i, best, top)) best = j;
+      end
+      if (best != NONE) begin
+        result[i] = best;
+        in_used[i] = 1;
+        out_used[best] = 1;
+      end
+    end
 
     for (int step = 0; step < N; step++) begin
       int diagonal;

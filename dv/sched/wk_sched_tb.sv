@@ -74,6 +74,7 @@ module wk_sched_tb;
       .weight      (weight),
       .random_match(random_match),
       .merged_match(merged_match),
+      .used_nonzero(used_nonzero),
       .slot_match  (slot_match),
       .grant_match (grant_match),
       .grant_valid (grant_valid),
@@ -288,7 +289,6 @@ module wk_sched_tb;
       end
       if (!is_permutation(order)) error($sformatf("permutation %0d is not a permutation", k));
     end
-    retain(perm, weight, next_random_match);
 
     for (int i = 0; i < NUM_PORTS; i++) begin
       for (int j = 0; j < NUM_PORTS; j++) begin
@@ -296,6 +296,7 @@ module wk_sched_tb;
         if (model_grant[i] == j && weight[i][j] > 0) model_used[i][j] = weight[i][j] - 1;
       end
     end
+    retain(perm, model_used, next_random_match);
     merge_fill(model_prev, model_random, model_used, slot % NUM_PORTS, next_slot);
     model_slot   = next_slot;
     model_prev   = next_slot;

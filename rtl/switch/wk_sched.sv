@@ -4,13 +4,13 @@ module wk_sched
     parameter int PERMS   = 4,
     parameter int MATCH_W = WEIGHT_W + 4
 ) (
-    input  logic                             clk,
-    input  logic                             rst_n,
-           wk_sched_if.sched                 voq        [NUM_PORTS],
-           wk_credit_if.sched                credit     [NUM_PORTS],
-           wk_xbar_cfg_if.sched              xbar,
-    output logic                [PORT_W-1:0] grant_count,
-    output logic                [PORT_W-1:0] match_count,
+    input  logic                              clk,
+    input  logic                              rst_n,
+           wk_sched_if.sched                  voq        [NUM_PORTS],
+           wk_credit_if.sched                 credit     [NUM_PORTS],
+           wk_xbar_cfg_if.sched               xbar,
+    output logic                [ PORT_W-1:0] grant_count,
+    output logic                [ PORT_W-1:0] match_count,
     output logic                [MATCH_W-1:0] slot_weight
 );
 
@@ -28,6 +28,10 @@ module wk_sched
   logic       [NUM_PORTS-1:0]                                rsv_valid;
   logic       [NUM_PORTS-1:0][     PORT_W-1:0]               rsv_src;
   wk_need_t   [NUM_PORTS-1:0]                                rsv_need;
+
+  // weights net of the grant asserted in this cycle, read in phase 0
+  logic       [NUM_PORTS-1:0][  NUM_PORTS-1:0][WEIGHT_W-1:0] net_weight;
+  logic       [NUM_PORTS-1:0][  NUM_PORTS-1:0]               net_nonzero;
 
   // matchings, one-hot rows per input
   logic       [NUM_PORTS-1:0][  NUM_PORTS-1:0]               random_match;
@@ -85,6 +89,17 @@ module wk_sched
 
   assign slot_weight = (phase == '0) ? match_weight : '0;
 
+  // An input applies its grant only from phase 1 on, so the weights of phase 0
+  // still count the cells that the grant moves.
+  always_comb begin
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      for (int j = 0; j < NUM_PORTS; j++) begin
+        net_weight[i][j]  = weight[i][j] - WEIGHT_W'(grant_match[i][j] && |weight[i][j]);
+        net_nonzero[i][j] = |weight[i][j] && !(grant_match[i][j] && weight[i][j] == 1);
+      end
+    end
+  end
+
   // permutations
   wk_sched_perm #(
       .PERMS(PERMS)
@@ -101,7 +116,8 @@ module wk_sched
       .clk         (clk),
       .rst_n       (rst_n),
       .phase       (phase),
-      .weight      (weight),
+      .net_weight  (net_weight),
+      .net_nonzero (net_nonzero),
       .perm        (perm),
       .random_match(random_match)
   );
@@ -112,6 +128,8 @@ module wk_sched
       .rst_n       (rst_n),
       .phase       (phase),
       .weight      (weight),
+      .net_weight  (net_weight),
+      .net_nonzero (net_nonzero),
       .grant_match (grant_match),
       .random_match(random_match),
       .slot_match  (slot_match),
@@ -124,6 +142,7 @@ module wk_sched
       .clk         (clk),
       .rst_n       (rst_n),
       .phase       (phase),
+      .used_weight (used_weight),
       .merged_match(merged_match),
       .used_nonzero(used_nonzero),
       .slot_match  (slot_match)

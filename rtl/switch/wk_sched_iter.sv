@@ -6,7 +6,8 @@ module wk_sched_iter
     input  logic                                              clk,
     input  logic                                              rst_n,
     input  logic [  PHASE_W-1:0]                              phase,
-    input  logic [NUM_PORTS-1:0][NUM_PORTS-1:0][WEIGHT_W-1:0] weight,
+    input  logic [NUM_PORTS-1:0][NUM_PORTS-1:0][WEIGHT_W-1:0] net_weight,
+    input  logic [NUM_PORTS-1:0][NUM_PORTS-1:0]               net_nonzero,
     input  logic [    PERMS-1:0][NUM_PORTS-1:0][  PORT_W-1:0] perm,
     output logic [NUM_PORTS-1:0][NUM_PORTS-1:0]               random_match
 );
@@ -16,60 +17,79 @@ module wk_sched_iter
 
   typedef logic [NUM_PORTS-1:0][NUM_PORTS-1:0] matrix_t;
 
-  typedef struct packed {
-    logic [NUM_PORTS-1:0][WEIGHT_W-1:0] weight;
-    logic [NUM_PORTS-1:0]               nonzero;
-    matrix_t                            heavier;
-    matrix_t                            edges;
-  } sample_t;
+  logic    [NUM_PORTS-1:0][NUM_PORTS-1:0][WEIGHT_W-1:0] snapshot;
+  matrix_t                                              snapshot_nonzero;
+  matrix_t [    PERMS-1:0]                              order;
+  matrix_t [    PERMS-1:0]                              order_next;
+  logic    [NUM_PORTS-1:0]                              in_marked;
+  logic    [NUM_PORTS-1:0]                              out_marked;
+  matrix_t                                              kept;
 
-  sample_t [    PERMS-1:0] sample;
-  sample_t [    PERMS-1:0] sample_next;
-  logic    [NUM_PORTS-1:0] in_marked;
-  logic    [NUM_PORTS-1:0] out_marked;
-  matrix_t                 last_via_third;
-
-  // a0: edge weights and heavier-than matrices of the four permutations
+  // a0: permutations as one-hot rows, position by output
   always_comb begin
     for (int k = 0; k < PERMS; k++) begin
-      for (int a = 0; a < NUM_PORTS; a++) begin
-        sample_next[k].weight[a]  = weight[a][perm[k][a]];
-        sample_next[k].nonzero[a] = |weight[a][perm[k][a]];
-        for (int j = 0; j < NUM_PORTS; j++) begin
-          sample_next[k].edges[a][j] = perm[k][a] == PORT_W'(j);
-        end
+      for (int q = 0; q < NUM_PORTS; q++) begin
+        for (int j = 0; j < NUM_PORTS; j++) order_next[k][q][j] = perm[k][q] == PORT_W'(j);
       end
+    end
+  end
 
-      // row b, column a: edge b is heavier than edge a, lower input first on ties
-      for (int b = 0; b < NUM_PORTS; b++) begin
-        for (int a = 0; a < NUM_PORTS; a++) begin
-          if (b > a) begin
-            sample_next[k].heavier[b][a] = sample_next[k].weight[b] > sample_next[k].weight[a];
-          end else begin
-            sample_next[k].heavier[b][a] = 1'b0;
-          end
-        end
+  // draw over the unmarked ports: the r-th unmarked input takes the r-th
+  // unmarked output in the order of the current permutation
+  logic    [NUM_PORTS-1:0]             position_free;
+  logic    [NUM_PORTS-1:0][PORT_W-1:0] in_rank;
+  logic    [NUM_PORTS-1:0][PORT_W-1:0] out_rank;
+  matrix_t                             edges;
+
+  always_comb begin
+    for (int q = 0; q < NUM_PORTS; q++) position_free[q] = !(|(order[0][q] & out_marked));
+
+    for (int a = 0; a < NUM_PORTS; a++) begin
+      in_rank[a]  = '0;
+      out_rank[a] = '0;
+      for (int b = 0; b < a; b++) begin
+        in_rank[a]  = in_rank[a] + PORT_W'(!in_marked[b]);
+        out_rank[a] = out_rank[a] + PORT_W'(position_free[b]);
       end
-      for (int b = 0; b < NUM_PORTS; b++) begin
-        for (int a = 0; a < NUM_PORTS; a++) begin
-          if (b < a) sample_next[k].heavier[b][a] = !sample_next[k].heavier[a][b];
+    end
+
+    for (int a = 0; a < NUM_PORTS; a++) begin
+      edges[a] = '0;
+      for (int q = 0; q < NUM_PORTS; q++) begin
+        if (!in_marked[a] && position_free[q] && in_rank[a] == out_rank[q]) begin
+          edges[a] |= order[0][q];
         end
       end
     end
   end
 
-  // shared keep test
-  sample_t                 current;
-  logic    [NUM_PORTS-1:0] live;
-  logic    [NUM_PORTS-1:0] keep;
-
-  assign current = sample[0];
+  // edge weights and heavier-than matrix of the draw
+  logic    [NUM_PORTS-1:0][WEIGHT_W-1:0] edge_weight;
+  logic    [NUM_PORTS-1:0]               live;
+  matrix_t                               heavier;
 
   always_comb begin
     for (int a = 0; a < NUM_PORTS; a++) begin
-      live[a] = current.nonzero[a] && !in_marked[a] && !(|(current.edges[a] & out_marked));
+      edge_weight[a] = '0;
+      live[a] = 1'b0;
+      for (int j = 0; j < NUM_PORTS; j++) begin
+        edge_weight[a] |= edges[a][j] ? snapshot[a][j] : '0;
+        live[a] |= edges[a][j] && snapshot_nonzero[a][j];
+      end
+    end
+
+    // row b, column a: edge b is heavier than edge a, lower input first on ties
+    for (int b = 0; b < NUM_PORTS; b++) begin
+      for (int a = 0; a < NUM_PORTS; a++) begin
+        if (b > a) heavier[b][a] = edge_weight[b] > edge_weight[a];
+        else if (b < a) heavier[b][a] = !(edge_weight[a] > edge_weight[b]);
+        else heavier[b][a] = 1'b0;
+      end
     end
   end
+
+  // keep test
+  logic [NUM_PORTS-1:0] keep;
 
   for (genvar a = 0; a < NUM_PORTS; a++) begin : g_keep
     logic [TERMS-1:0][SUM_W-1:0] term;
@@ -82,11 +102,11 @@ module wk_sched_iter
         if (!live[b]) begin
           term[b] = '0;
           term[NUM_PORTS+b] = '0;
-        end else if (current.heavier[b][a]) begin
-          term[b] = SUM_W'(current.weight[b]);
+        end else if (heavier[b][a]) begin
+          term[b] = SUM_W'(edge_weight[b]);
           term[NUM_PORTS+b] = '0;
         end else begin
-          term[b] = ~SUM_W'(current.weight[b]);
+          term[b] = ~SUM_W'(edge_weight[b]);
           term[NUM_PORTS+b] = SUM_W'(1);
         end
       end
@@ -103,61 +123,43 @@ module wk_sched_iter
     assign keep[a] = live[a] && total[SUM_W-1];
   end
 
-  // iteration four keeps every edge still live after iteration three
-  logic [NUM_PORTS-1:0] last_live;
   logic [NUM_PORTS-1:0] out_keep;
 
   always_comb begin
     for (int j = 0; j < NUM_PORTS; j++) begin
       out_keep[j] = 1'b0;
-      for (int a = 0; a < NUM_PORTS; a++) out_keep[j] |= keep[a] && current.edges[a][j];
+      for (int a = 0; a < NUM_PORTS; a++) out_keep[j] |= keep[a] && edges[a][j];
     end
+  end
 
-    for (int a = 0; a < NUM_PORTS; a++) begin
-      last_live[a] = sample[1].nonzero[a] && !in_marked[a] && !keep[a] &&
-          !(|(sample[1].edges[a] & out_marked)) && !(|(last_via_third[a] & keep));
-    end
+  // Iteration 4 is drawn in phase 0 of the next timeslot, from the marks and
+  // the fourth permutation that A3 leaves behind, and is read there by B0.
+  always_comb begin
+    for (int a = 0; a < NUM_PORTS; a++) random_match[a] = live[a] ? edges[a] : kept[a];
   end
 
   // stage a registers
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      sample <= '0;
+      snapshot <= '0;
+      snapshot_nonzero <= '0;
+      order <= '0;
       in_marked <= '0;
       out_marked <= '0;
-      random_match <= '0;
-      last_via_third <= '0;
+      kept <= '0;
+    end else if (phase == 2'd0) begin
+      snapshot <= net_weight;
+      snapshot_nonzero <= net_nonzero;
+      order <= order_next;
+      in_marked <= '0;
+      out_marked <= '0;
+      kept <= '0;
     end else begin
-      case (phase)
-        2'd0: begin
-          sample <= sample_next;
-          in_marked <= '0;
-          out_marked <= '0;
-          random_match <= '0;
-        end
-        2'd1, 2'd2: begin
-          sample[PERMS-2:0] <= sample[PERMS-1:1];
-          in_marked <= in_marked | keep;
-          out_marked <= out_marked | out_keep;
-          for (int a = 0; a < NUM_PORTS; a++) begin
-            if (keep[a]) random_match[a] <= current.edges[a];
-          end
-        end
-        default: begin
-          for (int a = 0; a < NUM_PORTS; a++) begin
-            if (keep[a]) random_match[a] <= current.edges[a];
-            else if (last_live[a]) random_match[a] <= sample[1].edges[a];
-          end
-        end
-      endcase
-
-      // input m of the third permutation that owns the output of input a in the fourth
-      if (phase == 2'd2) begin
-        for (int a = 0; a < NUM_PORTS; a++) begin
-          for (int m = 0; m < NUM_PORTS; m++) begin
-            last_via_third[a][m] <= |(sample[2].edges[a] & sample[1].edges[m]);
-          end
-        end
+      order[PERMS-2:0] <= order[PERMS-1:1];
+      in_marked <= in_marked | keep;
+      out_marked <= out_marked | out_keep;
+      for (int a = 0; a < NUM_PORTS; a++) begin
+        if (keep[a]) kept[a] <= edges[a];
       end
     end
   end

@@ -5,6 +5,8 @@ module wk_sched_merge
     input  logic                                              rst_n,
     input  logic [  PHASE_W-1:0]                              phase,
     input  logic [NUM_PORTS-1:0][NUM_PORTS-1:0][WEIGHT_W-1:0] weight,
+    input  logic [NUM_PORTS-1:0][NUM_PORTS-1:0][WEIGHT_W-1:0] net_weight,
+    input  logic [NUM_PORTS-1:0][NUM_PORTS-1:0]               net_nonzero,
     input  logic [NUM_PORTS-1:0][NUM_PORTS-1:0]               grant_match,
     input  logic [NUM_PORTS-1:0][NUM_PORTS-1:0]               random_match,
     input  logic [NUM_PORTS-1:0][NUM_PORTS-1:0]               slot_match,
@@ -18,39 +20,6 @@ module wk_sched_merge
 
   typedef logic [NUM_PORTS-1:0][NUM_PORTS-1:0] matrix_t;
 
-  // unmatched inputs are paired with unmatched outputs in ascending order, so
-  // the completed matching is a permutation with the real edges unchanged.
-  function automatic matrix_t complete(input matrix_t match);
-    logic [NUM_PORTS-1:0] in_free;
-    logic [NUM_PORTS-1:0] out_free;
-    logic [NUM_PORTS-1:0][PORT_W-1:0] in_rank;
-    logic [NUM_PORTS-1:0][PORT_W-1:0] out_rank;
-    matrix_t result;
-
-    for (int i = 0; i < NUM_PORTS; i++) begin
-      in_free[i]  = !(|match[i]);
-      out_free[i] = 1'b1;
-      for (int k = 0; k < NUM_PORTS; k++) out_free[i] &= !match[k][i];
-    end
-
-    for (int i = 0; i < NUM_PORTS; i++) begin
-      in_rank[i]  = '0;
-      out_rank[i] = '0;
-      for (int k = 0; k < i; k++) begin
-        in_rank[i]  = in_rank[i] + PORT_W'(in_free[k]);
-        out_rank[i] = out_rank[i] + PORT_W'(out_free[k]);
-      end
-    end
-
-    result = match;
-    for (int i = 0; i < NUM_PORTS; i++) begin
-      for (int j = 0; j < NUM_PORTS; j++) begin
-        if (in_free[i] && out_free[j] && in_rank[i] == out_rank[j]) result[i][j] = 1'b1;
-      end
-    end
-    return result;
-  endfunction
-
   function automatic matrix_t square(input matrix_t step);
     matrix_t result;
     for (int i = 0; i < NUM_PORTS; i++) begin
@@ -62,31 +31,21 @@ module wk_sched_merge
     return result;
   endfunction
 
-  matrix_t                                              prev_perm;
-  matrix_t                                              random_real;
-  matrix_t                                              same_cycle;
-  logic    [NUM_PORTS-1:0][  DELTA_W-1:0]               delta;
+  matrix_t                              random_real;
+  matrix_t                              same_component;
+  logic    [NUM_PORTS-1:0][DELTA_W-1:0] delta;
 
-  // b0: exact weights, completed matching and cycle membership
-  matrix_t                                              random_perm_next;
-  matrix_t                                              reach;
-  matrix_t                                              used_nonzero_next;
-  logic    [NUM_PORTS-1:0][NUM_PORTS-1:0][WEIGHT_W-1:0] used_weight_next;
+  // b0: components of the union of S(t-1) and M(t)
+  matrix_t                              reach;
 
+  // Two inputs are joined when an edge of one matching and an edge of the
+  // other share an output. A path of the union is then an open cycle, so no
+  // completion edges are needed and unrelated paths are never compared as one.
   always_comb begin
     for (int i = 0; i < NUM_PORTS; i++) begin
-      for (int j = 0; j < NUM_PORTS; j++) begin
-        used_weight_next[i][j]  = weight[i][j] - WEIGHT_W'(grant_match[i][j] && |weight[i][j]);
-        used_nonzero_next[i][j] = |weight[i][j] && !(grant_match[i][j] && weight[i][j] == 1);
-      end
-    end
-
-    random_perm_next = complete(random_match);
-
-    // one step of the union walks input i to output pi(i) and back through sigma
-    for (int i = 0; i < NUM_PORTS; i++) begin
       for (int k = 0; k < NUM_PORTS; k++) begin
-        reach[i][k] = (i == k) || |(random_perm_next[i] & prev_perm[k]);
+        reach[i][k] = (i == k) || |(slot_match[i] & random_match[k]) ||
+            |(random_match[i] & slot_match[k]);
       end
     end
     reach = square(square(square(reach)));
@@ -130,23 +89,23 @@ module wk_sched_merge
     end
   end
 
-  // b1: keep the heavier half of every cycle, ties to the previous matching
+  // b1: keep the heavier half of every component, ties to the previous matching
   logic [NUM_PORTS-1:0] take_random;
 
-  for (genvar i = 0; i < NUM_PORTS; i++) begin : g_cycle
+  for (genvar i = 0; i < NUM_PORTS; i++) begin : g_component
     logic [NUM_PORTS-1:0][SUM_W-1:0] term;
     logic [SUM_W-1:0] total;
 
     always_comb begin
       for (int k = 0; k < NUM_PORTS; k++) begin
-        term[k] = same_cycle[i][k] ? SUM_W'($signed(delta[k])) : '0;
+        term[k] = same_component[i][k] ? SUM_W'($signed(delta[k])) : '0;
       end
     end
 
     wk_sched_sum #(
         .NUM  (NUM_PORTS),
         .WIDTH(SUM_W)
-    ) u_cycle (
+    ) u_component (
         .operand(term),
         .total  (total)
     );
@@ -156,29 +115,20 @@ module wk_sched_merge
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      prev_perm <= '0;
-      for (int i = 0; i < NUM_PORTS; i++) prev_perm[i][i] <= 1'b1;
-      random_real  <= '0;
-      same_cycle   <= '0;
-      used_weight  <= '0;
+      random_real <= '0;
+      same_component <= '0;
+      used_weight <= '0;
       used_nonzero <= '0;
       merged_match <= '0;
-    end else begin
-      case (phase)
-        2'd0: begin
-          random_real  <= random_match;
-          same_cycle   <= reach;
-          used_weight  <= used_weight_next;
-          used_nonzero <= used_nonzero_next;
-        end
-        2'd1: begin
-          for (int i = 0; i < NUM_PORTS; i++) begin
-            merged_match[i] <= (take_random[i] ? random_real[i] : slot_match[i]) & used_nonzero[i];
-          end
-        end
-        2'd3: prev_perm <= complete(slot_match);
-        default: ;
-      endcase
+    end else if (phase == 2'd0) begin
+      random_real <= random_match;
+      same_component <= reach;
+      used_weight <= net_weight;
+      used_nonzero <= net_nonzero;
+    end else if (phase == 2'd1) begin
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        merged_match[i] <= (take_random[i] ? random_real[i] : slot_match[i]) & used_nonzero[i];
+      end
     end
   end
 
