@@ -114,9 +114,10 @@ VARIANTS = {
     "uniform-draw": dict(draw="uniform", snapshot="raw", merge="cycle", fill="wavefront"),
     "component": dict(draw="uniform", snapshot="raw", merge="component", fill="wavefront"),
     "offer": dict(draw="uniform", snapshot="raw", merge="component", fill="offer"),
-    "wk_sched": dict(draw="uniform", snapshot="net", merge="component", fill="offer"),
-    "independent": dict(draw="independent", snapshot="net", merge="component", fill="offer"),
-    "greedy-fill": dict(draw="uniform", snapshot="net", merge="component", fill="greedy"),
+    "net": dict(draw="uniform", snapshot="net", merge="component", fill="offer"),
+    "wk_sched": dict(draw="uniform", snapshot="net", merge="live", fill="offer"),
+    "independent": dict(draw="independent", snapshot="net", merge="live", fill="offer"),
+    "greedy-fill": dict(draw="uniform", snapshot="net", merge="live", fill="greedy"),
 }
 
 
@@ -195,6 +196,9 @@ def groups(prev, random, form):
 
 def merge(prev, random, weight, form):
     """Heavier half of every group, ties to the previous matching, zero weights dropped."""
+    if form == "live":
+        prev = [j if j != NONE and weight[i][j] > 0 else NONE for i, j in enumerate(prev)]
+        random = [j if j != NONE and weight[i][j] > 0 else NONE for i, j in enumerate(random)]
     label = groups(prev, random, form)
     delta = {}
     for i in range(PORTS):

@@ -103,6 +103,14 @@ package wk_sched_ref_pkg;
     return diagonal_rank(i, j, top) < diagonal_rank(k, m, top);
   endfunction
 
+  // the previous edge of input i and the random edge of input k share an
+  // output, and both have non-zero weight
+  function automatic bit joined(input match_t prev, input match_t random, input weights_t weight,
+                                input int i, input int k);
+    if (prev[i] == NONE || random[k] == NONE || prev[i] != random[k]) return 0;
+    return weight[i][prev[i]] > 0 && weight[k][random[k]] > 0;
+  endfunction
+
   // merge by components of the union, then one offer and accept round on the
   // heaviest requests and a fill along the wrapped diagonals
   function automatic void merge_fill(input match_t prev, input match_t random,
@@ -117,8 +125,7 @@ package wk_sched_ref_pkg;
     for (int pass = 0; pass < N; pass++) begin
       for (int i = 0; i < N; i++) begin
         for (int k = 0; k < N; k++) begin
-          if ((prev[i] != NONE && prev[i] == random[k]) || (random[i] != NONE && random[i] == prev[k]))
-          begin
+          if (joined(prev, random, weight, i, k) || joined(prev, random, weight, k, i)) begin
             if (label[k] < label[i]) label[i] = label[k];
             else label[k] = label[i];
           end

@@ -29,7 +29,7 @@ module wk_sched
   logic       [NUM_PORTS-1:0][     PORT_W-1:0]               rsv_src;
   wk_need_t   [NUM_PORTS-1:0]                                rsv_need;
 
-  // weights net of the grant asserted in this cycle, read in phase 0
+  // weights net of the grant asserted in this cycle, valid in phase 0
   logic       [NUM_PORTS-1:0][  NUM_PORTS-1:0][WEIGHT_W-1:0] net_weight;
   logic       [NUM_PORTS-1:0][  NUM_PORTS-1:0]               net_nonzero;
 
@@ -38,6 +38,7 @@ module wk_sched
   logic       [NUM_PORTS-1:0][  NUM_PORTS-1:0]               merged_match;
   logic       [NUM_PORTS-1:0][  NUM_PORTS-1:0]               slot_match;
   logic       [NUM_PORTS-1:0][  NUM_PORTS-1:0]               grant_match;
+  logic       [NUM_PORTS-1:0][  NUM_PORTS-1:0]               grant_pair;
 
   // timeslot record, valid in the grant cycle
   logic       [    PERMS-1:0][  NUM_PORTS-1:0][  PORT_W-1:0] perm;
@@ -89,16 +90,8 @@ module wk_sched
 
   assign slot_weight = (phase == '0) ? match_weight : '0;
 
-  // An input applies its grant only from phase 1 on, so the weights of phase 0
-  // still count the cells that the grant moves.
-  always_comb begin
-    for (int i = 0; i < NUM_PORTS; i++) begin
-      for (int j = 0; j < NUM_PORTS; j++) begin
-        net_weight[i][j]  = weight[i][j] - WEIGHT_W'(grant_match[i][j] && |weight[i][j]);
-        net_nonzero[i][j] = |weight[i][j] && !(grant_match[i][j] && weight[i][j] == 1);
-      end
-    end
-  end
+  // revalidation moves one cell per grant
+  assign grant_pair  = '0;
 
   // permutations
   wk_sched_perm #(
@@ -128,11 +121,12 @@ module wk_sched
       .rst_n       (rst_n),
       .phase       (phase),
       .weight      (weight),
-      .net_weight  (net_weight),
-      .net_nonzero (net_nonzero),
       .grant_match (grant_match),
+      .grant_pair  (grant_pair),
       .random_match(random_match),
       .slot_match  (slot_match),
+      .net_weight  (net_weight),
+      .net_nonzero (net_nonzero),
       .used_weight (used_weight),
       .used_nonzero(used_nonzero),
       .merged_match(merged_match)
