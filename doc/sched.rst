@@ -5,9 +5,10 @@ Crossbar scheduler
 and nine outputs of the cell switch. It implements FSA-M as described in "A new
 approach for scheduling in cell-based routers" (Baklavas and Roumeliotis,
 section 3) with N = 9, I = 4 iterations and f = 1/2. The previous timeslot's
-matching is kept, a random matching is built from four permutations whose
-heaviest edges are retained, the two are merged cycle by cycle, and the rest is
-filled to a maximal matching over non-zero weights. Each matching takes two
+matching is kept, a random matching is drawn over the unmarked ports in four
+iterations from four permutations and its heaviest edges are retained, the two
+matchings are merged cycle by cycle, and the rest is filled to a maximal
+matching over non-zero weights, heavier pairs first. Each matching takes two
 timeslots (stages A and B), and a new one starts every timeslot.
 
 The weight of VOQ (i, j) is its count of cells not yet granted, as driven by
@@ -45,37 +46,42 @@ Pipeline
 
 Stage A of matching n runs in timeslot n and stage B in timeslot n + 1. The
 grants of matching n are registered at the end of B3 and asserted in phase 0
-of timeslot n + 2. Every cycle holds at most one LFSR step, one comparison or
-one carry-propagate sum of 16 bits or less, which is the budget for 384 MHz at
-the ASAP7 slow corner without a multicycle path.
+of timeslot n + 2. Every cycle holds at most one level of 10-bit comparisons
+and one carry-propagate sum of 16 bits or less, and meets 384 MHz at the ASAP7
+slow corner without a multicycle path (see Measured results).
 
 ===== ===================================================== ==========================
 Cycle Logic                                                 Registers written
 ===== ===================================================== ==========================
-A0    9:1 select of each input's edge weight under each     edge weights, non-zero
-      of the four permutations, 36 10-bit comparisons       flags, heavier-than bits,
-      per permutation                                       permutations, marks cleared
-A1    iteration 1 keep test (live mask, carry-save tree     marks, random matching
-      of 18 terms, one 15-bit add, sign)
-A2    iteration 2 keep test, and the one-hot product of     marks, random matching,
-      permutations 3 and 4 for A3                           product of 3 and 4
-A3    iteration 3 keep test, then iteration 4 live test     random matching M(t)
-      through the precomputed product (three gate levels)
-B0    stage B weights (one 10-bit decrement each),          weights, non-zero flags,
-      completion of M(t) (rank by a 4-bit count and         cycle membership, edge
-      compare), union step and three boolean squarings,     differences, copy of M(t)
-      per-input edge difference (select, 3:2, 12-bit add)
-B1    per-input cycle sum (9 terms, carry-save, one 15-bit  merged matching
-      add), sign, row select and zero-weight mask
-B2    request mask, column rotation, wavefront of nine      timeslot matching S(t),
-      diagonal steps, inverse rotation                      top diagonal
+A0    weights net of the cells granted in this cycle (one   weight snapshot, non-zero
+      10-bit subtraction each), permutations decoded to     flags, one-hot
+      one-hot rows                                          permutations, marks cleared
+A1    iteration 1: draw over the unmarked ports (ranks by   marks, retained edges,
+      4-bit prefix counts, 4-bit compare), 9:1 weight       permutation shift
+      select, 36 10-bit comparisons, carry-save tree of
+      18 terms, one 15-bit add, sign
+A2    iteration 2, as A1                                    as A1
+A3    iteration 3, as A1                                    as A1
+B0    iteration 4 draw from the marks and the fourth        stage B weights, non-zero
+      permutation left by A3, giving M(t). Adjacency of     flags, component
+      the non-zero edges of S(t-1) and M(t), three boolean  membership, edge
+      squarings. Per-input edge difference (select, 3:2,    differences, copy of M(t)
+      12-bit add)
+B1    per-input component sum (9 terms, carry-save, one     merged matching, offer
+      15-bit add), sign, row select and zero-weight mask.   and accept orders
+      Offer and accept orders of the fill (648 10-bit
+      comparisons, diagonal order on ties)
+B2    request mask, one offer and accept round over the     timeslot matching S(t),
+      prepared orders, column rotation, wavefront of nine   top diagonal
+      diagonal steps, inverse rotation
 B3    revalidation (9:1 need select, class select, 12-bit   grants, selections,
-      credit compare), matched weight (carry-save, one      reservations, record,
-      14-bit add), completion of S(t) for the next merge    completed S(t)
+      credit compare), matched weight (carry-save, one      reservations, record
+      14-bit add)
 ===== ===================================================== ==========================
 
-The random matching register is read by B0 of the previous matching in the
-same phase-0 cycle in which A0 clears it, so one register serves both stages.
+The marks, the retained edges, the snapshot and the permutation buffer are read
+by B0 of the previous matching in the same phase-0 cycle in which A0 reloads
+them, so one set of registers serves both stages.
 
 Permutations
 ------------
@@ -94,55 +100,78 @@ register that reaches all zeros.
 Retention
 ---------
 
-In iteration k, input a owns the edge (a, p_k(a)) of weight e_a taken from the
-A0 snapshot. The edge is live when its weight is non-zero and neither end is
-marked. Edge b is heavier than edge a when e_b > e_a, or when the weights are
-equal and b < a. In iterations 1 to 3 a live edge is kept when twice the
-weight of the heavier live edges is below the total weight of the live edges,
-which is the minimal heaviest set holding at least half of the live weight.
-The test is the sign of one sum per edge, in which every live heavier edge
-enters as +e_b and every other live edge, the edge itself included, as
--e_b. The negative terms are added as ~e_b with a separate +1 term, so the
-whole sum is one carry-save tree and one 15-bit add. Kept edges join M(t) and
-mark both ends. Iteration 4 keeps every edge that is still live.
+Iteration k pairs the unmarked inputs, in ascending order, with the unmarked
+outputs in the order in which they appear in permutation p_k. The r-th
+unmarked input takes the r-th unmarked output, which gives a matching drawn
+uniformly over the ports still unmarked, as step 1 of FSA asks. In iteration 1
+no port is marked and input a simply takes p_1(a). The pair of input a weighs
+e_a in the A0 snapshot and is live when e_a is non-zero. Edge b is heavier than
+edge a when e_b > e_a, or when the weights are equal and b < a. In iterations 1
+to 3 a live edge is kept when twice the weight of the heavier live edges is
+below the total weight of the live edges, which is the minimal heaviest set
+holding at least half of the live weight. The test is the sign of one sum per
+edge, in which every live heavier edge enters as +e_b and every other live
+edge, the edge itself included, as -e_b. The negative terms are added as ~e_b
+with a separate +1 term, so the whole sum is one carry-save tree and one 15-bit
+add. Kept edges join M(t) and mark both ends. Iteration 4 keeps every pair that
+is still live.
 
-Stage B weights
----------------
+Each draw depends on the marks of the iteration before, so the rank, the pair,
+the weight select, the comparisons and the sum share one cycle. Iteration 4
+needs no keep test and is drawn in B0, where it takes the place of the
+completion of M(t) that a cycle merge would need.
 
-Stage A uses the raw weights of its A0 cycle. Stage B uses the weights driven
-in its B0 cycle minus the grant asserted in that same cycle, because an input
-applies a grant only from phase 1 on. A weight that is already zero stays
-zero. These weights therefore count every grant issued before the matching,
-so a cell is never granted twice and an emptied VOQ is not matched again. For
-example, input 0 with one cell in VOQ (0,0) and one in VOQ (0,1) is served in
-two consecutive timeslots. The stage B weights are also the ones the matching
-is recorded with.
+Stage weights
+-------------
+
+Both stages use the weights driven in their phase-0 cycle minus the cells of
+the grant asserted in that same cycle, because an input applies a grant only
+from phase 1 on. The subtraction stops at zero. Stage B therefore counts every
+grant issued before its matching, so a cell is never granted twice and an
+emptied VOQ is not matched again. For example, input 0 with one cell in VOQ
+(0,0) and one in VOQ (0,1) is served in two consecutive timeslots. Stage A
+works on weights one timeslot older, net of the grants issued up to its A0
+cycle. The stage B weights are also the ones the matching is recorded with.
 
 Merge
 -----
 
 S(t-1) is the previous matching as registered in B2, before revalidation, and
-M(t) is the random matching. Both are completed to permutations by pairing
-their unmatched inputs, in ascending order, with their unmatched outputs, in
-ascending order. These completion edges weigh zero. The union of the two
-permutations falls into cycles. Input i steps to output pi(i) of M(t) and back
-through S(t-1), and three squarings of this one-step reachability matrix give
-the inputs that share a cycle with i. For each input the difference between
-its S(t-1) edge weight and its M(t) edge weight is formed in B0, and in B1 the
-differences of its cycle are summed. The M(t) half of a cycle is kept when
-that sum is negative, so ties keep S(t-1). Completion edges and edges of zero
-stage B weight are then dropped.
+M(t) is the random matching. Inputs i and k belong to one component of the
+union when the S(t-1) edge of one and the M(t) edge of the other share an
+output and both edges have a non-zero stage B weight. Because each input and
+each output carries at most one edge of either matching, a component is an
+alternating cycle or an alternating path, and a path is treated as a cycle
+closed by an edge of zero weight. Three squarings of the one-step adjacency
+give the inputs of every component. For each input the difference between its
+S(t-1) edge weight and its M(t) edge weight is formed in B0, and in B1 the
+differences of its component are summed. The M(t) half of a component is kept
+when that sum is negative, so ties keep S(t-1). Edges of zero stage B weight
+are then dropped.
+
+Completing both matchings to permutations would also give cycles, but the
+completion edges and the edges of zero weight join unrelated paths, and the
+heavier half of a joined cycle can then drop the heavier edges of one of its
+paths. An edge of zero weight is lost from either half, so it links nothing.
 
 Fill
 ----
 
 The fill requests every pair (i, j) of non-zero stage B weight whose input and
 output are both unmatched after the merge. Diagonal d holds the pairs with
-(j - i) mod 9 = d. The wavefront visits the diagonals in the order
-top, top + 1, ... (mod 9) and grants a requested pair when its input and output
-are still free. The top diagonal is 0 in the first timeslot after reset and
-advances by one every timeslot. The merged pairs together with the fill form
-S(t).
+(j - i) mod 9 = d. The top diagonal is 0 in the first timeslot after reset and
+advances by one every timeslot. Pairs are ordered by stage B weight, heavier
+first, and on equal weight by diagonal in the order top, top + 1, ... (mod 9).
+B1 compares every two pairs that share an output and every two that share an
+input and registers the result.
+
+B2 then runs one offer and accept round. Every requested output offers to its
+first requesting input in that order, and every input that receives offers
+accepts its first one. The requests whose input and output are both left free
+go to a wavefront, which visits the diagonals in the order top, top + 1, ...
+and grants a pair when its input and output are still free. The merged pairs,
+the accepted pairs and the wavefront pairs together form S(t), which is a
+maximal matching over the non-zero weights.
 
 Revalidation and reservation
 ----------------------------
@@ -182,8 +211,8 @@ Signal             Content
 Reset
 -----
 
-Reset clears the phase counter, every matching, the marks, the grants and the
-record, loads the LFSR seeds, sets the shuffle stages and the permutation
+Reset clears the phase counter, every matching, the marks, the weight
+snapshot, the fill orders, the grants and the record, loads the LFSR seeds, sets the shuffle stages and the permutation
 buffer to the identity and the top diagonal to 0. No grant is asserted before
 the second timeslot after reset. Weights driven in the first cycle after
 reset can be granted in phase 0 of that second timeslot.
@@ -196,10 +225,12 @@ checks every timeslot against a reference model of the rules above, given the
 four permutations the scheduler read. It compares the matching, its matched
 weight, the stage B weights, the grants, the crossbar selections and the
 reservations. The bound checker ``wk_sched_chk`` asserts that every
-registered matching is a partial permutation, that grants lie inside S(t),
-occur only in phase 0 and never point at a weight that was zero in the
-revalidation cycle, that selections and reservations agree with the grants,
-and that the phase counter starts at 0 and steps by one.
+registered matching is a partial permutation, that every merged pair lies in
+S(t-1) or M(t) and has a non-zero stage B weight, that S(t) holds every merged
+pair and no pair of zero weight and is maximal over the non-zero weights, that
+grants lie inside S(t), occur only in phase 0 and never point at a weight that
+was zero in the revalidation cycle, that selections and reservations agree with
+the grants, and that the phase counter starts at 0 and steps by one.
 
 ================= ==============================================================
 Test              Check
@@ -229,15 +260,27 @@ reset_mid         reset at random points under traffic
 timeslots of uniform and diagonal Bernoulli traffic at 0.9 load per input
 (diagonal sends input i to output i with probability 1/3 and to output
 (i + 1) mod 9 with probability 2/3) and records every timeslot. The check in
-``dv/model/sched_model.py`` then replays the recorded stage B weights through
-SciPy's ``linear_sum_assignment`` for the maximum matched weight of each
-timeslot, and runs a switch that serves a maximum-weight matching of its queue
-lengths on the same arrivals. Both switches decide timeslot t from the queues
+``dv/model/sched_model.py`` rebuilds the queues from the recorded arrivals and
+grants, requires the record to hold every timeslot and the recorded stage B
+weights to equal the rebuilt queues, replays those weights through SciPy's
+``linear_sum_assignment`` for the maximum matched weight of each timeslot, and
+runs a switch that serves a maximum-weight matching of its queue lengths on
+the same arrivals. Both switches decide timeslot t from the queues
 at the end of timeslot t - 1. Occupancy is the number of queued cells at the
 end of a timeslot, and the weight ratio is the matched weight summed over all
 timeslots divided by the summed maximum. The target takes about one minute of
 one core after the testbench is built, so ``make test`` runs it as well. The
 SciPy package must be installed for the check.
+
+The same script holds a model of the scheduler's algorithm with the pipeline
+delays of ``wk_sched`` (stage A on net weights one timeslot older than stage B,
+stage B on weights net of every grant) and one cell per matched pair. It
+replays named variants on the recorded arrivals next to the maximum-weight
+switch, for example ``make sched-perf SCHED_PERF_VARIANTS="planned wk_sched"``,
+with ``SCHED_PERF_VARIANT_SLOTS`` to shorten the replay. The variant
+``wk_sched`` is the algorithm of this chapter. Its figures differ from the
+testbench's only through the permutations, which the model draws from its own
+seeded generator.
 
 Measured results
 ----------------
@@ -248,32 +291,66 @@ Measured with ``make sched-perf`` (seed 1, 100,000 timeslots per pattern).
 Pattern       Peak input        Mean      MWM mean  Ratio     Weight   Targets
               occupancy (cells) occupancy occupancy           ratio
 ============= ================= ========= ========= ========= ======== ===========
-uniform       21                85.17     45.27     1.881     0.674    missed
-diagonal      46                118.45    37.53     3.156     0.795    missed
+uniform       21                78.27     45.27     1.729     0.718    missed
+diagonal      31                102.04    37.53     2.719     0.854    missed
 ============= ================= ========= ========= ========= ======== ===========
 
 The targets are a peak input occupancy of at most 512 cells, a mean occupancy
 of at most 1.5 times that of the maximum-weight-matching switch, and a weight
 ratio of at least 0.9. The first is met and the other two are missed for both
-patterns. With nine ports at 0.9 load the queues are short (about one cell per
-VOQ), so most edges of S(t-1) drop to zero weight once granted and the
-wavefront fill, which ignores weights, supplies most of each matching. The
-fill also favours diagonal d over diagonal d + 1 in eight timeslots of nine,
-which is what the diagonal pattern exposes. Note that the test reports the
-miss as a known failure while ``SCHED_PERF_KNOWN_FAIL`` is set to ``yes``.
+patterns. Note that the test reports the miss as a known failure while
+``SCHED_PERF_KNOWN_FAIL`` is set to ``yes``.
 
-Timing was estimated before placement only. Each submodule was synthesized
-with Yosys and ABC against the ASAP7 RVT slow-corner libraries at a 2,604 ps
-clock, with 100 ps of input delay, an ideal clock and no wire load, and timed
-with OpenSTA. The sign-off flows (``make synth`` and ``make pnr``) have not
-been run on the scheduler.
+The variants below were replayed by the scheduler model on the arrivals of the
+same runs, each adding one change to the one above it, except the last two.
+``planned`` is the earlier form of this scheduler, in which iterations 2 to 4
+took the edges of an independent permutation that avoided marked ports, stage A
+used raw weights, the merge completed both matchings to permutations and the
+fill was a plain wavefront. ``independent`` is ``wk_sched`` with that
+mark-independent draw, and ``greedy-fill`` is ``wk_sched`` with an ideal fill
+that takes the free pairs in order of weight, which no single cycle can do.
 
-================= ======== ============ ================================================
-Module            Cells    Worst slack  Worst path
-================= ======== ============ ================================================
-wk_sched_perm     1,816    2,063 ps     draw and swap stages
-wk_sched_iter     18,724   1,098 ps     A1 to A3 keep test
-wk_sched_merge    14,821   742 ps       B0 completion of M(t) and cycle membership
-wk_sched_fill     1,859    1,234 ps     B2 wavefront
-wk_sched_grant    4,389    1,669 ps     B3 revalidation
-================= ======== ============ ================================================
+============= ================================== ============= =============
+Variant       Change                             Uniform       Diagonal
+                                                 ratio, weight ratio, weight
+============= ================================== ============= =============
+planned       earlier form                       1.888, 0.674  3.228, 0.796
+uniform-draw  draw over the unmarked ports       1.879, 0.684  2.954, 0.815
+component     merge by components of the union   1.852, 0.691  2.752, 0.851
+offer         offer and accept round in the fill 1.807, 0.702  2.747, 0.851
+net           stage A on net weights             1.794, 0.704  2.688, 0.854
+wk_sched      components over non-zero edges     1.735, 0.717  2.680, 0.854
+independent   mark-independent draw              1.749, 0.716  3.132, 0.844
+greedy-fill   ideal heaviest-first fill          1.736, 0.718  2.680, 0.854
+============= ================================== ============= =============
+
+The misses come from the short queues. At 0.9 load the maximum-weight switch
+holds about half a cell per VOQ, so the edges of S(t-1) have just lost the cell
+that was granted, and the random matching, drawn without regard to weight,
+holds mostly edges of one cell. The merge keeps the heavier half of each
+component, but the kept edges are then fixed, and the fill can only work on the
+ports they leave. The fill is no longer the limit, because the ideal
+heaviest-first fill measures the same as the single offer round.
+Under diagonal traffic the only heavy matchings are the two diagonals, and a
+component that switches between them leaves an input and an output that no
+remaining pair can join.
+
+Timing was measured before placement only, with ``make synth
+SYNTH_TOP=wk_sched`` (the ASAP7 slow corner, a 2,604 ps clock, an ideal clock
+and no wire load). The scheduler alone maps to 76,693 cells and 9,711 um2, and
+no setup path fails. The worst paths are listed below. The two paths through
+the draw of the uniform iterations leave little margin for layout, so the
+layout of the scheduler must be timed before this figure is relied on.
+
+=============================== ============ =====================================
+Path                            Worst slack  Logic
+=============================== ============ =====================================
+A1 to A3, marks to marks        132 ps       draw over the unmarked ports, weight
+                                             select, comparisons, carry-save sum,
+                                             sign
+B0, marks to edge differences   140 ps       iteration 4 draw, weight select, one
+                                             12-bit add
+B2, merged matching to S(t)     1,254 ps     offer and accept round, wavefront
+B1, edge differences to merged  1,319 ps     component sum, sign, row select
+B3, weights and needs to grants 1,301 ps     revalidation
+=============================== ============ =====================================
