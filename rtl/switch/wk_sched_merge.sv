@@ -30,7 +30,9 @@ module wk_sched_merge
       end
     end
     return result;
-  endfunction  // cells of a grant issued after the snapshot, at most the weight itself
+  endfunction
+
+  // cells of a grant issued after the snapshot, at most the weight itself
   function automatic logic [1:0] granted(input logic [WEIGHT_W-1:0] cells, input logic first,
                                          input logic second);
     if (!first || cells == '0) return 2'd0;
@@ -40,7 +42,9 @@ module wk_sched_merge
 
   matrix_t random_real;
   matrix_t same_component;
-  logic    [NUM_PORTS-1:0][DELTA_W-1:0] delta;  // An input applies its grant only from phase 1 on, so the weights of phase 0
+  logic    [NUM_PORTS-1:0][DELTA_W-1:0] delta;
+
+  // An input applies its grant only from phase 1 on, so the weights of phase 0
   // still count the cells that the grant moves. Stage a samples them in a0.
   always_comb begin
     for (int i = 0; i < NUM_PORTS; i++) begin
