@@ -26,10 +26,10 @@ sched-perf: $(BUILD)/sched/V$(sched_TOP)
 	       > $$log 2>&1 && grep -q '^TEST PASSED' $$log; then echo "PASS sched perf_$$run"; \
 	  else echo "FAIL sched perf_$$run (log $$log)"; tail -n 15 $$log; exit 1; fi; \
 	done
-	@set +e; $(PYTHON) dv/model/sched_model.py --slots $(SCHED_PERF_SLOTS) \
-	  $(if $(SCHED_PERF_VARIANTS),--variants $(SCHED_PERF_VARIANTS)) \
+	@set +e; $(PYTHON) dv/model/sched_model.py \
+	  $(foreach run,$(SCHED_PERF_RUNS),$(BUILD)/sched/perf_$(run).txt) --slots $(SCHED_PERF_SLOTS) \
 	  $(if $(SCHED_PERF_VARIANT_SLOTS),--variant-slots $(SCHED_PERF_VARIANT_SLOTS)) \
-	  $(foreach run,$(SCHED_PERF_RUNS),$(BUILD)/sched/perf_$(run).txt) \
+	  $(if $(SCHED_PERF_VARIANTS),--variants $(SCHED_PERF_VARIANTS)) \
 	  | tee $(BUILD)/sched/perf_model.log; status=$${PIPESTATUS[0]}; set -e; \
 	if [ $$status -eq 0 ]; then echo "PASS sched-perf"; \
 	elif [ $$status -eq 3 ] && [ "$(SCHED_PERF_KNOWN_FAIL)" = yes ]; then \
