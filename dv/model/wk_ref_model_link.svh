@@ -34,7 +34,7 @@ endfunction
 // a completion from port p toward a peer must answer a request the peer sent to p
 function void peer_completion(int port, wk_tlp tlp);
   int target = bus_port(tlp.cpl_req_id() [15:8]);
-  int found = -1;
+  wk_forwarded request = null;
   wk_exp entry;
   if (target < 0 || target == port) begin
     raise(port, ERR_UNEXPECTED_CPL);
@@ -42,17 +42,39 @@ function void peer_completion(int port, wk_tlp tlp);
   end
   foreach (forwarded[port][i])
   if (forwarded[port][i].req_id == tlp.cpl_req_id() && forwarded[port][i].tag == tlp.cpl_tag() &&
-          forwarded[port][i].requester_port == target)
-    found = i;
-  if (found < 0) begin
+          forwarded[port][i].requester_port == target && !forwarded[port][i].final_taken)
+    request = forwarded[port][i];
+  if (request == null) begin
     note($sformatf("port %0d: unexpected peer %s", port, tlp.sprint()));
     raise(port, ERR_UNEXPECTED_CPL);
     return;
   end
   if (tlp.ep()) raise(port, ERR_POISONED);
   entry = new_entry(tlp, port, target, STREAM_LINK);
-  if (tlp.status() != CPL_SC || entry.data_end - entry.next_byte >= longint'(tlp.byte_count()))
-    forwarded[port].delete(found);
+  entry.forward = request;
+  entry.final_piece = tlp.status() != CPL_SC ||
+      entry.data_end - entry.next_byte >= longint'(tlp.byte_count());
+  request.completions.push_back(entry);
+
+  // the table entry stays until the final completion has left, so that a containment in between
+  // can still answer the request
+  if (entry.final_piece) request.final_taken = 1'b1;
+endfunction
+
+// a forwarded request leaves the table once its final completion is delivered
+function void completion_delivered(wk_exp entry);
+  wk_forwarded request = entry.forward;
+  int count;
+  if (request == null) return;
+  count = int'(entry.data_end - longint'(entry.tlp.lower_addr()));
+  request.bytes_left -= count;
+  request.next_byte += 64'(count);
+  if (!entry.final_piece) return;
+  foreach (forwarded[request.target_port][i])
+  if (forwarded[request.target_port][i] == request) begin
+    forwarded[request.target_port].delete(i);
+    break;
+  end
 endfunction
 
 // the ingress checks and routing of a tlp from root port p
@@ -282,23 +304,54 @@ function bit request_matches(wk_exp entry, wk_tlp tlp);
 endfunction
 
 // a ur completion for a peer request that the block answered itself
+function void check_answer(int port, wk_tlp tlp, int byte_count, logic [6:0] lower_addr, bit ro);
+  if (tlp.byte_count() != byte_count || tlp.lower_addr() != lower_addr || tlp.has_data() ||
+          tlp.ro() != ro || tlp.tc() != 3'd0)
+    error($sformatf(
+          "port %0d: %s, expected byte count %0d lower address %h ro %0d and no data",
+          port,
+          tlp.sprint(),
+          byte_count,
+          lower_addr,
+          ro
+          ));
+endfunction
+
 function bit stranded_answer(int port, wk_tlp tlp);
   if (tlp.status() != CPL_UR) return 1'b0;
   for (int target = 0; target < NUM_ROOT_PORTS; target++) begin
     if (tlp.cpl_id() != port_id(target)) continue;
+
+    // still queued toward the target: turned into a ur in the flush
     foreach (pairs[port][target][k]) begin
       wk_exp entry = pairs[port][target][k];
-      if (entry.done || entry.cls != CLS_NP || !entry.may_drop) continue;
+      if (entry.done || entry.dropped || entry.cls != CLS_NP || !entry.may_drop) continue;
       if (entry.tlp.req_id() != tlp.cpl_req_id() || entry.tlp.tag() != tlp.cpl_tag()) continue;
+      if (entry.kind == KIND_MRD)
+        check_answer(port, tlp, entry.tlp.request_bytes() == 0 ? 1 : entry.tlp.request_bytes(),
+                     7'(entry.tlp.address() + 64'(entry.tlp.first_byte_offset())), entry.tlp.ro());
+      else check_answer(port, tlp, 4, 7'h0, entry.tlp.ro());
       entry.dropped = 1'b1;
       entry.ur_answered = 1'b1;
       answered_ur++;
       return 1'b1;
     end
-    foreach (forwarded[target][i])
-    if (forwarded[target][i].requester_port == port && forwarded[target][i].req_id == tlp.cpl_req_id() &&
-            forwarded[target][i].tag == tlp.cpl_tag()) begin
+
+    // already sent to the target: answered from its forwarded-request table, and a completion
+    // that has not left by then must never leave
+    foreach (forwarded[target][i]) begin
+      wk_forwarded request = forwarded[target][i];
+      if (request.requester_port != port || request.req_id != tlp.cpl_req_id() ||
+          request.tag != tlp.cpl_tag())
+        continue;
+      check_answer(port, tlp, request.bytes_left, 7'(request.next_byte), request.ro);
+      foreach (request.completions[k])
+      if (!request.completions[k].done) begin
+        request.completions[k].dropped  = 1'b1;
+        request.completions[k].may_drop = 1'b1;
+      end
       forwarded[target].delete(i);
+      table_answers[target]++;
       answered_ur++;
       return 1'b1;
     end
@@ -312,7 +365,7 @@ function void egress(int port, wk_tlp tlp);
     foreach (pairs[src][port][k]) begin
       wk_exp entry = pairs[src][port][k];
       bit hit;
-      if (entry.done) continue;
+      if (entry.done || entry.dropped) continue;
       case (entry.kind)
         KIND_MWR: hit = write_piece(entry, tlp, port, 1'b0);
         KIND_CPL: hit = completion_piece(entry, tlp, port, 1'b0);
@@ -337,7 +390,10 @@ function void egress(int port, wk_tlp tlp);
     end
     KIND_CPL: begin
       void'(completion_piece(found, tlp, port, 1'b1));
-      if (found.next_byte >= found.data_end) retire(found, tlp.seen);
+      if (found.next_byte >= found.data_end) begin
+        retire(found, tlp.seen);
+        completion_delivered(found);
+      end
     end
     default: begin
       retire(found, tlp.seen);
@@ -361,7 +417,10 @@ function void egress(int port, wk_tlp tlp);
         entry.target_port = port;
         entry.req_id = tlp.req_id();
         entry.tag = tlp.tag();
-        entry.bytes_left = tlp.kind() == KIND_MRD ? tlp.request_bytes() : 4;
+        entry.ro = tlp.ro();
+        entry.bytes_left = tlp.kind() != KIND_MRD ? 4 :
+            tlp.request_bytes() == 0 ? 1 : tlp.request_bytes();
+        entry.next_byte = tlp.kind() != KIND_MRD ? 0 : tlp.address() + 64'(tlp.first_byte_offset());
         entry.request = found;
         forwarded[port].push_back(entry);
       end

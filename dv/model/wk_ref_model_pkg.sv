@@ -45,6 +45,7 @@ package wk_ref_model_pkg;
     int dropped_certain[NUM_ROOT_PORTS][DISCARD_CLASSES];
     int dropped_maybe[NUM_ROOT_PORTS][DISCARD_CLASSES];
     int answered_ur;
+    int table_answers[NUM_ROOT_PORTS];
     int host_checked;
     int host_discards_min;
     int host_discards_max;
@@ -282,6 +283,7 @@ package wk_ref_model_pkg;
         errors_seen[p] = '0;
         intx_wires[p] = 4'h0;
         msg_dropped[p] = 0;
+        table_answers[p] = 0;
         for (int c = 0; c < DISCARD_CLASSES; c++) begin
           dropped_certain[p][c] = 0;
           dropped_maybe[p][c]   = 0;
@@ -370,6 +372,9 @@ package wk_ref_model_pkg;
         if (entry.ambiguous) dropped_maybe[port][int'(entry.cls)]++;
         else dropped_certain[port][int'(entry.cls)]++;
       end
+
+      // the discard table does not say whether a forwarded-request table answer is counted
+      for (int p = 0; p < NUM_ROOT_PORTS; p++) dropped_maybe[p][int'(CLS_NP)] += table_answers[p];
     endfunction
 
     // end of test: every entry delivered or dropped by a reset or containment, and counted

@@ -14,6 +14,7 @@ package wk_ref_pkg;
   } stream_e;
 
   typedef class wk_host_req;
+  typedef class wk_forwarded;
 
   // one tlp the model expects at an egress port, consumed piece by piece
   class wk_exp;
@@ -51,6 +52,10 @@ package wk_ref_pkg;
     // host requests, whose tag the tracker picks
     wk_host_req host;
     bit any_tag;
+
+    // peer completions, with the forwarded request they answer
+    wk_forwarded forward;
+    bit final_piece;
 
     int pieces;
     bit done;
@@ -115,9 +120,12 @@ package wk_ref_pkg;
     int target_port;
     logic [15:0] req_id;
     logic [7:0] tag;
+    bit ro;
     int bytes_left;
     longint unsigned next_byte;
     wk_exp request;
+    wk_exp completions[$];
+    bit final_taken;
   endclass
 
 endpackage
