@@ -361,6 +361,7 @@ module wk_lp_dll
     tlp.seen = cycle;
     log_link(EV_INGRESS, port, tlp);
     port_state.tlps_sent++;
+    if (tlp.kind() == KIND_CPL && tlp.final_completion()) port_state.final_cpls_sent++;
     if (port_state.corrupt_tx > 0) begin
       bytes_t bad = tlp_packet(entry.seq, tlp.b, 1'b1, 1'b0);
       port_state.corrupt_tx--;

@@ -171,6 +171,7 @@ module wk_lp_endpoint
         case (tlp.kind())
           KIND_MWR: take_write(dev, tlp);
           KIND_MRD: begin
+            if (tlp.req_id() != 16'h0000) dev.peer_reads_taken++;
             if (dev.drop_requests);
             else if (dev.in_bar(tlp.address())) answer_read(dev, tlp);
             else begin

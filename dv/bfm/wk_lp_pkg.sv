@@ -60,6 +60,7 @@ package wk_lp_pkg;
     int nullified_received;
     int abandoned_received;
     int updates_received;
+    int final_cpls_sent;
     longint unsigned tx_bytes;
     longint unsigned tx_credit_cycles;
 
@@ -131,6 +132,7 @@ package wk_lp_pkg;
     int unexpected_cpl;
     int ur_received;
     int requests_lost;
+    int peer_reads_taken;
 
     function new(int port_number);
       port = port_number;

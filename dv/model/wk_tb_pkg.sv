@@ -16,6 +16,58 @@ package wk_tb_pkg;
   logic [3:0] intx_seen;
   logic irq_seen;
 
+  // storage upsets: every ram and tmr register of the block registers itself as a site, and a
+  // test flips one stored bit of one site at the next falling clock edge
+  typedef enum int {
+    SITE_RAM,
+    SITE_TMR
+  } site_kind_e;
+
+  string upset_site_path[$];
+  site_kind_e upset_site_kind[$];
+  int upset_site_words[$];
+  int upset_site_width[$];
+  int upset_target;
+  int upset_word;
+  int upset_bit;
+  int upset_copy;
+  int upset_hits;
+  event upset_kick;
+
+  function automatic int add_upset_site(string path, site_kind_e kind, int words, int width);
+    upset_site_path.push_back(path);
+    upset_site_kind.push_back(kind);
+    upset_site_words.push_back(words);
+    upset_site_width.push_back(width);
+    return upset_site_path.size() - 1;
+  endfunction
+
+  task automatic upset(int site, int word, int bit_index, int copy = 0);
+    upset_target = site;
+    upset_word = word;
+    upset_bit = bit_index;
+    upset_copy = copy;
+    upset_hits = 0;
+    ->upset_kick;
+    wait (upset_hits != 0);
+  endtask
+
+  // sites whose path contains every one of the given words
+  function automatic void find_sites(site_kind_e kind, string words[$], ref int sites[$]);
+    sites.delete();
+    foreach (upset_site_path[i]) begin
+      bit all = upset_site_kind[i] == kind;
+      foreach (words[w]) begin
+        bit found = 1'b0;
+        string path = upset_site_path[i];
+        for (int k = 0; k + words[w].len() <= path.len(); k++)
+        if (path.substr(k, k + words[w].len() - 1) == words[w]) found = 1'b1;
+        if (!found) all = 1'b0;
+      end
+      if (all) sites.push_back(i);
+    end
+  endfunction
+
   task automatic wait_cycles(int count);
     repeat (count) @(tick);
   endtask
@@ -244,6 +296,12 @@ package wk_tb_pkg;
       last  = 3;
       while (last > 0 && !lbe[last]) last--;
       return 4 * (length_dw() - 1) + last + 1 - first;
+    endfunction
+
+    // a completion that ends its request
+    function bit final_completion();
+      int valid = payload_bytes() - (int'(lower_addr()) & 3);
+      return status() != CPL_SC || valid >= byte_count();
     endfunction
 
     function wk_tlp copy();

@@ -330,6 +330,7 @@ module wk_rc_tb;
   end
 
   `include "wk_rc_binds.svh"
+  `include "wk_rc_upset_binds.svh"
 
   initial begin
     cycle = 0;
@@ -341,6 +342,13 @@ module wk_rc_tb;
     if (!$value$plusargs("watchdog=%d", watchdog)) watchdog = 0;
     if (!$value$plusargs("verbose=%d", verbose)) verbose = 0;
     $display("test %s", test_name);
+    if ($test$plusargs("list_sites")) begin
+      #1;
+      foreach (upset_site_path[i])
+      $display(
+          "site %0d: %s %0d x %0d", i, upset_site_path[i], upset_site_words[i], upset_site_width[i]
+      );
+    end
     wk_rc_test::run_test(test_name);
     wk_rc_test::finish_test();
   end

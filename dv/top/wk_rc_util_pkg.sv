@@ -7,7 +7,11 @@ package wk_rc_util_pkg;
 
   // block reset, link bring-up, enumeration and the end-of-test checks
   class wk_rc_util;
+    // error classes a test leaves free in the end-of-test ERR_STATUS check, by port
+    static logic [NUM_ERR-1:0] free_errors[NUM_ROOT_PORTS];
+
     static task reset_block(int cycles = 16);
+      foreach (free_errors[p]) free_errors[p] = ERR_CORRECTABLE_MASK;
       reset_request = 1'b1;
       repeat (cycles) @(tick);
       for (int p = 0; p < NUM_ROOT_PORTS; p++) begin
@@ -31,6 +35,29 @@ package wk_rc_util_pkg;
         end
         @(tick);
       end
+    endtask
+
+    // new partner credits take effect at the next flow-control initialization
+    static task retrain_partner(int port);
+      lp[port].train = 1'b0;
+      repeat (50) @(tick);
+      lp[port].train = 1'b1;
+      wait_links();
+    endtask
+
+    // requests the endpoint sends in the first cycle its link is back in DL_Active
+    static task queue_first_access(int port, int seed);
+      bytes_t data = pattern(32, seed);
+      ep[port].mem_write(host_addr(port, 'h7000), data);
+      void'(ep[port].mem_read(host_addr(port, 'h7000), 32));
+      ep[port].mem_write(bar0((port + 1) % NUM_ROOT_PORTS, 'h7000 + 64 * port), data);
+    endtask
+
+    // a cpu read in the first cycle the partner is back in DL_Active, which the block may still
+    // answer as blocked because its own DL_Active follows a few cycles later
+    static task first_cpu_access(int port);
+      while (!lp[port].dl_active) @(tick);
+      void'(cpu.start_read(bar0(port, 'h7800), 1, 4, 2'd1, 100 + port));
     endtask
 
     static task setup(int mps_code = 0);
@@ -182,6 +209,22 @@ package wk_rc_util_pkg;
       end
     endtask
 
+    // mixed traffic from every source, so that resets and faults find work in flight
+    static task start_traffic(int seed, int rounds, bit with_reads = 1'b1);
+      for (int round = 0; round < rounds; round++) begin
+        for (int p = 0; p < NUM_ROOT_PORTS; p++) begin
+          int peer = (p + 1 + (seed + round) % (NUM_ROOT_PORTS - 1)) % NUM_ROOT_PORTS;
+          bytes_t data = pattern(16 + 16 * ((seed + round + p) % 8), seed * 64 + round * 8 + p);
+          ep[p].mem_write(bar0(peer, 'h4000 + 'h100 * round + 4 * p), data);
+          ep[p].mem_write(host_addr(p, 'h400 * round), data);
+          if (with_reads) begin
+            void'(ep[p].mem_read(host_addr(p, 'h400 * round), data.size()));
+            void'(ep[p].mem_read(bar0(peer, 'h4000 + 'h100 * round + 4 * p), data.size()));
+          end
+        end
+      end
+    endtask
+
     // what is still in flight, for a test that hangs
     static function void dump_state();
       $display("state at cycle %0d", cycle);
@@ -225,6 +268,13 @@ package wk_rc_util_pkg;
     static task finish_test();
       wait_idle(20000);
       ref_model.final_check();
+
+      // discard counters and error status of every port, for a test that has passed so far
+      if (errors == 0)
+        for (int p = 0; p < NUM_ROOT_PORTS; p++) begin
+          check_discards(p);
+          check_error_status(p, free_errors[p]);
+        end
       for (int p = 0; p < NUM_ROOT_PORTS; p++) begin
         if (ep[p].unexpected_cpl != 0)
           error($sformatf("endpoint %0d got %0d unexpected completions", p, ep[p].unexpected_cpl));
