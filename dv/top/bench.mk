@@ -2,23 +2,31 @@ BENCHES += top
 top_TOP := wk_rc_tb
 top_F := dv/top/top.f
 top_TESTS := reset_first_access smoke enumerate cpu_mem cpu_cfg dma peer reset_mid_traffic \
-  link_down_mid hot_reset retrain_width link_faults timeout contain_uncorr contain_peer_table \
-  contain_host_read ordering packed_relaxation mps_change mps_split_credits continuation_credits \
-  claim_starvation credit_stall host_read_stall host_arbitration cpu_read_buffer fixed_wrap \
-  intx_msg link_util link_util_mixed random_all scrub_pass
+  link_down_mid hot_reset link_disable_mid retrain_width link_faults timeout timeout_cfg_credits \
+  timeout_departure timeout_race timer_upset_expiry contain_uncorr contain_half_xbar \
+  contain_peer_table contain_peer_sent contain_peer_released contain_peer_half contain_cpl_held \
+  contain_cpl_race peer_table_full contain_host_read ordering packed_relaxation mps_change \
+  mps_split_credits continuation_credits claim_starvation credit_stall host_read_stall \
+  host_r_stall host_arbitration host_quota cpu_read_buffer fixed_wrap intx_msg seq_wrap_replay \
+  nak_scrub_replay upset_tmr ecc_single ecc_double random_all scrub_pass
 top_SEED := 1
 # the block does not carry traffic end to end yet, so a failing test is cut after thirty seconds
 top_TIMEOUT := 30
 # every test but the reset test fails until then, each listed in the README known issues
 top_KNOWN_FAIL := smoke enumerate cpu_mem cpu_cfg dma peer reset_mid_traffic \
-  link_down_mid hot_reset retrain_width link_faults timeout contain_uncorr contain_peer_table \
-  contain_host_read ordering packed_relaxation mps_change mps_split_credits continuation_credits \
-  claim_starvation credit_stall host_read_stall host_arbitration cpu_read_buffer fixed_wrap \
-  intx_msg link_util link_util_mixed random_all scrub_pass
+  link_down_mid hot_reset link_disable_mid retrain_width link_faults timeout timeout_cfg_credits \
+  timeout_departure timeout_race timer_upset_expiry contain_uncorr contain_half_xbar \
+  contain_peer_table contain_peer_sent contain_peer_released contain_peer_half contain_cpl_held \
+  contain_cpl_race peer_table_full contain_host_read ordering packed_relaxation mps_change \
+  mps_split_credits continuation_credits claim_starvation credit_stall host_read_stall \
+  host_r_stall host_arbitration host_quota cpu_read_buffer fixed_wrap intx_msg seq_wrap_replay \
+  nak_scrub_replay upset_tmr ecc_single ecc_double random_all scrub_pass
 # these waivers cover the whole bench build, while make lint still checks the rtl without them:
 # the bench packages hold several classes each, which verilator takes for a file naming fault,
 # verilator does not follow class members through handles, so it calls them unused or undriven,
-# and the bench models update their own state with blocking assignments in clocked processes
-top_VFLAGS := -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL -Wno-UNDRIVEN -Wno-BLKSEQ
+# the bench models update their own state with blocking assignments in clocked processes,
+# and upset injection writes rtl state from the testbench
+top_VFLAGS := -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL -Wno-UNDRIVEN -Wno-BLKSEQ -Wno-MULTIDRIVEN
 
 include dv/top/latency.mk
+include dv/top/link_util.mk

@@ -3,11 +3,16 @@ package wk_rc_test_pkg;
   import wk_tb_pkg::*;
   import wk_lp_pkg::*;
   import wk_axi_pkg::*;
+  import wk_ref_pkg::*;
   import wk_ref_model_pkg::*;
   import wk_rc_util_pkg::*;
+  import wk_rc_corner_pkg::*;
+
+  // gen3 x4 link rate in bytes per core cycle
+  localparam real LINK_BYTES_PER_CYCLE = 10.256;
 
   // top-level tests, one per simulation, selected by name
-  class wk_rc_test extends wk_rc_util;
+  class wk_rc_test extends wk_rc_corner;
     // nothing is accepted in reset, and an access presented in the first cycle after it is served
     static task test_reset_first_access();
       wk_axi_txn read;
@@ -323,22 +328,6 @@ package wk_rc_test_pkg;
         error($sformatf("idle latency %0d cycles is over the target of 48", latency));
     endtask
 
-    // mixed traffic from every source, so that resets and faults find work in flight
-    static task start_traffic(int seed, int rounds, bit with_reads = 1'b1);
-      for (int round = 0; round < rounds; round++) begin
-        for (int p = 0; p < NUM_ROOT_PORTS; p++) begin
-          int peer = (p + 1 + (seed + round) % (NUM_ROOT_PORTS - 1)) % NUM_ROOT_PORTS;
-          bytes_t data = pattern(16 + 16 * ((seed + round + p) % 8), seed * 64 + round * 8 + p);
-          ep[p].mem_write(bar0(peer, 'h4000 + 'h100 * round + 4 * p), data);
-          ep[p].mem_write(host_addr(p, 'h400 * round), data);
-          if (with_reads) begin
-            void'(ep[p].mem_read(host_addr(p, 'h400 * round), data.size()));
-            void'(ep[p].mem_read(bar0(peer, 'h4000 + 'h100 * round + 4 * p), data.size()));
-          end
-        end
-      end
-    endtask
-
     // block reset with traffic everywhere, then normal work and an access in the first cycle
     static task test_reset_mid_traffic();
       wk_axi_txn read;
@@ -404,8 +393,10 @@ package wk_rc_test_pkg;
                 ));
       check_discards(port);
       ep[port].drop_requests = 1'b0;
+      queue_first_access(port, 31);
       lp[port].train = 1'b1;
-      wait_links();
+      first_cpu_access(port);
+      wait_idle(50000);
       cpu_round_trip(port, 'h1000, 64, 3);
       check_error_status(port, 24'h00_003F);
     endtask
@@ -423,8 +414,10 @@ package wk_rc_test_pkg;
       if (!link_disable_seen[port]) error("link_disable low while secondary bus reset is set");
       wait_idle(50000);
       check_discards(port);
+      queue_first_access(port, 32);
       cpu.port_write(port, 'h03C, control & ~32'h0040_0000);
-      wait_links();
+      first_cpu_access(port);
+      wait_idle(50000);
       cpu_round_trip(port, 'h800, 100, 4);
       check_error_status(port, 24'h00_003F);
     endtask
@@ -589,7 +582,9 @@ package wk_rc_test_pkg;
       cpu.port_read(port, 'h11C, status);
       if (!status[0] || status[1])
         error($sformatf("CONTAIN_STATUS %h after a second trigger", status));
+      queue_first_access(port, 33);
       release_port(port);
+      wait_idle(50000);
       cpu_round_trip(port, 'h3000, 48, 8);
       start_traffic(8, 2);
       cpu.reg_write('h080, 32'hFFFF_FFFF);
@@ -754,14 +749,12 @@ package wk_rc_test_pkg;
     // a port at mps 128 whose partner grants one header and 8 data credits takes a 512-byte write
     static task test_mps_split_credits();
       int port = 4;
+      int mark;
+      lp[port].adv_hdr[0]  = 1;
+      lp[port].adv_data[0] = 8;
       setup(2);
       cpu.port_write(port, 'h068, 32'h0000_2810);
-      lp[port].adv_hdr[0] = 1;
-      lp[port].adv_data[0] = 8;
-      lp[port].train = 1'b0;
-      repeat (50) @(tick);
-      lp[port].train = 1'b1;
-      wait_links();
+      mark = ep[port].received.size();
       ep[0].mem_write(bar0(port, 'h1000), pattern(512, 1));
       ep[7].mem_write(bar0(port, 'h2000), pattern(512, 2));
       begin
@@ -770,6 +763,26 @@ package wk_rc_test_pkg;
         cpu.write_bytes(bar0(port, 'h3000), data, 1, resp);
       end
       wait_idle(100000);
+
+      // each 512-byte write arrives as four 128-byte writes
+      for (int base = 'h1000; base <= 'h3000; base += 'h1000) begin
+        int pieces = 0;
+        for (int i = mark; i < ep[port].received.size(); i++) begin
+          wk_tlp tlp = ep[port].received[i];
+          if (tlp.kind() != KIND_MWR || tlp.address() < bar0(
+                  port, base
+              ) || tlp.address() >= bar0(
+                  port, base + 512
+              ))
+            continue;
+          pieces++;
+          if (tlp.length_dw() != 32)
+            error($sformatf("port %0d: piece %s is not 128 bytes", port, tlp.sprint()));
+        end
+        if (pieces != 4)
+          error($sformatf("the 512-byte write at %h arrived in %0d pieces", bar0(port, base), pieces
+                ));
+      end
     endtask
 
     // two inputs write the largest tlp to a partner that grants exactly one of them
@@ -892,21 +905,6 @@ package wk_rc_test_pkg;
       wait_idle(200000);
     endtask
 
-    // sixty-four 4096-byte reads with different ids, then one id that fills the read buffer
-    static task test_cpu_read_buffer();
-      wk_axi_txn txns[$];
-      setup(2);
-      for (int i = 0; i < 64; i++)
-        txns.push_back(cpu.start_read(bar2(i % 8, 'h1000 * (i / 8)), 255, 4, 2'd1, i));
-      foreach (txns[i]) cpu.wait_txn(txns[i]);
-      txns.delete();
-      for (int i = 0; i < 8; i++)
-        txns.push_back(cpu.start_read(bar2(i % 8, 'h8000), 255, 4, 2'd1, 5));
-      foreach (txns[i]) cpu.wait_txn(txns[i]);
-      for (int i = 1; i < 8; i++)
-        if (txns[i].t_resp < txns[i-1].t_resp) error("reads of one id returned out of order");
-    endtask
-
     // fixed and wrap bursts, narrow beats and strobe holes
     static task test_fixed_wrap();
       wk_axi_txn txns[$];
@@ -959,62 +957,100 @@ package wk_rc_test_pkg;
       release_port(7);
     endtask
 
-    // egress link busy fraction under full peer load: two inputs feed each even port, so its
-    // egress always holds traffic, and infinite posted credits keep credits out of the figure
-    static function int util_target(int port);
-      return ((port / 2) * 2 + 2) % NUM_ROOT_PORTS;
+    // egress link utilization under full peer load: each port writes to the next port and to the
+    // one three further on, so every egress is fed by two links. A cycle counts for port q while
+    // the block holds a tlp for it, taken as a tlp that entered the block at least the idle latency
+    // target plus its own receive time earlier, and the partners grant infinite credits.
+    static function bit holds_tlp_for(int port);
+      for (int src = 0; src < NUM_PORTS; src++)
+      foreach (ref_model.pairs[src][port][k]) begin
+        wk_exp entry = ref_model.pairs[src][port][k];
+        longint unsigned arrived;
+        if (entry.done || entry.dropped) continue;
+        arrived = entry.t_in + 48;
+        if (entry.tlp != null)
+          arrived += longint'(real'(entry.tlp.b.size() + 8) / LINK_BYTES_PER_CYCLE);
+        if (arrived <= cycle) return 1'b1;
+        break;
+      end
+      return 1'b0;
     endfunction
 
-    static task measure_link_util(int size_a, int size_b, output real worst);
-      longint unsigned bytes_start[NUM_ROOT_PORTS];
-      int window = 6000;
-      int count = 12 * 8000 / ((size_a + size_b) / 2 + 24);
-      worst = 1.0;
+    static task measure_link_util(string label, int sizes[$], int cycles);
+      longint unsigned busy_bytes[NUM_ROOT_PORTS];
+      longint unsigned held_cycles[NUM_ROOT_PORTS];
+      longint unsigned last_bytes[NUM_ROOT_PORTS];
+      int average = 0;
+      int count;
+      foreach (sizes[i]) average += sizes[i];
+      average /= sizes.size();
+      count = int'(real'(cycles) * LINK_BYTES_PER_CYCLE / real'(average + 8)) + 64;
+
+      // tlp sizes are whole tlps with a three-dword header, so the payload is 12 bytes less
       for (int p = 0; p < NUM_ROOT_PORTS; p++)
         for (int i = 0; i < count; i++) begin
-          int size = i % 2 != 0 ? size_b : size_a;
-          ep[p].mem_write(bar0(util_target(p), 'h8000 + 'h1000 * (p % 2) + (i * 64) % 'h800),
-                          pattern(size, i));
+          int target = (p + (i % 2 != 0 ? 3 : 1)) % NUM_ROOT_PORTS;
+          int size = sizes[i%sizes.size()] - 12;
+          ep[p].mem_write(bar0(target, 'h8000 + 'h1000 * (p % 4) + (i * 128) % 'h800), pattern(
+                          size, i + p));
         end
-      repeat (1500) @(tick);
-      for (int p = 0; p < NUM_ROOT_PORTS; p++) bytes_start[p] = lp[p].tx_bytes;
-      repeat (window) @(tick);
-      for (int p = 0; p < NUM_ROOT_PORTS; p += 2) begin
-        real busy = real'(lp[p].tx_bytes - bytes_start[p]) / (10.256 * real'(window));
-        if (busy < worst) worst = busy;
+      repeat (1000) @(tick);
+      for (int p = 0; p < NUM_ROOT_PORTS; p++) begin
+        busy_bytes[p]  = 0;
+        held_cycles[p] = 0;
+        last_bytes[p]  = lp[p].tx_bytes;
+      end
+      repeat (cycles - 1000) begin
+        @(tick);
+        for (int p = 0; p < NUM_ROOT_PORTS; p++) begin
+          if (holds_tlp_for(p)) begin
+            held_cycles[p]++;
+            busy_bytes[p] += lp[p].tx_bytes - last_bytes[p];
+          end
+          last_bytes[p] = lp[p].tx_bytes;
+        end
+      end
+      for (int p = 0; p < NUM_ROOT_PORTS; p++) begin
+        real busy = held_cycles[p] == 0 ? 0.0 :
+            real'(busy_bytes[p]) / (LINK_BYTES_PER_CYCLE * real'(held_cycles[p]));
+        $display("LINK_UTIL %s port %0d: busy %0.1f%% of %0d cycles with traffic (target 95%%)",
+                 label, p, 100.0 * busy, held_cycles[p]);
+        if (busy < 0.95)
+          error($sformatf("link utilization of port %0d is %0.3f with %s", p, busy, label));
       end
       wait_idle(400000);
     endtask
 
     static task util_setup();
-      for (int p = 0; p < NUM_ROOT_PORTS; p++) begin
-        lp[p].adv_hdr[0]  = 0;
-        lp[p].adv_data[0] = 0;
-      end
+      for (int p = 0; p < NUM_ROOT_PORTS; p++)
+        for (int c = 0; c < 3; c++) begin
+          lp[p].adv_hdr[c]  = 0;
+          lp[p].adv_data[c] = 0;
+        end
       setup(2);
     endtask
 
     static task test_link_util();
-      int sizes[] = '{4, 16, 32, 60, 64, 72, 128, 256, 512};
+      int sizes[] = '{16, 32, 64, 76, 128, 140, 268, 524};
       util_setup();
       foreach (sizes[i]) begin
-        real worst;
-        measure_link_util(sizes[i], sizes[i], worst);
-        $display("LINK_UTIL %0d bytes: lowest egress link busy %0.1f%% (target 95%%)", sizes[i],
-                 100.0 * worst);
-        if (worst < 0.95) error($sformatf("link utilization %0.3f at %0d bytes", worst, sizes[i]));
+        int one[$];
+        one.push_back(sizes[i]);
+        measure_link_util($sformatf("%0d-byte tlps", sizes[i]), one, 8000);
       end
     endtask
 
-    // alternating 76-byte and 16-byte writes, expected to miss until two-cell grants exist
+    // mixes that leave cells partly empty: alternating 76-byte and 16-byte tlps, alternating
+    // 20-byte and 36-byte tlps, and writes of 65 bytes, each an 80-byte tlp one beat into its
+    // second cell
     static task test_link_util_mixed();
-      real worst;
+      int mix_a[$] = '{76, 16};
+      int mix_b[$] = '{20, 36};
+      int mix_c[$] = '{77};
       util_setup();
-      measure_link_util(76, 16, worst);
-      $display("LINK_UTIL mixed 76/16 bytes: lowest egress link busy %0.1f%% (target 95%%)",
-               100.0 * worst);
-      if (worst < 0.95)
-        error($sformatf("link utilization %0.3f with mixed 76 and 16 byte writes", worst));
+      measure_link_util("alternating 76 and 16-byte tlps", mix_a, 10000);
+      measure_link_util("alternating 20 and 36-byte tlps", mix_b, 10000);
+      measure_link_util("65-byte writes", mix_c, 10000);
     endtask
 
     // every traffic kind at once with back-pressure on every channel
@@ -1060,7 +1096,8 @@ package wk_rc_test_pkg;
     // cycle budget of each test for the watchdog
     static function longint unsigned test_budget(string name);
       case (name)
-        "scrub_pass": return 1_600_000;
+        "scrub_pass", "ecc_single", "ecc_double": return 2_600_000;
+        "nak_scrub_replay": return 1_000_000;
         "link_util", "link_util_mixed", "random_all", "link_faults": return 900_000;
         "reset_mid_traffic", "ordering", "dma", "peer", "cpu_read_buffer", "host_arbitration":
         return 600_000;
@@ -1103,13 +1140,32 @@ package wk_rc_test_pkg;
         "credit_stall": test_credit_stall();
         "host_read_stall": test_host_read_stall();
         "host_arbitration": test_host_arbitration();
-        "cpu_read_buffer": test_cpu_read_buffer();
+        "cpu_read_buffer": test_cpu_read_ids();
         "fixed_wrap": test_fixed_wrap();
         "intx_msg": test_intx_msg();
         "link_util": test_link_util();
         "link_util_mixed": test_link_util_mixed();
         "random_all": test_random_all();
         "scrub_pass": test_scrub_pass();
+        "host_r_stall": test_host_r_stall();
+        "timeout_cfg_credits": test_timeout_cfg_credits();
+        "timeout_departure": test_timeout_departure();
+        "timeout_race": test_timeout_race();
+        "host_quota": test_host_quota();
+        "contain_peer_sent": test_contain_peer_sent();
+        "contain_peer_released": test_contain_peer_released();
+        "contain_peer_half": test_contain_peer_half();
+        "contain_cpl_held": test_contain_cpl_held();
+        "peer_table_full": test_peer_table_full();
+        "contain_cpl_race": test_contain_cpl_race();
+        "contain_half_xbar": test_contain_half_xbar();
+        "seq_wrap_replay": test_seq_wrap_replay();
+        "nak_scrub_replay": test_nak_scrub_replay();
+        "upset_tmr": test_upset_tmr();
+        "timer_upset_expiry": test_timer_upset_expiry();
+        "ecc_single": test_ecc_single();
+        "ecc_double": test_ecc_double();
+        "link_disable_mid": test_link_disable_mid();
         default: error($sformatf("unknown test %s", name));
       endcase
     endtask

@@ -1,0 +1,19 @@
+# egress link utilization under full peer-to-peer load, against the target of 95% on every link,
+# over a sweep of tlp sizes and three mixes that leave cells partly empty
+# set to yes while the top bench does not pass, as the README known issues say
+TOP_LINK_UTIL_KNOWN_FAIL ?= yes
+TOP_LINK_UTIL_TIMEOUT ?= 600
+
+.PHONY: link-util
+test: link-util
+
+link-util: $(BUILD)/top/V$(top_TOP)
+	@fail=0; for t in link_util link_util_mixed; do \
+	  log=$(BUILD)/top/$$t.log; \
+	  if timeout $(TOP_LINK_UTIL_TIMEOUT) $(BUILD)/top/V$(top_TOP) +test=$$t +verilator+rand+reset+2 \
+	       +verilator+seed+$(top_SEED) > $$log 2>&1 && grep -q '^TEST PASSED' $$log; then \
+	    grep '^LINK_UTIL' $$log; echo "PASS top $$t"; \
+	  elif [ "$(TOP_LINK_UTIL_KNOWN_FAIL)" = yes ]; then grep '^LINK_UTIL' $$log || true; \
+	    echo "KNOWN FAIL top $$t (listed in the README known issues, log $$log)"; \
+	  else grep '^LINK_UTIL' $$log || true; echo "FAIL top $$t (log $$log)"; tail -n 15 $$log; fail=1; fi; \
+	done; exit $$fail

@@ -1,0 +1,712 @@
+package wk_rc_corner_pkg;
+  import wk_pkg::*;
+  import wk_tb_pkg::*;
+  import wk_lp_pkg::*;
+  import wk_axi_pkg::*;
+  import wk_ref_model_pkg::*;
+  import wk_rc_util_pkg::*;
+
+  // host path, timeout, forwarded-request table, upset and reset tests
+  class wk_rc_corner extends wk_rc_util;
+    static function logic [63:0] port_ecam(int port, int offset);
+      return ECAM_BASE + {36'h0, 8'h00, 5'(port + 1), 3'd0, 12'(offset)};
+    endfunction
+
+    // a one-dword configuration write that the test does not wait for
+    static function wk_axi_txn start_cfg_write(logic [63:0] addr, logic [31:0] value, int id);
+      logic [127:0] data[$];
+      logic [ 15:0] strb[$];
+      data.push_back({4{value}});
+      strb.push_back(16'h000F << (addr[3:2] * 4));
+      return cpu.start_write({addr[63:2], 2'b00}, 0, 2, 2'd1, id, data, strb);
+    endfunction
+
+    static function wk_axi_txn start_trigger(int port);
+      return start_cfg_write(port_ecam(port, 'h118), 32'h1, 0);
+    endfunction
+
+    // the port that owns a ram, from the first index in its instance path
+    static function int site_port(string path);
+      int value = -1;
+      for (int c = 0; c < path.len(); c++) begin
+        if (path[c] == "[" && value < 0) value = 0;
+        else if (value >= 0 && path[c] >= "0" && path[c] <= "9")
+          value = 10 * value + (path[c] - "0");
+        else if (value >= 0) return value;
+      end
+      return value;
+    endfunction
+
+    static task wait_until(longint unsigned when);
+      while (cycle < when) @(tick);
+    endtask
+
+    static function int count_received(int port, kind_e kind, int from);
+      int count = 0;
+      for (int i = from; i < ep[port].received.size(); i++)
+      if (ep[port].received[i].kind() == kind) count++;
+      return count;
+    endfunction
+
+    // a cpu read stalled on R in the middle of its data holds back no dma write or msi
+    static task test_host_r_stall();
+      wk_axi_txn reads[$];
+      int writes;
+      longint unsigned start;
+      setup(2);
+      for (int p = 0; p < NUM_ROOT_PORTS; p++)
+        reads.push_back(cpu.start_read(bar2(p, 'h3000), 255, 4, 2'd1, 8 + p));
+      start = cycle;
+      while (reads[0].data.size() < 2) begin
+        if (cycle - start > 40000) begin
+          error("the first read returned no data");
+          break;
+        end
+        @(tick);
+      end
+      cpu.r_ready_pct = 0;
+      repeat (500) @(tick);
+
+      writes = mem.writes_done;
+      for (int p = 0; p < NUM_ROOT_PORTS; p++) begin
+        for (int i = 0; i < 8; i++)
+        ep[p].mem_write(host_addr(p, 'h9000 + 'h200 * i), pattern(256, 3 * p + i));
+        ep[p].mem_write(host_addr(8, 'h40 + 4 * p), pattern(4, 50 + p));
+      end
+      start = cycle;
+      while (mem.writes_done - writes < 9 * NUM_ROOT_PORTS && cycle - start < 8000) @(tick);
+      if (mem.writes_done - writes != 9 * NUM_ROOT_PORTS)
+        error($sformatf(
+              "%0d of %0d dma writes and msis completed while R was stalled",
+              mem.writes_done - writes,
+              9 * NUM_ROOT_PORTS
+              ));
+      if (reads[0].done) error("the stalled read completed while rready was low");
+      cpu.r_ready_pct = 100;
+      foreach (reads[i]) cpu.wait_txn(reads[i]);
+    endtask
+
+    // a configuration write held in the host input by a partner without non-posted credits
+    // times out there and is never carried out
+    static task hold_np_credit(int port);
+      bytes_t back;
+      logic [1:0] resp;
+      lp[port].hold_updates[1] = 1'b1;
+      cpu.read_bytes(bar0(port, 'h100), 4, 1, back, resp);
+      if (resp != 2'b00) error($sformatf("read that takes the last credit gave resp %0d", resp));
+    endtask
+
+    static task test_timeout_cfg_credits();
+      int port = 4;
+      int mark;
+      logic [31:0] discards;
+      logic [31:0] timeouts;
+      logic [31:0] value;
+      logic [31:0] original;
+      logic [1:0] resp;
+      lp[port].adv_hdr[1]  = 1;
+      lp[port].adv_data[1] = 1;
+      setup(0);
+      free_errors[port] |= NUM_ERR'(1) << ERR_CPL_TIMEOUT;
+      cpu.reg_write('h010, 32'd0);
+      cpu.reg_write('h014, 32'd300);
+      ref_model.timeout_bound_check = 1'b1;
+      ref_model.response_slack = 16;
+      ref_model.strict_discard = 1'b1;
+      cpu.reg_read('h090, discards);
+      cpu.reg_read('h094, timeouts);
+      original = ep[port].cfg[18];
+
+      hold_np_credit(port);
+      mark = ep[port].received.size();
+      cpu.cfg_write(cpu.sec_bus[port], 5'd0, 3'd0, 'h048, 4, original ^ 32'h0000_0800, resp);
+      if (resp != 2'b10)
+        error($sformatf("configuration write held for credits gave resp %0d", resp));
+      lp[port].hold_updates[1] = 1'b0;
+      wait_idle(20000);
+      if (count_received(port, KIND_CFG_WR, mark) != 0 || ep[port].cfg[18] != original)
+        error("the timed-out configuration write reached the endpoint");
+      cpu.reg_read('h090, value);
+      if (value != discards + 1)
+        error($sformatf("HOST_DISCARDS went from %0d to %0d", discards, value));
+      cpu.reg_read('h094, value);
+      if (value != timeouts + 1)
+        error($sformatf("HOST_TIMEOUTS went from %0d to %0d", timeouts, value));
+    endtask
+
+    // the credit for a held configuration write comes back around its expiry, so that in one of
+    // the trials it departs in its expiry cycle: it is carried out or counted, never both
+    static task test_timeout_departure();
+      int port = 4;
+      int limit = 300;
+      int outcomes[2] = '{0, 0};
+      lp[port].adv_hdr[1]  = 1;
+      lp[port].adv_data[1] = 1;
+      setup(0);
+      free_errors[port] |= NUM_ERR'(1) << ERR_CPL_TIMEOUT;
+      cpu.reg_write('h010, 32'd0);
+      cpu.reg_write('h014, 32'(limit));
+      ref_model.timeout_bound_check = 1'b1;
+      ref_model.response_slack = 16;
+      for (int trial = 0; trial < 32; trial++) begin
+        int offset = limit - 64 + 4 * trial;
+        int mark;
+        bit carried;
+        logic [31:0] discards;
+        logic [31:0] value;
+        wk_axi_txn write;
+        cpu.reg_read('h090, discards);
+        hold_np_credit(port);
+        mark = ep[port].received.size();
+        write = start_cfg_write(cpu.ecam(cpu.sec_bus[port], 5'd0, 3'd0, 'h048),
+                                ep[port].cfg[18] ^ 32'h0000_0001, 3);
+        while (!write.addr_done) @(tick);
+        wait_until(write.t_addr + longint'(offset));
+        lp[port].hold_updates[1] = 1'b0;
+        cpu.wait_txn(write);
+        wait_idle(20000);
+        carried = count_received(port, KIND_CFG_WR, mark) != 0;
+        cpu.reg_read('h090, value);
+        if (write.resp[0] == 2'b00 && !carried)
+          error($sformatf("trial %0d: OKAY for a write the endpoint never saw", trial));
+        if (carried && value != discards)
+          error($sformatf("trial %0d: write carried out and counted in HOST_DISCARDS", trial));
+        if (!carried && value != discards + 1)
+          error($sformatf(
+                "trial %0d: write neither carried out nor counted once (HOST_DISCARDS %0d to %0d)",
+                trial,
+                discards,
+                value
+                ));
+        outcomes[carried]++;
+      end
+      $display("departure sweep: %0d writes discarded, %0d carried out", outcomes[0], outcomes[1]);
+      if (outcomes[0] == 0 || outcomes[1] == 0)
+        error("the sweep did not straddle the expiry of the held write");
+    endtask
+
+    // completions that reach the block around the expiry of their request: exactly one
+    // response each, the completion winning a tie
+    static task test_timeout_race();
+      int port = 5;
+      int limit = 400;
+      int outcomes[2] = '{0, 0};
+      setup(0);
+      free_errors[port] |= NUM_ERR'(1) << ERR_CPL_TIMEOUT | NUM_ERR'(1) << ERR_UNEXPECTED_CPL;
+      cpu.reg_write('h010, 32'd3);
+      cpu.reg_write('h014, 32'(limit / 4));
+      ref_model.timeout_bound_check = 1'b1;
+      ref_model.response_slack = 16;
+      for (int trial = 0; trial < 48; trial++) begin
+        wk_axi_txn read;
+        ep[port].late_cpl = limit - 160 + 4 * trial;
+        read = cpu.start_read(bar0(port, 'h400 + 16 * trial), 0, 4, 2'd1, 12);
+        cpu.wait_txn(read);
+        outcomes[read.resp[0]==2'b00]++;
+        wait_idle(20000);
+      end
+      ep[port].late_cpl = 0;
+      $display("race sweep: %0d timeouts, %0d completions", outcomes[0], outcomes[1]);
+      if (outcomes[0] == 0 || outcomes[1] == 0) error("the sweep did not straddle the timeout");
+      cpu_round_trip(port, 'h900, 16, 4);
+    endtask
+
+    // sixty-four 4096-byte reads with different ids, then one id that fills the read buffer
+    static task test_cpu_read_ids();
+      wk_axi_txn txns[$];
+      longint unsigned last_handshake = 0;
+      int overlap = 0;
+      int most = 0;
+      setup(2);
+      for (int i = 0; i < NUM_TAGS; i++)
+        txns.push_back(cpu.start_read(bar2(i % 8, 'h1000 * (i / 8)), 255, 4, 2'd1, i));
+      foreach (txns[i]) cpu.wait_txn(txns[i]);
+      foreach (txns[i]) if (txns[i].t_addr > last_handshake) last_handshake = txns[i].t_addr;
+      foreach (txns[i]) if (txns[i].t_resp >= last_handshake) overlap++;
+      if (overlap != NUM_TAGS)
+        error($sformatf("%0d of %0d reads outstanding at the last AR handshake", overlap, NUM_TAGS
+              ));
+
+      // same id: an accepted read behind an older one reserves 4096 bytes of the 16 KB buffer
+      txns.delete();
+      for (int i = 0; i < 10; i++)
+        txns.push_back(cpu.start_read(bar2(i % 8, 'h8000 + 'h1000 * (i / 8)), 255, 4, 2'd1, 5));
+      foreach (txns[i]) cpu.wait_txn(txns[i]);
+      foreach (txns[i]) begin
+        int outstanding = 0;
+        for (int k = 0; k <= i; k++) if (txns[k].t_resp >= txns[i].t_addr) outstanding++;
+        if (outstanding > most) most = outstanding;
+        if (i > 0 && txns[i].t_resp < txns[i-1].t_resp)
+          error("reads of one id returned out of order");
+      end
+      $display("same-id reads: at most %0d outstanding", most);
+      if (most > 1 + 16384 / 4096)
+        error($sformatf("%0d reads of one id outstanding, over the read buffer's room", most));
+    endtask
+
+    // output 8's quotas filled by partial tlps from every input, without a deadlock
+    static task test_host_quota();
+      wk_axi_txn reads[$];
+      mem.w_ready_pct = 8;
+      setup(2);
+      set_port_msi(7, host_addr(8, 'h100), 16'h77);
+      cpu.r_ready_pct = 30;
+      for (int p = 0; p < NUM_ROOT_PORTS; p++) begin
+        for (int i = 0; i < 6; i++)
+        ep[p].mem_write(host_addr(p, 'hA000 + 'h200 * i), pattern(512, 9 * p + i));
+        for (int i = 0; i < 2; i++) void'(ep[p].mem_read(host_addr(p, 'hB000 + 'h200 * i), 512));
+        reads.push_back(cpu.start_read(bar2(p, 'h5000), 255, 4, 2'd1, 30 + p));
+      end
+      repeat (600) @(tick);
+      ref_model.expect_block_msi(7);
+      cpu.port_write(7, 'h118, 32'h1);
+      wait_contained(7, 5'h1F, 40000);
+      foreach (reads[i]) cpu.wait_txn(reads[i]);
+      wait_idle(300000);
+      mem.w_ready_pct = 100;
+      cpu.r_ready_pct = 100;
+      release_port(7);
+      cpu_round_trip(7, 'h100, 32, 7);
+    endtask
+
+    // forwarded-request table: a peer read already sent on the port's link gets one ur
+    static task check_single_answer(wk_ep_req req, string what, bit ur_only = 1'b1);
+      if (req == null) return;
+      if (!req.done || req.completions != 1 || (ur_only && req.status != CPL_UR))
+        error($sformatf(
+              "%s: done %0d status %0d completions %0d", what, req.done, req.status, req.completions
+              ));
+    endtask
+
+    static task test_contain_peer_sent();
+      int port = 1;
+      wk_ep_req reqs[$];
+      setup(0);
+      ep[port].drop_requests = 1'b1;
+      for (int i = 0; i < 4; i++) begin
+        reqs.push_back(ep[0].mem_read(bar0(port, 'h100 + 8 * i), 8));
+        reqs.push_back(ep[2].mem_read(bar2(port, 'h200 + 64 * i), 64));
+      end
+      while (ep[port].peer_reads_taken < 8) @(tick);
+      cpu.port_write(port, 'h118, 32'h1);
+      wait_contained(port, 5'h1F);
+      wait_idle(50000);
+      foreach (reqs[i]) check_single_answer(reqs[i], $sformatf("peer read %0d", i));
+      ep[port].drop_requests = 1'b0;
+      release_port(port);
+      cpu_round_trip(port, 'h200, 16, 9);
+    endtask
+
+    // a peer read released at output 1 behind long writes on a slow link, not yet sent
+    static task test_contain_peer_released();
+      int port = 1;
+      int taken;
+      wk_ep_req req;
+      lp[port].rate  = RATE_GEN1;
+      lp[port].width = WIDTH_X1;
+      setup(2);
+      ep[port].drop_requests = 1'b1;
+      for (int i = 0; i < 3; i++) ep[2].mem_write(bar0(port, 'h1000 + 'h200 * i), pattern(512, i));
+      repeat (40) @(tick);
+      req = ep[0].mem_read(bar0(port, 'h80), 16);
+      repeat (400) @(tick);
+      taken = ep[port].peer_reads_taken;
+      cpu.port_write(port, 'h118, 32'h1);
+      if (taken != 0) error("the peer read left on the link before containment");
+      wait_contained(port, 5'h1F);
+      wait_idle(50000);
+      check_single_answer(req, "peer read released at output 1");
+      ep[port].drop_requests = 1'b0;
+      release_port(port);
+      cpu_round_trip(port, 'h200, 16, 9);
+    endtask
+
+    // containment lands at a sweep of moments while a peer read and a long write cross over
+    static task test_contain_peer_half();
+      int port = 1;
+      setup(2);
+      ep[port].drop_requests = 1'b1;
+      for (int trial = 0; trial < 16; trial++) begin
+        wk_ep_req req;
+        wk_axi_txn trigger;
+        int sent = lp[0].tlps_sent;
+        ep[2].mem_write(bar0(port, 'h2000), pattern(512, trial));
+        req = ep[0].mem_read(bar0(port, 'h40 + 8 * trial), 8);
+        while (lp[0].tlps_sent == sent) @(tick);
+        repeat (3 * trial) @(tick);
+        trigger = start_trigger(port);
+        cpu.wait_txn(trigger);
+        wait_contained(port, 5'h1F);
+        wait_idle(50000);
+        check_single_answer(req, $sformatf("trial %0d peer read", trial));
+        check_discards(port);
+        release_port(port);
+      end
+      ep[port].drop_requests = 1'b0;
+      cpu_round_trip(port, 'h200, 16, 9);
+    endtask
+
+    // a completion in input 1, held by the requester's missing completion credits, when port 1
+    // is contained: its request is still answered once
+    static task test_contain_cpl_held();
+      int port = 1;
+      wk_ep_req held;
+      wk_ep_req reqs[$];
+      lp[0].adv_hdr[2]  = 2;
+      lp[0].adv_data[2] = 8;
+      setup(0);
+      lp[0].hold_updates[2] = 1'b1;
+      for (int i = 0; i < 2; i++) reqs.push_back(ep[0].mem_read(bar0(port, 'h300 + 16 * i), 16));
+      repeat (600) @(tick);
+      held = ep[0].mem_read(bar0(port, 'h380), 16);
+      repeat (600) @(tick);
+      foreach (reqs[i])
+        if (!reqs[i].done) error($sformatf("read %0d had credits and no answer", i));
+      if (held.done) error("the held completion was delivered without credits");
+      cpu.port_write(port, 'h118, 32'h1);
+      wait_contained(port, 5'h1F);
+      lp[0].hold_updates[2] = 1'b0;
+      wait_idle(50000);
+      check_single_answer(held, "read whose completion was held in input 1", 1'b0);
+      release_port(port);
+      cpu_round_trip(port, 'h200, 16, 9);
+    endtask
+
+    // a slow device fills the 16-entry table: never more than 16 reads on the link, and posted
+    // writes behind the waiting reads still get through
+    static task test_peer_table_full();
+      int port = 1;
+      int sources[] = '{0, 2, 3, 4};
+      int most = 0;
+      int writes;
+      longint unsigned start;
+      wk_ep_req reqs[$];
+      setup(0);
+      ep[port].cpl_delay = 6000;
+      foreach (sources[s])
+        for (int i = 0; i < 8; i++)
+          reqs.push_back(ep[sources[s]].mem_read(bar0(port, 'h400 * s + 4 * i), 4));
+      repeat (800) @(tick);
+      writes = ep[port].writes_received;
+      foreach (sources[s])
+        for (int i = 0; i < 4; i++)
+          ep[sources[s]].mem_write(bar2(port, 'h1000 * s + 64 * i), pattern(64, 4 * s + i));
+      start = cycle;
+      while (cycle - start < 4000) begin
+        int outstanding = ep[port].peer_reads_taken - lp[port].final_cpls_sent;
+        if (outstanding > most) most = outstanding;
+        @(tick);
+      end
+      if (ep[port].writes_received - writes != 16)
+        error($sformatf(
+              "%0d of 16 posted writes passed the reads waiting for the table",
+              ep[port].writes_received - writes
+              ));
+      if (most > 16) error($sformatf("%0d peer reads outstanding on the link, table has 16", most));
+      if (most < 16)
+        error($sformatf("only %0d peer reads reached the link, the table never filled", most));
+      ep[port].cpl_delay = 0;
+      wait_idle(200000);
+      foreach (reqs[i]) check_single_answer(reqs[i], $sformatf("table read %0d", i), 1'b0);
+    endtask
+
+    // containment at a sweep of moments around the completion of a peer read: the completion is
+    // delivered or the request answered with ur, never both
+    static task test_contain_cpl_race();
+      int port = 1;
+      int outcomes [2] = '{0, 0};
+      setup(0);
+      ep[port].cpl_delay = 200;
+      for (int trial = 0; trial < 24; trial++) begin
+        wk_ep_req req;
+        wk_axi_txn trigger;
+        int sent = lp[0].tlps_sent;
+        req = ep[0].mem_read(bar0(port, 'h600 + 8 * trial), 8);
+        while (lp[0].tlps_sent == sent) @(tick);
+        repeat (150 + 4 * trial) @(tick);
+        trigger = start_trigger(port);
+        cpu.wait_txn(trigger);
+        wait_contained(port, 5'h1F);
+        wait_idle(50000);
+        check_single_answer(req, $sformatf("trial %0d peer read", trial), 1'b0);
+        if (req.done) outcomes[req.status==CPL_SC]++;
+        release_port(port);
+      end
+      ep[port].cpl_delay = 0;
+      $display("completion race: %0d answered with ur, %0d completed", outcomes[0], outcomes[1]);
+      if (outcomes[0] == 0 || outcomes[1] == 0) error("the sweep did not straddle the completion");
+    endtask
+
+    // containment at a sweep of moments while 512-byte writes cross the switch both ways
+    static task test_contain_half_xbar();
+      int port = 5;
+      setup(2);
+      for (int trial = 0; trial < 8; trial++) begin
+        wk_axi_txn trigger;
+        for (int i = 0; i < 6; i++) begin
+          ep[2].mem_write(bar0(port, 'h1000 + 'h200 * i), pattern(512, trial * 8 + i));
+          ep[port].mem_write(bar0(2, 'h1000 + 'h200 * i), pattern(512, trial * 8 + i + 64));
+        end
+        repeat (100 + 13 * trial) @(tick);
+        trigger = start_trigger(port);
+        cpu.wait_txn(trigger);
+        wait_contained(port, 5'h1F);
+        wait_idle(50000);
+        check_discards(port);
+        release_port(port);
+      end
+      start_traffic(3, 2);
+    endtask
+
+    // the block's sequence numbers and the partner's wrap while replays run on both sides
+    static task test_seq_wrap_replay();
+      int count = 4600;
+      setup(0);
+      lp[1].ack_delay = 120;
+      for (int i = 0; i < count; i++)
+        ep[0].mem_write(bar0(1, 'h8000 + 4 * (i % 2048)), pattern(4, i));
+      while (lp[1].tlps_received < 4090) @(tick);
+      lp[1].corrupt_rx = 1;
+      while (lp[0].tlps_sent < 4093) @(tick);
+      lp[0].corrupt_tx = 1;
+      ref_model.raise(0, ERR_BAD_TLP);
+      wait_idle(200000);
+      if (lp[1].naks_sent == 0) error("port 1's partner sent no nak");
+      if (lp[0].naks_received == 0) error("the block did not nak the corrupted tlp");
+      if (lp[0].tlps_replayed == 0) error("port 0's partner replayed nothing");
+      if (lp[1].tlps_received < count) error("the writes did not all reach port 1");
+    endtask
+
+    // every replay word corrupted in one bit while naks keep the replay running, through a
+    // whole scrub pass, so that scrub write-backs land inside replays
+    static task test_nak_scrub_replay();
+      int port = 2;
+      int sites[$];
+      logic [31:0] corrected;
+      logic [31:0] uncorrectable;
+      setup(0);
+      begin
+        string words[$];
+        words.push_back($sformatf("[%0d]", port));
+        words.push_back("replay");
+        find_sites(SITE_RAM, words, sites);
+      end
+      if (sites.size() != 1) begin
+        error($sformatf("found %0d replay buffers of port %0d", sites.size(), port));
+        return;
+      end
+      ref_model.raise(port, ERR_CORR_INTERNAL);
+      cpu.reg_read('h028, corrected);
+      lp[port].corrupt_rx = 1_000_000;
+      for (int i = 0; i < 12; i++) ep[3].mem_write(bar0(port, 'h100 * i), pattern(64, i));
+      repeat (400) @(tick);
+      for (int word = 0; word < upset_site_words[sites[0]]; word++)
+        upset(sites[0], word, (word * 7) % upset_site_width[sites[0]]);
+      for (int round = 0; round < (1 << 19) / 150 + 40; round++) begin
+        lp[port].nak_storm = 1;
+        repeat (150) @(tick);
+      end
+      lp[port].corrupt_rx = 0;
+      wait_idle(50000);
+      cpu.reg_read('h02C, uncorrectable);
+      if (uncorrectable != 0)
+        error($sformatf("ECC_UNCORRECTABLE %0d after single-bit upsets", uncorrectable));
+      begin
+        logic [31:0] now;
+        cpu.reg_read('h028, now);
+        if (now - corrected < upset_site_words[sites[0]])
+          error($sformatf(
+                "ECC_CORRECTED rose by %0d for %0d corrupted words",
+                now - corrected,
+                upset_site_words[sites[0]]
+                ));
+      end
+    endtask
+
+    // tmr registers: one copy of each upset in turn, each logged once and outvoted
+    static task test_upset_tmr();
+      int sites[$];
+      logic [31:0] count;
+      setup(0);
+      begin
+        string words[$];
+        words.push_back("dut");
+        find_sites(SITE_TMR, words, sites);
+      end
+      if (sites.size() == 0) error("no tmr register found");
+      start_traffic(1, 4);
+      foreach (sites[i]) begin
+        logic [31:0] value;
+        logic [31:0] last;
+        int width = upset_site_width[sites[i]];
+        cpu.reg_write('h040, 32'hFF);
+        cpu.reg_write('h048, 32'h8000_0000);
+        cpu.reg_read('h044, count);
+        upset(sites[i], 0, (i * 5) % width, i % 3);
+        repeat (8) @(tick);
+        cpu.reg_read('h044, value);
+        if (value != count + 1)
+          error($sformatf(
+                "%s: UPSET_COUNT went from %0d to %0d", upset_site_path[sites[i]], count, value));
+        cpu.reg_read('h048, last);
+        if (!last[31]) error($sformatf("%s: UPSET_LAST not valid", upset_site_path[sites[i]]));
+        else if (last[11:8] < NUM_ROOT_PORTS) ref_model.raise(int'(last[11:8]), ERR_CORR_INTERNAL);
+        cpu.reg_read('h040, value);
+        if (value[7:0] == 0) error($sformatf("%s: UPSET_STATUS clear", upset_site_path[sites[i]]));
+        if (i % 16 == 15) start_traffic(i, 1);
+      end
+      cpu.reg_read('h080, count);
+      if (!count[18]) error("INT_STATUS UPSET not set");
+    endtask
+
+    // an upset in one copy of each time base register around the expiry of a request
+    static task test_timer_upset_expiry();
+      int port = 6;
+      int sites[$];
+      int limit = 64;
+      setup(0);
+      begin
+        string words[$];
+        words.push_back("tracker");
+        find_sites(SITE_TMR, words, sites);
+      end
+      if (sites.size() == 0) begin
+        error("no tmr register found in the completion tracker");
+        return;
+      end
+      cpu.reg_write('h010, 32'd0);
+      cpu.reg_write('h014, 32'(limit));
+      ref_model.timeout_bound_check = 1'b1;
+      ref_model.response_slack = 8;
+      free_errors[port] |= NUM_ERR'(1) << ERR_CPL_TIMEOUT;
+      ep[port].drop_requests = 1'b1;
+      foreach (sites[i]) begin
+        for (int offset = -2; offset <= 3; offset++) begin
+          wk_axi_txn read = cpu.start_read(bar0(port, 'h80), 0, 4, 2'd1, 20);
+          logic [31:0] count;
+          logic [31:0] value;
+          cpu.reg_read('h044, count);
+          while (!read.addr_done) @(tick);
+          wait_until(read.t_addr + longint'(limit + offset));
+          upset(sites[i], 0, (offset + 2) * (upset_site_width[sites[i]] - 1) / 5,
+                (i + offset + 2) % 3);
+          cpu.wait_txn(read);
+          cpu.reg_read('h044, value);
+          if (value != count + 1)
+            error($sformatf(
+                  "%s at expiry offset %0d: UPSET_COUNT went from %0d to %0d",
+                  upset_site_path[sites[i]],
+                  offset,
+                  count,
+                  value
+                  ));
+        end
+      end
+      ep[port].drop_requests = 1'b0;
+      wait_idle(20000);
+    endtask
+
+    // one word of every ram corrupted in one bit while idle: each corrected by the scrubber
+    // within 2^20 cycles; then upsets under traffic leave every tlp intact
+    static task test_ecc_single();
+      int sites[$];
+      logic [31:0] corrected;
+      logic [31:0] now;
+      setup(0);
+      begin
+        string words[$];
+        words.push_back("dut");
+        find_sites(SITE_RAM, words, sites);
+      end
+      if (sites.size() == 0) error("no ram found");
+      cpu.reg_read('h028, corrected);
+      foreach (sites[i])
+        upset(sites[i], (i * 37) % upset_site_words[sites[i]],
+              (i * 11) % upset_site_width[sites[i]]);
+      repeat (1 << 20) @(tick);
+      cpu.reg_read('h028, now);
+      if (now - corrected < sites.size())
+        error($sformatf("ECC_CORRECTED rose by %0d for %0d upsets", now - corrected, sites.size()));
+      for (int p = 0; p < NUM_ROOT_PORTS; p++) ref_model.raise(p, ERR_CORR_INTERNAL);
+
+      for (int round = 0; round < 8; round++) begin
+        start_traffic(round, 2);
+        repeat (200) @(tick);
+        foreach (sites[i])
+        if ((i + round) % 8 == 0)
+          upset(sites[i], (i * 13 + round) % upset_site_words[sites[i]], (i + round) % 64);
+      end
+      wait_idle(100000);
+      cpu.reg_read('h02C, now);
+      if (now != 0) error($sformatf("ECC_UNCORRECTABLE %0d after single-bit upsets", now));
+    endtask
+
+    // a double-bit error in each kind of ram, found by the scrubber: the owning port contained
+    // with ERR_UNCORR_INTERNAL, the host port reporting HOST_ERROR, then released cleanly
+    static task test_ecc_double();
+      string kinds[$] = '{"replay", "bank0", "bank1", "free", "link", "desc", "pool", "rdbuf"};
+      int used[NUM_PORTS];
+      int hits = 0;
+      logic [31:0] value;
+      logic [NUM_ROOT_PORTS-1:0] owners = '0;
+      setup(0);
+      foreach (used[p]) used[p] = 0;
+      foreach (kinds[k]) begin
+        int sites[$];
+        string words[$];
+        words.push_back(kinds[k]);
+        find_sites(SITE_RAM, words, sites);
+        if (sites.size() == 0) error($sformatf("no %s ram found", kinds[k]));
+
+        // one ram of the kind, in a port that no other kind has used
+        foreach (sites[i]) begin
+          int port = site_port(upset_site_path[sites[i]]);
+          if (port < 0 || used[port] != 0) continue;
+          used[port] = 1;
+          upset(sites[i], 9, 0);
+          upset(sites[i], 9, 1);
+          hits++;
+          if (port < NUM_ROOT_PORTS) begin
+            owners[port] = 1'b1;
+            ref_model.raise(port, ERR_UNCORR_INTERNAL);
+          end
+          break;
+        end
+      end
+      repeat (1 << 20) @(tick);
+      cpu.reg_read('h02C, value);
+      if (value < hits)
+        error($sformatf("ECC_UNCORRECTABLE %0d for %0d double-bit errors", value, hits));
+      cpu.reg_read('h080, value);
+      if (!value[17]) error("INT_STATUS SCRUB_UNCORRECTABLE not set");
+      if (used[HOST_PORT] != 0 && !value[16]) error("INT_STATUS HOST_ERROR not set");
+      for (int p = 0; p < NUM_ROOT_PORTS; p++)
+        if (owners[p]) begin
+          wait_contained(p, 5'(ERR_UNCORR_INTERNAL));
+          release_port(p);
+        end
+      start_traffic(2, 2);
+    endtask
+
+    // link disable set by software under traffic: no surprise down, and the first access after
+    static task test_link_disable_mid();
+      int port = 3;
+      logic [31:0] control;
+      setup(0);
+      start_traffic(4, 6);
+      repeat (250) @(tick);
+      cpu.port_read(port, 'h070, control);
+      cpu.port_write(port, 'h070, {16'h0, control[15:0]} | 32'h10);
+      repeat (20) @(tick);
+      if (!link_disable_seen[port]) error("link_disable low while Link Disable is set");
+      wait_idle(50000);
+      check_discards(port);
+      queue_first_access(port, 21);
+      cpu.port_write(port, 'h070, {16'h0, control[15:0]} & ~32'h10);
+      first_cpu_access(port);
+      wait_idle(50000);
+      cpu_round_trip(port, 'h800, 100, 4);
+    endtask
+  endclass
+
+endpackage
