@@ -82,7 +82,7 @@ Benches
      - ``wk_rc``
      - Transaction-level reference model, link partner and endpoint models,
        AXI memory and CPU models
-     - Exists, with ``make latency``
+     - Exists, with ``make latency`` and ``make link-util``
    * - partner
      - Link partner models (``wk_phy_model``, ``wk_partner_dll``, endpoint)
      - A second partner stack, a reference memory image, zlib CRC-32
@@ -791,9 +791,19 @@ joining two stacks through one physical layer model.
 Top level (top)
 ---------------
 
-Each top-level test runs the reference model and checks the three invariants,
-the discard counters against the model's count and the error registers against
-the expected errors.
+Each top-level test runs the reference model and checks the three invariants.
+At the end of a test that has passed so far, the discard counters and
+ERR_STATUS of every root port are read and compared with the model's count and
+expected errors. Correctable classes are left free unless a test expects them.
+The model keeps a forwarded peer read until its final completion has left, so a
+UR answer from the forwarded-request table is accepted only while no final
+completion was delivered, and it must carry the Byte Count, Lower Address and
+RO still expected.
+
+Stored-bit upsets reach the block through its storage wrappers only. Every
+``wk_ram_1rw`` and ``wk_tmr_reg`` of the block registers itself as an upset
+site under its instance path, and a test flips one bit of one word, or of one
+copy, at the next falling clock edge.
 
 .. list-table::
    :header-rows: 1
@@ -867,7 +877,9 @@ the expected errors.
      - MPS changes with traffic queued, ledgers back to initial when idle
      - Exists
    * - ``mps_split_credits``
-     - Port at MPS 128 with PH 1 and PD 8 receives a 512-byte peer write
+     - Port at MPS 128 whose partner advertises PH 1 and PD 8 receives
+       512-byte writes from two ports at MPS 512 and from the CPU, each
+       as exactly four 128-byte writes
      - Exists
    * - ``continuation_credits``
      - Partner advertising one largest TLP of PD, two inputs writing to it
@@ -888,31 +900,127 @@ the expected errors.
        saturate the host input
      - Exists
    * - ``cpu_read_buffer``
-     - Sixty-four 4096-byte reads with different IDs, then a same-ID burst
-       that fills the read buffer
+     - Sixty-four 4096-byte reads with different IDs all outstanding at
+       the last AR handshake, then ten 4096-byte reads of one ID,
+       returned in order and never more than five outstanding, so the 16
+       KB read buffer bounds the reserved reads
      - Exists
    * - ``fixed_wrap``
      - FIXED and WRAP reads and writes to a port
      - Exists
-   * - ``dbe_inject``
-     - A double-bit error in each SRAM kind: no corrupted TLP delivered, the
-       port contained and released cleanly
-     - Not built yet
+   * - ``ecc_double``
+     - A double-bit error in one word of each RAM kind, each in its own
+       port, found by the scrubber: ECC_UNCORRECTABLE,
+       SCRUB_UNCORRECTABLE, HOST_ERROR for the host memories, each owning
+       root port contained with ERR_UNCORR_INTERNAL, then released and
+       carrying traffic
+     - Exists
    * - ``intx_msg``
      - INTx and ERR messages from each port
      - Exists
    * - ``scrub_pass``
      - SCRUB_PASSES advances in each 2^20-cycle window under full traffic
      - Exists
-   * - ``link_util``
-     - Egress link busy fraction over a sweep of TLP sizes under full load
+   * - ``link_util`` (make target)
+     - Link bytes of each egress over the cycles in which the block holds
+       a TLP for it (entered at least 48 cycles plus its receive time
+       earlier, infinite partner credits), every port writing to two
+       others, for whole TLPs of 16 to 524 bytes, against 95% on each
+       link
      - Exists
-   * - ``link_util_mixed``
-     - Alternating 76-byte and 16-byte TLPs. Expected to miss the 95% target
-       until two-cell grants are built
+   * - ``link_util_mixed`` (make target)
+     - The same for alternating 76-byte and 16-byte TLPs, alternating
+       20-byte and 36-byte TLPs, and writes of 65 bytes. Expected to miss
+       95% until two-cell grants are built
      - Exists
    * - ``random_all``
      - Random mixed traffic on all ports with back-pressure on all channels
+     - Exists
+   * - ``link_disable_mid``
+     - Link Disable set under traffic, no surprise down error, counted
+       discards, and TLPs from the endpoint and a CPU read in the first
+       cycle the link is back
+     - Exists
+   * - ``host_r_stall``
+     - Eight 4096-byte CPU reads, R held low after the first beats: 64
+       DMA writes and 8 MSIs to host memory still complete
+     - Exists
+   * - ``host_quota``
+     - 512-byte DMA writes and reads from every port, 4096-byte CPU reads
+       with slow R, a slow W channel and a containment MSI fill output 8
+       from all nine inputs, and all of it drains
+     - Exists
+   * - ``timeout_cfg_credits``
+     - A configuration write held in the host input by a partner without
+       non-posted credits gets SLVERR, never reaches the endpoint, and
+       adds one to HOST_DISCARDS and HOST_TIMEOUTS
+     - Exists
+   * - ``timeout_departure``
+     - The held configuration write gets its credit at 32 moments around
+       its expiry: OKAY only when carried out, carried out or counted in
+       HOST_DISCARDS but never both, with both outcomes seen
+     - Exists
+   * - ``timeout_race``
+     - Completions that reach the block at 48 moments around the timeout
+       of their read: one response each, OKAY with the data or SLVERR no
+       earlier than T and within one sweep, both outcomes seen
+     - Exists
+   * - ``timer_upset_expiry``
+     - An upset in one copy of each TMR register of the completion
+       tracker at six moments around the expiry of a read: the timeout
+       within T and one sweep, one UPSET_COUNT each
+     - Exists
+   * - ``upset_tmr``
+     - An upset in one copy of every TMR register of the block in turn
+       under traffic: UPSET_COUNT up by one, UPSET_LAST valid,
+       UPSET_STATUS set, INT_STATUS UPSET, no TLP affected
+     - Exists
+   * - ``ecc_single``
+     - A single-bit error in one word of every RAM while idle, each
+       corrected by the scrubber within 2^20 cycles, then single-bit
+       errors under traffic with every TLP intact and ECC_UNCORRECTABLE
+       zero
+     - Exists
+   * - ``nak_scrub_replay``
+     - Every replay buffer word of a port corrupted in one bit while the
+       partner rejects its TLPs and Naks every 150 cycles for a scrub
+       pass: replays stay bit-identical, no uncorrectable error,
+       ECC_CORRECTED covers every word
+     - Exists
+   * - ``seq_wrap_replay``
+     - 4600 writes through one pair of ports with a Nak from each side
+       near sequence number 4095, so replays cross the wrap in both
+       directions
+     - Exists
+   * - ``contain_half_xbar``
+     - Containment at eight moments while 512-byte writes cross the
+       switch both ways, discard counters against the model at each
+     - Exists
+   * - ``contain_peer_sent``
+     - Peer reads from two ports already sent on port 1's link, answered
+       with exactly one UR each at containment
+     - Exists
+   * - ``contain_peer_released``
+     - A peer read queued at output 1 behind long writes on a Gen1 x1
+       link and not yet sent gets exactly one UR
+     - Exists
+   * - ``contain_peer_half``
+     - Containment at sixteen moments after a peer read and a 512-byte
+       write enter toward port 1, exactly one UR each
+     - Exists
+   * - ``contain_cpl_held``
+     - A completion in input 1, held by the requester's missing
+       completion credits, when port 1 is contained: its read still gets
+       exactly one answer
+     - Exists
+   * - ``contain_cpl_race``
+     - Containment at 24 moments around the completion of a peer read:
+       exactly one answer, the data or a UR, both outcomes seen
+     - Exists
+   * - ``peer_table_full``
+     - 32 peer reads from four ports to a slow device: never more than 16
+       outstanding on its link, the table does fill, and 16 posted writes
+       behind them arrive while it is full
      - Exists
 
 Cover points of the top level:
@@ -934,9 +1042,12 @@ Known issues
 ------------
 
 Failing tests, missed targets and features not yet built are kept in the known
-issues of the README. Three tests of this plan wait for features that are not
+issues of the README. Several tests of this plan wait for features that are not
 built. Two-cell grants are missing, so ``link_util_mixed`` is expected to miss
 the 95% target, and its measured figure will be recorded here when it runs.
 Splitting at the VOQ head is missing, so ``head_split`` is a known failure of
-the voq bench. The forwarded-request table is missing, so
-``contain_peer_table`` cannot pass until it is built.
+the voq bench and ``mps_split_credits`` of the top bench. The forwarded-request
+table is missing, so the ``contain_peer_*``, ``contain_cpl_*`` and
+``peer_table_full`` tests cannot pass until it is built. The departure check of
+the host input is missing, so ``timeout_cfg_credits`` and
+``timeout_departure`` wait for it.
