@@ -325,7 +325,9 @@ package wk_axi_pkg;
       end
     endtask
 
-    task enumerate(int mps_code = 0, bit bus_master = 1'b1);
+    // a full walk probes every device number as cocotbext-pcie does, a short one stops at the
+    // devices the bench places (root ports 1 to 8, device 0 behind each)
+    task enumerate(int mps_code = 0, bit bus_master = 1'b1, bit full = 1'b1);
       logic [31:0] value;
       logic [ 1:0] resp;
       next_mem  = 64'h8000_0000;
@@ -337,7 +339,7 @@ package wk_axi_pkg;
         cap_ids[p].delete();
         cap_ptrs[p].delete();
       end
-      for (int dev = 1; dev < 32; dev++) begin
+      for (int dev = 1; dev < (full ? 32 : NUM_ROOT_PORTS + 1); dev++) begin
         bit bridge;
         logic [15:0] device_id;
         logic [63:0] window_mem;
@@ -364,7 +366,7 @@ package wk_axi_pkg;
         next_pref = align_up(next_pref, 64'hF_FFFF);
         window_mem = next_mem;
         window_pref = next_pref;
-        for (int sub_dev = 0; sub_dev < 32; sub_dev++) begin
+        for (int sub_dev = 0; sub_dev < (full ? 32 : 1); sub_dev++) begin
           cfg_read(8'(sec), 5'(sub_dev), 3'd0, 'h000, 4, value);
           if (value == 32'hFFFF_FFFF) continue;
           if (sub_dev != 0) begin

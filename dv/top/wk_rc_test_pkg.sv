@@ -66,7 +66,6 @@ package wk_rc_test_pkg;
       bytes_t back;
       reset_block();
       wait_links();
-      repeat (200) @(tick);
       cpu.reg_write('h010, 32'd3);
       cpu.reg_write('h014, 32'd2000);
       cpu.port_write(0, 'h018, 32'h0001_0100);
@@ -107,7 +106,10 @@ package wk_rc_test_pkg;
     // the walk of cocotbext-pcie's root complex model, then the tables it leaves behind
     static task test_enumerate();
       logic [31:0] value;
-      setup(0);
+      reset_block();
+      wait_links();
+      cpu.enumerate(0, 1'b1, 1'b1);
+      cpu.enable_devices();
       for (int p = 0; p < NUM_ROOT_PORTS; p++) begin
         if (!cpu.port_found[p]) error($sformatf("root port %0d not found", p));
         if (!cpu.ep_found[p]) error($sformatf("endpoint behind port %0d not found", p));
@@ -352,7 +354,7 @@ package wk_rc_test_pkg;
         cpu.wait_txn(read);
         if (read.data[0][31:0] != 32'h0000_C350) error("CPL_TIMEOUT not reset by the block reset");
         wait_links();
-        cpu.enumerate(0, 1'b1);
+        cpu.enumerate(0, 1'b1, 1'b0);
         cpu.enable_devices();
         start_traffic(i + 10, 2);
         wait_idle(100000);

@@ -63,7 +63,7 @@ package wk_rc_util_pkg;
     static task setup(int mps_code = 0);
       reset_block();
       wait_links();
-      cpu.enumerate(mps_code, 1'b1);
+      cpu.enumerate(mps_code, 1'b1, 1'b0);
       cpu.enable_devices();
     endtask
 
