@@ -138,16 +138,18 @@ module wk_lp_dll
     packet.bytes = dllp_packet(word, bad);
     packet.dllp = 1'b1;
     packet.nullified = 1'b0;
+    packet.tlp = null;
     port_state.to_block.push_back(packet);
     if (may_fault && port_state.dup_dllp_pct > 0 && $urandom_range(99) < port_state.dup_dllp_pct)
       port_state.to_block.push_back(packet);
   endfunction
 
-  function automatic void send_tlp_packet(wk_lp_port port_state, bytes_t bytes);
+  function automatic void send_tlp_packet(wk_lp_port port_state, bytes_t bytes, wk_tlp tlp = null);
     packet_t packet;
     packet.bytes = bytes;
     packet.dllp = 1'b0;
     packet.nullified = 1'b0;
+    packet.tlp = tlp;
     port_state.to_block.push_back(packet);
   endfunction
 
@@ -328,7 +330,7 @@ module wk_lp_dll
     int need;
     if (replay_pos >= 0) begin
       if (replay_pos < unacked.size()) begin
-        send_tlp_packet(port_state, unacked[replay_pos].packet);
+        send_tlp_packet(port_state, unacked[replay_pos].packet, unacked[replay_pos].tlp);
         replay_pos++;
         port_state.tlps_replayed++;
         if (replay_pos >= unacked.size()) replay_pos = -1;
@@ -366,7 +368,7 @@ module wk_lp_dll
       bytes_t bad = tlp_packet(entry.seq, tlp.b, 1'b1, 1'b0);
       port_state.corrupt_tx--;
       send_tlp_packet(port_state, bad);
-    end else send_tlp_packet(port_state, entry.packet);
+    end else send_tlp_packet(port_state, entry.packet, tlp);
     return 1'b1;
   endfunction
 

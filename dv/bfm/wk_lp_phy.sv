@@ -161,6 +161,7 @@ module wk_lp_phy
           if (rx_offset >= rx_packet.bytes.size()) begin
             rx_open = 1'b0;
             if (!rx_packet.dllp) port_state.last_rx_eop_cycle = cycle + 1;
+            if (rx_packet.tlp != null) rx_packet.tlp.rx_done = cycle + 1;
           end
         end
       end

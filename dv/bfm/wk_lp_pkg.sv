@@ -6,6 +6,7 @@ package wk_lp_pkg;
     bytes_t bytes;
     bit     dllp;
     bit     nullified;
+    wk_tlp  tlp;
   } packet_t;
 
   // knobs, queues and counts of one link partner (physical and data link layer)

@@ -130,6 +130,9 @@ package wk_tb_pkg;
   class wk_tlp;
     byte unsigned b[$];
     longint unsigned seen;
+
+    // cycle its last receive beat was presented to the block, 0 before that
+    longint unsigned rx_done;
     int port;
     int serial;
 

@@ -960,19 +960,16 @@ package wk_rc_test_pkg;
     endtask
 
     // egress link utilization under full peer load: each port writes to the next port and to the
-    // one three further on, so every egress is fed by two links. A cycle counts for port q while
-    // the block holds a tlp for it, taken as a tlp that entered the block at least the idle latency
-    // target plus its own receive time earlier, and the partners grant infinite credits.
-    static function bit holds_tlp_for(int port);
-      for (int src = 0; src < NUM_PORTS; src++)
+    // one three further on, so every egress is fed by two links, and the partners grant infinite
+    // credits. A port has traffic while a tlp toward it has not finished on its link and was
+    // presented whole to the block at least 48 cycles earlier.
+    static function bit has_traffic(int port);
+      for (int src = 0; src < NUM_ROOT_PORTS; src++)
       foreach (ref_model.pairs[src][port][k]) begin
         wk_exp entry = ref_model.pairs[src][port][k];
-        longint unsigned arrived;
         if (entry.done || entry.dropped) continue;
-        arrived = entry.t_in + 48;
-        if (entry.tlp != null)
-          arrived += longint'(real'(entry.tlp.b.size() + 8) / LINK_BYTES_PER_CYCLE);
-        if (arrived <= cycle) return 1'b1;
+        if (entry.tlp != null && entry.tlp.rx_done != 0 && entry.tlp.rx_done + 48 <= cycle)
+          return 1'b1;
         break;
       end
       return 1'b0;
@@ -1005,7 +1002,7 @@ package wk_rc_test_pkg;
       repeat (cycles - 1000) begin
         @(tick);
         for (int p = 0; p < NUM_ROOT_PORTS; p++) begin
-          if (holds_tlp_for(p)) begin
+          if (has_traffic(p)) begin
             held_cycles[p]++;
             busy_bytes[p] += lp[p].tx_bytes - last_bytes[p];
           end
