@@ -63,6 +63,7 @@ module wk_lp_dll
 
   // receive side
   logic [11:0] next_rcv;
+  bytes_t first_sent[int];
   bit nak_scheduled;
   bit nak_due;
   bit ack_pending;
@@ -102,6 +103,7 @@ module wk_lp_dll
     next_seq = 12'd0;
     ackd_seq = 12'd4095;
     next_rcv = 12'd0;
+    first_sent.delete();
     unacked.delete();
     replay_pos = -1;
     replay_timer = 0;
@@ -269,21 +271,30 @@ module wk_lp_dll
       port_state.nullified_received++;
       return;
     end
+    seq = {bytes[0][3:0], bytes[1]};
+
+    // a tlp sent again before it was accepted must repeat its first transmission bit for bit
+    if (sent == lcrc) begin
+      if (!first_sent.exists(seq)) first_sent[seq] = bytes;
+      else if (first_sent[seq] != bytes)
+        error($sformatf("port %0d: sequence number %0d sent again with other bytes", port, seq));
+    end
+
     if (sent != lcrc || port_state.corrupt_rx > 0) begin
-      if (port_state.corrupt_rx > 0) port_state.corrupt_rx--;
-      else error($sformatf("port %0d: block sent a tlp with a bad lcrc", port));
+      if (sent != lcrc) error($sformatf("port %0d: block sent a tlp with a bad lcrc", port));
+      else port_state.corrupt_rx--;
       if (!nak_scheduled) begin
         nak_scheduled = 1'b1;
         nak_due = 1'b1;
       end
       return;
     end
-    seq = {bytes[0][3:0], bytes[1]};
     distance = modulo(int'(next_rcv) - int'(seq), 4096);
     if (seq == next_rcv) begin
       wk_tlp tlp = new();
       int c;
       int need;
+      first_sent.delete(seq);
       for (int i = 2; i < bytes.size() - 4; i++) tlp.b.push_back(bytes[i]);
       tlp.port = port;
       tlp.seen = cycle;

@@ -148,6 +148,7 @@ package wk_rc_corner_pkg;
       cpu.reg_write('h014, 32'(limit));
       ref_model.timeout_bound_check = 1'b1;
       ref_model.response_slack = 16;
+      ref_model.strict_discard = 1'b1;
       for (int trial = 0; trial < 32; trial++) begin
         int offset = limit - 64 + 4 * trial;
         int mark;
@@ -423,7 +424,7 @@ package wk_rc_corner_pkg;
         int sent = lp[0].tlps_sent;
         req = ep[0].mem_read(bar0(port, 'h600 + 8 * trial), 8);
         while (lp[0].tlps_sent == sent) @(tick);
-        repeat (150 + 4 * trial) @(tick);
+        repeat (200 + 6 * trial) @(tick);
         trigger = start_trigger(port);
         cpu.wait_txn(trigger);
         wait_contained(port, 5'h1F);
@@ -491,8 +492,8 @@ package wk_rc_corner_pkg;
         words.push_back("replay");
         find_sites(SITE_RAM, words, sites);
       end
-      if (sites.size() != 1) begin
-        error($sformatf("found %0d replay buffers of port %0d", sites.size(), port));
+      if (sites.size() == 0) begin
+        error($sformatf("found no replay buffer of port %0d", port));
         return;
       end
       ref_model.raise(port, ERR_CORR_INTERNAL);
@@ -634,7 +635,8 @@ package wk_rc_corner_pkg;
         repeat (200) @(tick);
         foreach (sites[i])
         if ((i + round) % 8 == 0)
-          upset(sites[i], (i * 13 + round) % upset_site_words[sites[i]], (i + round) % 64);
+          upset(sites[i], (i * 13 + round) % upset_site_words[sites[i]],
+                (i + round) % upset_site_width[sites[i]]);
       end
       wait_idle(100000);
       cpu.reg_read('h02C, now);

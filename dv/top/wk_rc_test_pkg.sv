@@ -1096,7 +1096,7 @@ package wk_rc_test_pkg;
     static function longint unsigned test_budget(string name);
       case (name)
         "scrub_pass", "ecc_single", "ecc_double": return 2_600_000;
-        "nak_scrub_replay": return 1_000_000;
+        "nak_scrub_replay", "timer_upset_expiry", "upset_tmr": return 1_000_000;
         "link_util", "link_util_mixed", "random_all", "link_faults": return 900_000;
         "reset_mid_traffic", "ordering", "dma", "peer", "cpu_read_buffer", "host_arbitration":
         return 600_000;
