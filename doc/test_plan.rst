@@ -897,7 +897,12 @@ copy, at the next falling clock edge.
      - Exists
    * - ``host_arbitration``
      - CPU requests complete within a bound while DMA read completions
-       saturate the host input
+       saturate the host input. The bound of 6000 cycles per write and read
+       round trip follows from round robin per TLP at input 8 (the CPU waits
+       for at most two TLPs of the other sources) and from one reassembly
+       pool of completions (128 cells, about 800 cycles of link time) ahead of
+       it at the port, with the rest left for the endpoint and the return
+       path
      - Exists
    * - ``cpu_read_buffer``
      - Sixty-four 4096-byte reads with different IDs all outstanding at
@@ -930,8 +935,8 @@ copy, at the next falling clock edge.
      - Exists
    * - ``link_util_mixed`` (make target)
      - The same for alternating 76-byte and 16-byte TLPs, alternating
-       20-byte and 36-byte TLPs, and writes of 65 bytes. Expected to miss
-       95% until two-cell grants are built
+       20-byte and 36-byte TLPs, and 68-byte TLPs, the smallest that take two
+       cells. Expected to miss 95% until two-cell grants are built
      - Exists
    * - ``random_all``
      - Random mixed traffic on all ports with back-pressure on all channels
@@ -1018,9 +1023,10 @@ copy, at the next falling clock edge.
        exactly one answer, the data or a UR, both outcomes seen
      - Exists
    * - ``peer_table_full``
-     - 32 peer reads from four ports to a slow device: never more than 16
-       outstanding on its link, the table does fill, and 16 posted writes
-       behind them arrive while it is full
+     - Twice as many peer reads as the forwarded-request table holds, from
+       four ports to a slow device: never more outstanding on its link than
+       the table holds, the table does fill, and 16 posted writes behind them
+       arrive while it is full
      - Exists
 
 Cover points of the top level:

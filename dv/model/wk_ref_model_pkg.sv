@@ -373,8 +373,8 @@ package wk_ref_model_pkg;
         else dropped_certain[port][int'(entry.cls)]++;
       end
 
-      // the discard table does not say whether a forwarded-request table answer is counted
-      for (int p = 0; p < NUM_ROOT_PORTS; p++) dropped_maybe[p][int'(CLS_NP)] += table_answers[p];
+      // each forwarded-request table entry answered with ur counts as a non-posted discard
+      for (int p = 0; p < NUM_ROOT_PORTS; p++) dropped_certain[p][int'(CLS_NP)] += table_answers[p];
     endfunction
 
     // end of test: every entry delivered or dropped by a reset or containment, and counted

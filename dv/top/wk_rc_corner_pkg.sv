@@ -6,6 +6,9 @@ package wk_rc_corner_pkg;
   import wk_ref_model_pkg::*;
   import wk_rc_util_pkg::*;
 
+  // entries of each root port's forwarded-request table
+  localparam int PEER_TABLE_ENTRIES = 32;
+
   // host path, timeout, forwarded-request table, upset and reset tests
   class wk_rc_corner extends wk_rc_util;
     static function logic [63:0] port_ecam(int port, int offset);
@@ -373,11 +376,12 @@ package wk_rc_corner_pkg;
       cpu_round_trip(port, 'h200, 16, 9);
     endtask
 
-    // a slow device fills the 16-entry table: never more than 16 reads on the link, and posted
-    // writes behind the waiting reads still get through
+    // a slow device fills the forwarded-request table: never more reads on the link than the
+    // table holds, and posted writes behind the waiting reads still get through
     static task test_peer_table_full();
       int port = 1;
       int sources[] = '{0, 2, 3, 4};
+      int reads = 2 * PEER_TABLE_ENTRIES / 4;
       int most = 0;
       int writes;
       longint unsigned start;
@@ -385,7 +389,7 @@ package wk_rc_corner_pkg;
       setup(0);
       ep[port].cpl_delay = 6000;
       foreach (sources[s])
-        for (int i = 0; i < 8; i++)
+        for (int i = 0; i < reads; i++)
           reqs.push_back(ep[sources[s]].mem_read(bar0(port, 'h400 * s + 4 * i), 4));
       repeat (800) @(tick);
       writes = ep[port].writes_received;
@@ -403,8 +407,11 @@ package wk_rc_corner_pkg;
               "%0d of 16 posted writes passed the reads waiting for the table",
               ep[port].writes_received - writes
               ));
-      if (most > 16) error($sformatf("%0d peer reads outstanding on the link, table has 16", most));
-      if (most < 16)
+      if (most > PEER_TABLE_ENTRIES)
+        error($sformatf(
+              "%0d peer reads outstanding on the link, the table has %0d", most, PEER_TABLE_ENTRIES
+              ));
+      if (most < PEER_TABLE_ENTRIES)
         error($sformatf("only %0d peer reads reached the link, the table never filled", most));
       ep[port].cpl_delay = 0;
       wait_idle(200000);

@@ -1040,16 +1040,15 @@ package wk_rc_test_pkg;
     endtask
 
     // mixes that leave cells partly empty: alternating 76-byte and 16-byte tlps, alternating
-    // 20-byte and 36-byte tlps, and writes of 65 bytes, each an 80-byte tlp one beat into its
-    // second cell
+    // 20-byte and 36-byte tlps, and 68-byte tlps, the smallest that take two cells
     static task test_link_util_mixed();
       int mix_a[$] = '{76, 16};
       int mix_b[$] = '{20, 36};
-      int mix_c[$] = '{77};
+      int mix_c[$] = '{68};
       util_setup();
       measure_link_util("alternating 76 and 16-byte tlps", mix_a, 10000);
       measure_link_util("alternating 20 and 36-byte tlps", mix_b, 10000);
-      measure_link_util("65-byte writes", mix_c, 10000);
+      measure_link_util("68-byte tlps", mix_c, 10000);
     endtask
 
     // every traffic kind at once with back-pressure on every channel
