@@ -417,6 +417,12 @@ function void host_completion(int port, wk_tlp tlp);
     if (tlp.byte_count() != req.bytes_left[k] || tlp.lower_addr() != (req.cfg ? 7'h0 : addr[6:0]))
       k = -1;
   end
+
+  // a completion sent after its request must have timed out finds no request
+  if (k == 0 && cycle > req.t_tag + cpl_timeout_cycles() + 64'(blk.read(
+          'h010
+      ) & 32'hFFFF) + 64'(SWEEP_MARGIN + response_slack))
+    k = -1;
   if (k < 0) begin
     note($sformatf("port %0d: unexpected %s", port, tlp.sprint()));
     raise(port, ERR_UNEXPECTED_CPL);
