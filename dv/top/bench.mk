@@ -9,6 +9,9 @@ top_TESTS := reset_first_access smoke enumerate cpu_mem cpu_cfg dma peer reset_m
   mps_split_credits continuation_credits claim_starvation credit_stall host_read_stall \
   host_r_stall host_arbitration host_quota cpu_read_buffer fixed_wrap intx_msg seq_wrap_replay \
   nak_scrub_replay upset_tmr ecc_single ecc_double random_all scrub_pass
+# ci runs the reset test, the smoke test and one test of each unit's main path
+top_CI_TESTS := reset_first_access smoke enumerate cpu_mem cpu_cfg dma peer link_faults timeout \
+  contain_uncorr ordering
 top_SEED := 1
 # the block does not carry traffic end to end yet, so a failing test is cut after thirty seconds
 top_TIMEOUT := 30

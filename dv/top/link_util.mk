@@ -4,8 +4,9 @@
 TOP_LINK_UTIL_KNOWN_FAIL ?= yes
 TOP_LINK_UTIL_TIMEOUT ?= 600
 
+# the run takes several minutes, so it belongs to the full test run rather than to ci
 .PHONY: link-util
-test: link-util
+test-full: link-util
 
 link-util: $(BUILD)/top/V$(top_TOP)
 	@fail=0; for t in link_util link_util_mixed; do \
