@@ -28,7 +28,8 @@ package wk_rc_corner_pkg;
       return start_cfg_write(port_ecam(port, 'h118), 32'h1, 0);
     endfunction
 
-    // the port that owns a ram, from the first index in its instance path
+    // the port that owns a ram, from the first index in its instance path, and the host port for
+    // the host bridge's own rams
     static function int site_port(string path);
       int value = -1;
       for (int c = 0; c < path.len(); c++) begin
@@ -37,7 +38,7 @@ package wk_rc_corner_pkg;
           value = 10 * value + (path[c] - "0");
         else if (value >= 0) return value;
       end
-      return value;
+      return value < 0 ? HOST_PORT : value;
     endfunction
 
     static task wait_until(longint unsigned when);
@@ -552,6 +553,9 @@ package wk_rc_corner_pkg;
         cpu.reg_read('h044, count);
         upset(sites[i], 0, (i * 5) % width, i % 3);
         repeat (8) @(tick);
+        if (link_disable_seen != '0)
+          error($sformatf(
+                "%s: an upset disabled link %b", upset_site_path[sites[i]], link_disable_seen));
         cpu.reg_read('h044, value);
         if (value != count + 1)
           error($sformatf(
@@ -653,33 +657,43 @@ package wk_rc_corner_pkg;
     // a double-bit error in each kind of ram, found by the scrubber: the owning port contained
     // with ERR_UNCORR_INTERNAL, the host port reporting HOST_ERROR, then released cleanly
     static task test_ecc_double();
-      string kinds[$] = '{"replay", "bank0", "bank1", "free", "link", "desc", "pool", "rdbuf"};
-      int used[NUM_PORTS];
+      string kinds[] = '{
+          "u_replay",
+          "g_bank",
+          "u_free",
+          "u_link",
+          "u_desc",
+          "u_bank0",
+          "u_bank1",
+          "u_rdbuf",
+          "g_bank",
+          "u_bank0"
+      };
+      int owners[] = '{0, 1, 2, 3, 4, 5, 6, HOST_PORT, HOST_PORT, HOST_PORT};
       int hits = 0;
       logic [31:0] value;
-      logic [NUM_ROOT_PORTS-1:0] owners = '0;
+      logic [NUM_ROOT_PORTS-1:0] contained = '0;
       setup(0);
-      foreach (used[p]) used[p] = 0;
       foreach (kinds[k]) begin
         int sites[$];
-        string words[$];
-        words.push_back(kinds[k]);
-        find_sites(SITE_RAM, words, sites);
-        if (sites.size() == 0) error($sformatf("no %s ram found", kinds[k]));
-
-        // one ram of the kind, in a port that no other kind has used
-        foreach (sites[i]) begin
-          int port = site_port(upset_site_path[sites[i]]);
-          if (port < 0 || used[port] != 0) continue;
-          used[port] = 1;
-          upset(sites[i], 9, 0);
-          upset(sites[i], 9, 1);
-          hits++;
-          if (port < NUM_ROOT_PORTS) begin
-            owners[port] = 1'b1;
-            ref_model.raise(port, ERR_UNCORR_INTERNAL);
-          end
-          break;
+        int chosen = -1;
+        begin
+          string words[$];
+          words.push_back(kinds[k]);
+          find_sites(SITE_RAM, words, sites);
+        end
+        foreach (sites[i])
+        if (chosen < 0 && site_port(upset_site_path[sites[i]]) == owners[k]) chosen = sites[i];
+        if (chosen < 0) begin
+          error($sformatf("no %s ram of port %0d found", kinds[k], owners[k]));
+          continue;
+        end
+        upset(chosen, 9, 0);
+        upset(chosen, 9, 1);
+        hits++;
+        if (owners[k] < NUM_ROOT_PORTS) begin
+          contained[owners[k]] = 1'b1;
+          ref_model.raise(owners[k], ERR_UNCORR_INTERNAL);
         end
       end
       repeat (1 << 20) @(tick);
@@ -688,9 +702,9 @@ package wk_rc_corner_pkg;
         error($sformatf("ECC_UNCORRECTABLE %0d for %0d double-bit errors", value, hits));
       cpu.reg_read('h080, value);
       if (!value[17]) error("INT_STATUS SCRUB_UNCORRECTABLE not set");
-      if (used[HOST_PORT] != 0 && !value[16]) error("INT_STATUS HOST_ERROR not set");
+      if (!value[16]) error("INT_STATUS HOST_ERROR not set");
       for (int p = 0; p < NUM_ROOT_PORTS; p++)
-        if (owners[p]) begin
+        if (contained[p]) begin
           wait_contained(p, 5'(ERR_UNCORR_INTERNAL));
           release_port(p);
         end
