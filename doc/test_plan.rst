@@ -924,7 +924,8 @@ copy, at the next falling clock edge.
      - INTx and ERR messages from each port
      - Exists
    * - ``scrub_pass``
-     - SCRUB_PASSES advances in each 2^20-cycle window under full traffic
+     - SCRUB_PASSES, read every 4096 cycles under traffic, advances twice
+       and never goes 2^20 cycles without advancing
      - Exists
    * - ``link_util`` (make target)
      - Link bytes of each egress over the cycles in which the block holds
@@ -961,19 +962,19 @@ copy, at the next falling clock edge.
        adds one to HOST_DISCARDS and HOST_TIMEOUTS
      - Exists
    * - ``timeout_departure``
-     - The held configuration write gets its credit at 32 moments around
+     - The held configuration write gets its credit at 24 moments around
        its expiry: OKAY only when carried out, carried out or counted in
        HOST_DISCARDS but never both, with both outcomes seen
      - Exists
    * - ``timeout_race``
-     - Completions that reach the block at 48 moments around the timeout
+     - Completions that reach the block at 32 moments around the timeout
        of their read: one response each, OKAY with the data or SLVERR no
        earlier than T and within one sweep, both outcomes seen
      - Exists
    * - ``timer_upset_expiry``
-     - An upset in one copy of each TMR register of the completion
-       tracker at six moments around the expiry of a read: the timeout
-       within T and one sweep, one UPSET_COUNT each
+     - An upset in one copy of each time base and sweep register of the
+       completion tracker at six moments around the expiry of a read: the
+       timeout within T and one sweep, one UPSET_COUNT each
      - Exists
    * - ``upset_tmr``
      - An upset in one copy of every TMR register of the block in turn
@@ -1010,7 +1011,7 @@ copy, at the next falling clock edge.
        link and not yet sent gets exactly one UR
      - Exists
    * - ``contain_peer_half``
-     - Containment at sixteen moments after a peer read and a 512-byte
+     - Containment at eight moments after a peer read and a 512-byte
        write enter toward port 1, exactly one UR each
      - Exists
    * - ``contain_cpl_held``
@@ -1019,7 +1020,7 @@ copy, at the next falling clock edge.
        exactly one answer
      - Exists
    * - ``contain_cpl_race``
-     - Containment at 24 moments around the completion of a peer read:
+     - Containment at twelve moments around the completion of a peer read:
        exactly one answer, the data or a UR, both outcomes seen
      - Exists
    * - ``peer_table_full``

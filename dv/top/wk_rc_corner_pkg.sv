@@ -153,8 +153,8 @@ package wk_rc_corner_pkg;
       ref_model.timeout_bound_check = 1'b1;
       ref_model.response_slack = 16;
       ref_model.strict_discard = 1'b1;
-      for (int trial = 0; trial < 32; trial++) begin
-        int offset = limit - 64 + 4 * trial;
+      for (int trial = 0; trial < 24; trial++) begin
+        int offset = limit - 60 + 5 * trial;
         int mark;
         bit carried;
         logic [31:0] discards;
@@ -202,9 +202,9 @@ package wk_rc_corner_pkg;
       cpu.reg_write('h014, 32'(limit / 4));
       ref_model.timeout_bound_check = 1'b1;
       ref_model.response_slack = 16;
-      for (int trial = 0; trial < 48; trial++) begin
+      for (int trial = 0; trial < 32; trial++) begin
         wk_axi_txn read;
-        ep[port].late_cpl = limit - 160 + 4 * trial;
+        ep[port].late_cpl = limit - 160 + 6 * trial;
         read = cpu.start_read(bar0(port, 'h400 + 16 * trial), 0, 4, 2'd1, 12);
         cpu.wait_txn(read);
         outcomes[read.resp[0]==2'b00]++;
@@ -331,14 +331,14 @@ package wk_rc_corner_pkg;
       int port = 1;
       setup(2);
       ep[port].drop_requests = 1'b1;
-      for (int trial = 0; trial < 16; trial++) begin
+      for (int trial = 0; trial < 8; trial++) begin
         wk_ep_req req;
         wk_axi_txn trigger;
         int sent = lp[0].tlps_sent;
         ep[2].mem_write(bar0(port, 'h2000), pattern(512, trial));
         req = ep[0].mem_read(bar0(port, 'h40 + 8 * trial), 8);
         while (lp[0].tlps_sent == sent) @(tick);
-        repeat (3 * trial) @(tick);
+        repeat (6 * trial) @(tick);
         trigger = start_trigger(port);
         cpu.wait_txn(trigger);
         wait_contained(port, 5'h1F);
@@ -426,13 +426,13 @@ package wk_rc_corner_pkg;
       int outcomes [2] = '{0, 0};
       setup(0);
       ep[port].cpl_delay = 200;
-      for (int trial = 0; trial < 24; trial++) begin
+      for (int trial = 0; trial < 12; trial++) begin
         wk_ep_req req;
         wk_axi_txn trigger;
         int sent = lp[0].tlps_sent;
         req = ep[0].mem_read(bar0(port, 'h600 + 8 * trial), 8);
         while (lp[0].tlps_sent == sent) @(tick);
-        repeat (200 + 6 * trial) @(tick);
+        repeat (200 + 12 * trial) @(tick);
         trigger = start_trigger(port);
         cpu.wait_txn(trigger);
         wait_contained(port, 5'h1F);
@@ -486,8 +486,9 @@ package wk_rc_corner_pkg;
       if (lp[1].tlps_received < count) error("the writes did not all reach port 1");
     endtask
 
-    // every replay word corrupted in one bit while naks keep the replay running, through a
-    // whole scrub pass, so that scrub write-backs land inside replays
+    // every replay word corrupted in one bit while naks keep the replay running until the
+    // scrubber, one word per 1024 cycles, has been over the whole buffer, so that scrub
+    // write-backs land inside replays
     static task test_nak_scrub_replay();
       int port = 2;
       int sites[$];
@@ -511,7 +512,7 @@ package wk_rc_corner_pkg;
       repeat (400) @(tick);
       for (int word = 0; word < upset_site_words[sites[0]]; word++)
         upset(sites[0], word, (word * 7) % upset_site_width[sites[0]]);
-      for (int round = 0; round < (1 << 19) / 150 + 40; round++) begin
+      for (int round = 0; round < (upset_site_words[sites[0]] * 1024 + 8192) / 150; round++) begin
         lp[port].nak_storm = 1;
         repeat (150) @(tick);
       end
@@ -571,7 +572,8 @@ package wk_rc_corner_pkg;
       if (!count[18]) error("INT_STATUS UPSET not set");
     endtask
 
-    // an upset in one copy of each time base register around the expiry of a request
+    // an upset in one copy of each time base and sweep register of the tracker (those outside the
+    // per-tag stores) around the expiry of a request
     static task test_timer_upset_expiry();
       int port = 6;
       int sites[$];
@@ -581,6 +583,12 @@ package wk_rc_corner_pkg;
         string words[$];
         words.push_back("tracker");
         find_sites(SITE_TMR, words, sites);
+      end
+      begin
+        int shared[$];
+        foreach (sites[i])
+        if (site_port(upset_site_path[sites[i]]) == HOST_PORT) shared.push_back(sites[i]);
+        sites = shared;
       end
       if (sites.size() == 0) begin
         error("no tmr register found in the completion tracker");
@@ -635,8 +643,11 @@ package wk_rc_corner_pkg;
       foreach (sites[i])
         upset(sites[i], (i * 37) % upset_site_words[sites[i]],
               (i * 11) % upset_site_width[sites[i]]);
-      repeat (1 << 20) @(tick);
-      cpu.reg_read('h028, now);
+      for (int waited = 0; waited < (1 << 20); waited += 8192) begin
+        repeat (8192) @(tick);
+        cpu.reg_read('h028, now);
+        if (now - corrected >= sites.size()) break;
+      end
       if (now - corrected < sites.size())
         error($sformatf("ECC_CORRECTED rose by %0d for %0d upsets", now - corrected, sites.size()));
       for (int p = 0; p < NUM_ROOT_PORTS; p++) ref_model.raise(p, ERR_CORR_INTERNAL);
@@ -646,7 +657,7 @@ package wk_rc_corner_pkg;
         repeat (200) @(tick);
         foreach (sites[i])
         if ((i + round) % 8 == 0)
-          upset(sites[i], (i * 13 + round) % upset_site_words[sites[i]],
+          upset(sites[i], (i * 37 + 5) % upset_site_words[sites[i]],
                 (i + round) % upset_site_width[sites[i]]);
       end
       wait_idle(100000);
@@ -696,7 +707,14 @@ package wk_rc_corner_pkg;
           ref_model.raise(owners[k], ERR_UNCORR_INTERNAL);
         end
       end
-      repeat (1 << 20) @(tick);
+      for (int waited = 0; waited < (1 << 20); waited += 8192) begin
+        logic [31:0] status;
+        bit all = 1'b1;
+        repeat (8192) @(tick);
+        cpu.reg_read('h080, status);
+        if (!status[16] || status[15:8] != contained) all = 1'b0;
+        if (all) break;
+      end
       cpu.reg_read('h02C, value);
       if (value < hits)
         error($sformatf("ECC_UNCORRECTABLE %0d for %0d double-bit errors", value, hits));

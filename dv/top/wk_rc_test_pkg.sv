@@ -1077,18 +1077,30 @@ package wk_rc_test_pkg;
     endtask
 
     // scrub passes advance under traffic
+    // SCRUB_PASSES is read every 4096 cycles under traffic until it has advanced twice, so one
+    // whole pass is seen, and no gap between advances may reach 2^20 cycles
     static task test_scrub_pass();
-      logic [31:0] first;
-      logic [31:0] last;
+      logic [31:0] passes;
+      logic [31:0] value;
+      longint unsigned last_change;
+      int advances = 0;
       setup(0);
-      cpu.reg_read('h024, first);
-      for (int block = 0; block < 8; block++) begin
-        start_traffic(block, 2, 1'b0);
-        repeat (1 << 17) @(tick);
+      cpu.reg_read('h024, passes);
+      last_change = cycle;
+      while (advances < 2) begin
+        start_traffic(advances + int'(cycle >> 12), 1, 1'b0);
+        repeat (4096) @(tick);
+        cpu.reg_read('h024, value);
+        if (value != passes) begin
+          $display("SCRUB_PASSES advanced to %0d after %0d cycles", value, cycle - last_change);
+          advances++;
+          passes = value;
+          last_change = cycle;
+        end else if (cycle - last_change >= (1 << 20)) begin
+          error("SCRUB_PASSES did not advance in 2^20 cycles under traffic");
+          break;
+        end
       end
-      cpu.reg_read('h024, last);
-      $display("SCRUB_PASSES went from %0d to %0d in 2^20 cycles", first, last);
-      if (last == first) error("SCRUB_PASSES did not advance in 2^20 cycles under traffic");
     endtask
 
     // cycle budget of each test for the watchdog
