@@ -438,6 +438,12 @@ function void host_completion(int port, wk_tlp tlp);
     req.failed   = 1'b1;
     return;
   end
+
+  // a configuration write ends with its successful completion, which carries no data
+  if (req.write) begin
+    req.ended[k] = 1'b1;
+    return;
+  end
   lead  = req.cfg ? 0 : int'(tlp.lower_addr()) & 3;
   valid = tlp.payload_bytes() - lead;
   if (valid > tlp.byte_count()) valid = tlp.byte_count();
