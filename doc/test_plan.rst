@@ -989,9 +989,10 @@ copy, at the next falling clock edge.
      - Exists
    * - ``nak_scrub_replay``
      - Every replay buffer word of a port corrupted in one bit while the
-       partner rejects its TLPs and Naks every 150 cycles for a scrub
-       pass: replays stay bit-identical, no uncorrectable error,
-       ECC_CORRECTED covers every word
+       partner rejects its TLPs and Naks every 150 cycles, until the
+       scrubber has been over the whole buffer (one word per 1024 cycles):
+       replays stay bit-identical, no uncorrectable error, ECC_CORRECTED
+       covers every word
      - Exists
    * - ``seq_wrap_replay``
      - 4600 writes through one pair of ports with a Nak from each side
@@ -1057,4 +1058,6 @@ the voq bench and ``mps_split_credits`` of the top bench. The forwarded-request
 table is missing, so the ``contain_peer_*``, ``contain_cpl_*`` and
 ``peer_table_full`` tests cannot pass until it is built. The departure check of
 the host input is missing, so ``timeout_cfg_credits`` and
-``timeout_departure`` wait for it.
+``timeout_departure`` wait for it. A device that never answers a peer read
+holds its table entry until the entry's age limit, and the test of that limit
+waits for the limit's register.
