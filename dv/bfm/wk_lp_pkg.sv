@@ -6,6 +6,7 @@ package wk_lp_pkg;
     bytes_t bytes;
     bit     dllp;
     bit     nullified;
+    wk_tlp  tlp;
   } packet_t;
 
   // knobs, queues and counts of one link partner (physical and data link layer)
@@ -60,6 +61,7 @@ package wk_lp_pkg;
     int nullified_received;
     int abandoned_received;
     int updates_received;
+    int final_cpls_sent;
     longint unsigned tx_bytes;
     longint unsigned tx_credit_cycles;
 
@@ -131,6 +133,7 @@ package wk_lp_pkg;
     int unexpected_cpl;
     int ur_received;
     int requests_lost;
+    int peer_reads_taken;
 
     function new(int port_number);
       port = port_number;
