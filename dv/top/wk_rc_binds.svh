@@ -186,6 +186,7 @@
       .random_match(random_match),
       .merged_match(merged_match),
       .slot_match  (slot_match),
+      .used_nonzero(used_nonzero),
       .grant_match (grant_match),
       .grant_valid (grant_valid),
       .grant_out   (grant_out),
