@@ -35,9 +35,9 @@ module wk_root_port
     wk_credit_ret_if.ingress  credit_ret,
     wk_credit_if.ledger       credit,
     wk_reasm_ledger_if.ledger ledger,
-    wk_port_cfg_if            cfg,
+    wk_port_cfg_if.port       cfg,
     wk_port_cfg_if.route      route     [NUM_ROOT_PORTS],
-    wk_contain_if             contain,
+    wk_contain_if.unit        contain,
 
     // reports
     wk_err_if.src     err,
@@ -123,7 +123,7 @@ module wk_root_port
       .tlp_out(tx_tlp),
       .fc     (fc),
       .credit (credit),
-      .cfg    (cfg),
+      .cfg    (route[PORT]),
       .ledger (ledger),
       .contain(contain),
       .err    (egress_err)

@@ -2,7 +2,7 @@ module wk_contain_view
   import wk_pkg::*;
 (
     wk_contain_if.unit master,
-    wk_contain_if      view
+    wk_contain_if.ctrl view
 );
 
   assign view.contained   = master.contained;
