@@ -3,7 +3,7 @@ WK_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
 export PLATFORM = asap7
 export DESIGN_NAME ?= wk_rc
-export DESIGN_NICKNAME = $(DESIGN_NAME)
+export DESIGN_NICKNAME ?= $(DESIGN_NAME)
 
 export VERILOG_FILES = $(addprefix $(WK_ROOT)/,$(shell grep '^rtl/' $(WK_ROOT)/rtl/wk_rc.f))
 export SDC_FILE = $(WK_ROOT)/syn/constraint.sdc
@@ -11,6 +11,7 @@ export SDC_FILE = $(WK_ROOT)/syn/constraint.sdc
 # A unit alone keeps its interface ports, which slang then splits into plain ports.
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_SLANG_ARGS = --allow-toplevel-iface-ports
+export SYNTH_CANONICALIZE_TCL = $(WK_ROOT)/syn/canonicalize.tcl
 export SYNTH_ARGS = -noabc
 
 # Units above the platform's keep size are mapped one module at a time, and the
