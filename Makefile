@@ -38,23 +38,29 @@ lint:
 
 elab:
 	mkdir -p $(BUILD)/elab
-	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
-	$(PYTHON) syn/elab_check.py $(BUILD)/elab/yosys.log
+	ELAB_DIR=$(BUILD)/elab $(YOSYS) -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
+	$(PYTHON) syn/elab_check.py $(BUILD)/elab
 
-# the whole block, or one unit alone with SYNTH_TOP (for example wk_sched)
+# the whole block, or one unit alone with SYNTH_TOP and its parameters as name
+# and value pairs (for example SYNTH_TOP=wk_voq SYNTH_PARAMS="INPUT 8")
 SYNTH_TOP ?= wk_rc
+SYNTH_PARAMS ?=
 SYNTH_CORES ?= 2
 SYNTH_PATHS ?= 20000
+empty :=
+space := $(empty) $(empty)
+SYNTH_NAME = $(subst $(space),_,$(strip $(SYNTH_TOP) $(SYNTH_PARAMS)))
 SYNTH_WORK = $(abspath $(BUILD))/syn
-SYNTH_REPORTS = $(SYNTH_WORK)/reports/asap7/$(SYNTH_TOP)/base
+SYNTH_REPORTS = $(SYNTH_WORK)/reports/asap7/$(SYNTH_NAME)/base
 ORFS = MAKEFLAGS= TMPDIR=/tmp $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-  DESIGN_NAME=$(SYNTH_TOP) WORK_HOME=$(SYNTH_WORK) NUM_CORES=$(SYNTH_CORES)
+  DESIGN_NAME=$(SYNTH_TOP) DESIGN_NICKNAME=$(SYNTH_NAME) VERILOG_TOP_PARAMS="$(SYNTH_PARAMS)" \
+  WORK_HOME=$(SYNTH_WORK) NUM_CORES=$(SYNTH_CORES)
 
 synth:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME must name the OpenROAD flow"; exit 1; }
 	$(ORFS) synth
 	WK_LIBS="$$($(ORFS) -s print-LIB_FILES | sed 's/^LIB_FILES: //')" \
-	  WK_NETLIST=$(SYNTH_WORK)/results/asap7/$(SYNTH_TOP)/base/1_2_yosys.v \
+	  WK_NETLIST=$(SYNTH_WORK)/results/asap7/$(SYNTH_NAME)/base/1_2_yosys.v \
 	  WK_SDC=$(CURDIR)/syn/constraint.sdc WK_REPORTS=$(SYNTH_REPORTS) WK_PATHS=$(SYNTH_PATHS) \
 	  DESIGN_NAME=$(SYNTH_TOP) sta -no_splash -exit syn/sta.tcl > $(SYNTH_REPORTS)/sta.log
 	$(PYTHON) syn/paths.py $(SYNTH_REPORTS) | tee $(SYNTH_REPORTS)/summary.txt
