@@ -930,6 +930,26 @@ Cover points of the top level:
 * A tag generation wrapping, the read buffer full, a timeout for several
   prescale values, a completion and a timeout in the same cycle
 
+Mutants (mutants)
+-----------------
+
+The mutants are deliberate test bugs. Each row of ``dv/mutants/mutants.tsv``
+is a one-line fault in the RTL, drawn once by ``dv/mutants/draw.sh`` from a
+fixed list of operators, and names the unit test that must catch it. The
+faults never enter the design. ``make mutants`` (``dv/mutants/run.sh``) first
+runs every named test on the unmutated RTL, then copies the repository once
+per row, changes the one line in the copy and runs the named test there. The
+line is found by its old text, nearest the drawn line number, because other
+edits move it. A row whose old text is gone is reported as ``line-gone``.
+
+A mutant is killed when its test fails, including by the bench's cycle
+watchdog. A build error, a wall-clock time-out, a test that fails without the
+mutant, or a missing bench or test fails the run instead. A surviving mutant
+gets a new test, or an equivalence proof with eqy or mcy, and at most two are
+waived in ``dv/mutants/waivers.tsv``, each with its reason. Rows leave the
+table only when they no longer build or their line is gone, and later draws
+only add rows. ``dv/mutants/enabled.txt`` lists the units whose rows run.
+
 Known issues
 ------------
 
