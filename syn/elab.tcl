@@ -30,6 +30,7 @@ yosys select -set undefined t:\$anyseq %co:+\[Y\] w:* %i
 yosys tee -q -o $out/undefined_select.txt select -list @undefined %co:+\[S\] t:* %i
 yosys tee -q -o $out/undefined_other.txt select -list @undefined %co t:* %i t:\$anyseq %d t:\$mux %d t:\$pmux %d t:\$bmux %d t:\$bwmux %d
 yosys tee -q -o $out/undefined_output.txt select -list @undefined wk_rc/o:* %i
+file delete -force $out/undefined_kinds.txt
 foreach type {mux pmux bmux bwmux} {
   yosys tee -q -a $out/undefined_kinds.txt select -count @undefined %co t:\$$type %i
 }
