@@ -295,9 +295,18 @@ negotiated rate and width (see `Performance`_).
 
 ``tx_nullify`` is only meaningful on the last beat of a TLP packet. When it is
 set the physical layer ends the TLP with EDB and the link partner discards it.
-A nullified TLP does not use up its sequence number, so the next TLP carries
-the same number, and it is not kept for replay. The block nullifies a TLP when
-an uncorrectable memory error is found after its transmission has started.
+The block nullifies a TLP in two cases.
+
+* An uncorrectable memory error is found after its transmission has started.
+  The TLP does not use up its sequence number, so the next TLP carries the
+  same number, and it is not kept for replay. A whole packet nullified this
+  way carries the complement of the LCRC of its bytes.
+* The transaction layer has not delivered the next beat of a new TLP when the
+  physical layer takes the beat before it. The packet is cut short with a
+  closing beat of 16 zero bytes. The TLP keeps its sequence number and is
+  written whole into the replay buffer, and the next replay sends it. That
+  replay follows from the partner's Nak of the next TLP or from the replay
+  timer.
 
 The boundary has no receive nullify flag. A link partner nullifies a TLP by
 sending it with the bitwise complement of its correct LCRC. The block discards
@@ -473,7 +482,9 @@ replay if any TLP is still unacknowledged.
 A replay sends all unacknowledged TLPs again, from ACKD_SEQ + 1 to
 NEXT_TRANSMIT_SEQ - 1 in sequence order across the wrap from 4095 to 0, each
 packet bit for bit as first transmitted. It starts when the packet in
-transmission ends. New TLPs wait until the replay has ended. A Nak that
+transmission ends, and after the new TLP whose first beat the data link layer
+had already taken when the replay was requested. Other new TLPs wait until the
+replay has ended. A Nak that
 arrives during a replay restarts it from the new ACKD_SEQ + 1 once the packet
 in transmission ends. An Ack that arrives during a replay removes the TLPs it
 frees, and the replay continues with the oldest TLP still unacknowledged.
@@ -506,7 +517,8 @@ is sent only between packets. When several packets are ready, the order is:
 
 #. an Ack or Nak that is due,
 #. InitFC DLLPs during DL_Init, and UpdateFC DLLPs,
-#. TLPs, replayed ones before new ones.
+#. TLPs. A new TLP already begun goes ahead of a replay, and no other new TLP
+   starts while a replay runs.
 
 Received Ack, Nak, InitFC1, InitFC2 and UpdateFC DLLPs of VC0 are processed. A
 DLLP with a bad CRC, or a DLLP packet whose length is not 6 bytes, is discarded

@@ -2,6 +2,9 @@ localparam int RAM_WORDS = 256;
 localparam longint ACK_LIMIT_GEN3_X4_512 = 69;
 localparam longint LONGEST_PACKET_CYCLES = 60;
 
+// data link share of the idle-latency budget on the transmit side
+localparam longint TX_FRAMING_CYCLES = 2;
+
 // one bit of every replay buffer word, or two bits of one 64-bit lane
 task automatic upset_all_words(bit double);
   for (int w = 0; w < RAM_WORDS; w++) begin
@@ -44,6 +47,28 @@ task automatic link_cycle_down(int down_cycles);
   reset_advertised();
   u_phy.release_down();
   wait_active();
+endtask
+
+// Acks of one tlp at a time, each inside the replay timer, so the buffer fills at
+// the link rate without a replay. A refusal counts while the link is idle, so
+// the link pace is not taken for a lack of room.
+localparam int ACK_TRICKLE_CYCLES = 200;
+
+task automatic fill_window(int cycles, output int stalled, output int most);
+  stalled = 0;
+  most = 0;
+  fork
+    forever begin
+      repeat (ACK_TRICKLE_CYCLES) @(posedge clk);
+      inject_acknak(1'b0, ack_ahead(1));
+    end
+  join_none
+  repeat (cycles) begin
+    @(posedge clk);
+    if (tx_tlp.valid && tx_tlp.sop && !tx_tlp.ready && !tx_valid && fc.init_done) stalled++;
+    if (outstanding_words() > most) most = outstanding_words();
+  end
+  disable fork;
 endtask
 
 // tests
@@ -118,8 +143,59 @@ task automatic test_egress_nullify();
   if (u_partner.bad_tlps != 0 || u_partner.naks_sent != 0)
     fail("egress nullify used up a sequence number");
   if (egress_withdrawn == 0) fail("no tlp was withdrawn by the egress");
-  if (tlps_nullified != 0) fail("a withdrawn tlp reached the link");
+  if (tlps_nullified != egress_withdrawn) begin
+    fail($sformatf("%0d withdrawn tlps, %0d nullified on the link", egress_withdrawn, tlps_nullified
+         ));
+  end
   if (partner_delivered != egress_sent) fail("delivered count differs");
+endtask
+
+// first transmission of a tlp on an idle link, from the egress handshake of its
+// first beat to its first packet beat presented with tx_valid
+task automatic test_tx_latency();
+  longint taken_at;
+  longint worst;
+  start();
+  u_partner.set_credits(0, 0, 0, 0, 0, 0);
+  worst = 0;
+  for (int i = 0; i < 24; i++) begin
+    wait_idle();
+    send_block(make_tlp(i % 3, 1 + 5 * i, i));
+    taken_at = -1;
+    while (taken_at < 0) begin
+      @(posedge clk);
+      if (tx_tlp.valid && tx_tlp.ready && tx_tlp.sop) taken_at = cycle;
+    end
+    while (!(tx_valid && tx_sop && tx_type == PKT_TLP)) @(posedge clk);
+    if (cycle - taken_at > worst) worst = cycle - taken_at;
+    if (cycle - taken_at > TX_FRAMING_CYCLES) begin
+      fail($sformatf(
+           "tlp %0d took %0d cycles to the link, the budget is %0d",
+           i,
+           cycle - taken_at,
+           TX_FRAMING_CYCLES
+           ));
+    end
+  end
+  wait_idle();
+  $display("tx_latency: first transmission in at most %0d cycles", worst);
+  if (tlps_replayed != 0) fail("replay on a clean link");
+  if (partner_delivered != 24) fail("not every tlp was delivered");
+endtask
+
+// gaps of the egress inside a tlp cut the packet short, and the replay sends it whole
+task automatic test_egress_gaps();
+  start();
+  egress_bubble_percent = 30;
+  traffic(300, 32);
+  wait_idle(400_000);
+  egress_bubble_percent = 0;
+  $display("egress_gaps: %0d packets cut short, %0d replayed", tlps_skipped, tlps_replayed);
+  if (block_delivered != 300 || partner_delivered != 300) fail("not every tlp was delivered");
+  if (tlps_nullified == 0) fail("no gap reached the link");
+  if (u_partner.naks_sent > tlps_nullified) fail("partner sent more naks than packets cut short");
+  expect_no(ERR_DL_PROTOCOL);
+  expect_no(ERR_UNCORR_INTERNAL);
 endtask
 
 task automatic test_nak_ackd_seq();
@@ -313,19 +389,14 @@ task automatic test_unacked_limit();
   int stalled;
   int most;
   u_partner.set_credits(0, 0, 0, 0, 0, 0);
-  start(RATE_GEN1, WIDTH_X1);
+  start();
   u_partner.ack_delay = 100_000;
   writes(40, 128);
-  stalled = 0;
-  most = 0;
-  repeat (3000) begin
-    @(posedge clk);
-    if (tx_tlp.valid && !tx_tlp.ready && fc.init_done) stalled++;
-    if (outstanding_words() > most) most = outstanding_words();
-  end
-  if (stalled < 1000) fail("new tlps did not wait for buffer room");
+  fill_window(3000, stalled, most);
+  if (stalled < 1000) fail($sformatf("new tlps waited %0d cycles for buffer room", stalled));
   if (most > RAM_WORDS) fail($sformatf("%0d words of tlps held in a buffer of 256", most));
   if (most < RAM_WORDS / 2) fail($sformatf("only %0d words were ever held", most));
+  expect_no(ERR_REPLAY_TIMEOUT);
   u_partner.ack_delay = -1;
   wait_idle(400_000);
   if (partner_delivered != 40) fail("not every tlp was delivered");
@@ -435,19 +506,14 @@ task automatic test_buffer_full();
   int stalled;
   int most;
   u_partner.set_credits(0, 0, 0, 0, 0, 0);
-  start(RATE_GEN1, WIDTH_X1);
+  start();
   u_partner.ack_delay = 100_000;
   writes(300, 1, 3);
-  stalled = 0;
-  most = 0;
-  repeat (4000) begin
-    @(posedge clk);
-    if (tx_tlp.valid && !tx_tlp.ready && fc.init_done) stalled++;
-    if (outstanding_words() > most) most = outstanding_words();
-  end
-  if (stalled < 1000) fail("new tlps did not wait for buffer room");
+  fill_window(4000, stalled, most);
+  if (stalled < 1000) fail($sformatf("new tlps waited %0d cycles for buffer room", stalled));
   if (most > RAM_WORDS) fail($sformatf("%0d words of tlps held in a buffer of 256", most));
   if (most < RAM_WORDS / 2) fail($sformatf("only %0d words were ever held", most));
+  expect_no(ERR_REPLAY_TIMEOUT);
   u_partner.ack_delay = -1;
   wait_idle(400_000);
   if (partner_delivered != 300) fail("not every tlp was delivered");
@@ -459,7 +525,7 @@ task automatic test_buffer_full_wrap();
   int stalled;
   int most;
   u_partner.set_credits(0, 0, 0, 0, 0, 0);
-  start(RATE_GEN1, WIDTH_X1);
+  start();
 
   // fifty acknowledged one-word packets leave both pointers at word 50
   writes(50, 1);
@@ -467,20 +533,15 @@ task automatic test_buffer_full_wrap();
 
   u_partner.ack_delay = 100_000;
   writes(300, 1, 3);
-  stalled = 0;
-  most = 0;
-  repeat (4000) begin
-    @(posedge clk);
-    if (tx_tlp.valid && !tx_tlp.ready && fc.init_done) stalled++;
-    if (outstanding_words() > most) most = outstanding_words();
-  end
+  fill_window(4000, stalled, most);
   $display("buffer_full_wrap: at most %0d words held", most);
-  if (stalled < 1000) fail("new tlps did not wait for buffer room");
+  if (stalled < 1000) fail($sformatf("new tlps waited %0d cycles for buffer room", stalled));
   if (most >= RAM_WORDS) fail($sformatf("%0d words of tlps held in a buffer of 256", most));
   if (most <= RAM_WORDS - START_WORDS) begin
     fail($sformatf(
          "only %0d words were held, a tlp may start with %0d words free", most, START_WORDS));
   end
+  expect_no(ERR_REPLAY_TIMEOUT);
   u_partner.ack_delay = -1;
   wait_idle(400_000);
   if (partner_delivered != 350) fail("not every tlp was delivered");
@@ -577,6 +638,8 @@ initial begin
     "contain_mid_replay": test_contain_mid_replay();
     "retrain_width": test_retrain_width();
     "reset_mid": test_reset_mid();
+    "tx_latency": test_tx_latency();
+    "egress_gaps": test_egress_gaps();
     default: fail($sformatf("unknown test %s", test));
   endcase
   finish();

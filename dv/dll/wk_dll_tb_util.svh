@@ -418,6 +418,7 @@ bit     [11:0] next_new_seq = 0;
 int            tlps_first = 0;
 int            tlps_replayed = 0;
 int            tlps_nullified = 0;
+int            tlps_skipped = 0;
 int            acks_sent = 0;
 int            naks_sent = 0;
 int            updates_sent = 0;
@@ -459,6 +460,14 @@ initial
         index = find_sent(seq);
         if (tx_nullify) begin
           tlps_nullified++;
+
+          // the rule holds for whole packets, a packet cut short carries no lcrc
+          if (tx_packet.size() >= 18 && lcrc(
+                  tx_packet[0:tx_packet.size()-5]
+              ) == {tx_packet[tx_packet.size()-1], tx_packet[tx_packet.size()-2],
+                    tx_packet[tx_packet.size()-3], tx_packet[tx_packet.size()-4]}) begin
+            fail($sformatf("nullified tlp %0d sent with a good lcrc", seq));
+          end
         end else if (tx_packet.size() < 18 || lcrc(
                 tx_packet[0:tx_packet.size()-5]
             ) != {tx_packet[tx_packet.size()-1], tx_packet[tx_packet.size()-2],
@@ -479,12 +488,31 @@ initial
                  )
                  ));
           end
-        end else if (seq == next_new_seq) begin
+        end else if (seq_distance(next_new_seq, seq) < 2048) begin
+          // numbers skipped here went out cut short and come later from the buffer
+          if (seq != next_new_seq) tlps_skipped += seq_distance(next_new_seq, seq);
           sent_q.push_back('{seq, tx_packet});
-          next_new_seq = seq_add(next_new_seq, 1);
+          next_new_seq = seq_add(seq, 1);
           tlps_first++;
-        end else if (seq_distance(seq, next_new_seq) > 2048) begin
-          fail($sformatf("block sent sequence %0d, expected %0d", seq, next_new_seq));
+        end else if (seq_distance(
+                last_ack_seq, seq
+            ) < seq_distance(
+                last_ack_seq, next_new_seq
+            )) begin
+          // first whole transmission of a tlp that was cut short, kept in sequence order
+          int at;
+          at = sent_q.size();
+          foreach (sent_q[i]) begin
+            if (at == sent_q.size() && seq_distance(
+                    last_ack_seq, sent_q[i].seq
+                ) > seq_distance(
+                    last_ack_seq, seq
+                )) begin
+              at = i;
+            end
+          end
+          sent_q.insert(at, '{seq, tx_packet});
+          tlps_first++;
         end
       end
     end
@@ -659,6 +687,7 @@ endtask
 
 task automatic finish();
   check_partner_clean();
+  if (tlps_skipped > tlps_nullified) fail("sequence numbers skipped without a packet cut short");
   if (errors == 0) $display("TEST PASSED");
   else $fatal(1, "TEST FAILED with %0d errors", errors);
   $finish;

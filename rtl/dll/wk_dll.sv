@@ -181,7 +181,7 @@ module wk_dll
       .nrs_disagree(nrs_disagree)
   );
 
-  // framing of new tlps into the replay buffer
+  // framing of new tlps, sent and written into the replay buffer together
   logic                      start_ok;
   logic [   WORD_ADDR_W-1:0] start_word;
   logic [         SEQ_W-1:0] next_transmit_seq;
@@ -192,11 +192,16 @@ module wk_dll
   logic [   WORD_ADDR_W-1:0] wr_addr;
   logic [        WORD_W-1:0] wr_data;
   logic                      wr_last;
+  logic                      new_valid;
+  logic [        BEAT_W-1:0] new_data;
+  logic                      new_sop;
+  logic                      new_eop;
+  logic [      NBYTES_W-1:0] new_nbytes;
+  logic                      new_nullify;
+  logic                      new_take;
+  logic                      new_underrun;
 
-  // verilator lint_off UNUSEDSIGNAL
-  // framer occupancy is for the bound checker
   logic                      frame_busy;
-  // verilator lint_on UNUSEDSIGNAL
 
   wk_dll_frame u_frame (
       .clk              (clk),
@@ -208,6 +213,14 @@ module wk_dll
       .next_transmit_seq(next_transmit_seq),
       .commit_valid     (commit_valid),
       .commit_bytes     (commit_bytes),
+      .new_valid        (new_valid),
+      .new_data         (new_data),
+      .new_sop          (new_sop),
+      .new_eop          (new_eop),
+      .new_nbytes       (new_nbytes),
+      .new_nullify      (new_nullify),
+      .new_take         (new_take),
+      .new_underrun     (new_underrun),
       .wr_valid         (wr_valid),
       .wr_ready         (wr_ready),
       .wr_addr          (wr_addr),
@@ -217,13 +230,14 @@ module wk_dll
   );
 
   // replay buffer and sequence state
-  logic                tlp_valid;
-  logic [  BEAT_W-1:0] tlp_data;
-  logic                tlp_sop;
-  logic                tlp_eop;
-  logic [NBYTES_W-1:0] tlp_nbytes;
-  logic                tlp_nullify;
-  logic                tlp_take;
+  logic                replay_valid;
+  logic [  BEAT_W-1:0] replay_data;
+  logic                replay_sop;
+  logic                replay_eop;
+  logic [NBYTES_W-1:0] replay_nbytes;
+  logic                replay_nullify;
+  logic                replay_take;
+  logic                tlp_sent;
   logic                halted;
   logic                replay_retrain;
   logic                err_dl_protocol;
@@ -255,13 +269,15 @@ module wk_dll
       .wr_addr            (wr_addr),
       .wr_data            (wr_data),
       .wr_last            (wr_last),
-      .tlp_valid          (tlp_valid),
-      .tlp_data           (tlp_data),
-      .tlp_sop            (tlp_sop),
-      .tlp_eop            (tlp_eop),
-      .tlp_nbytes         (tlp_nbytes),
-      .tlp_nullify        (tlp_nullify),
-      .tlp_take           (tlp_take),
+      .frame_busy         (frame_busy),
+      .tlp_valid          (replay_valid),
+      .tlp_data           (replay_data),
+      .tlp_sop            (replay_sop),
+      .tlp_eop            (replay_eop),
+      .tlp_nbytes         (replay_nbytes),
+      .tlp_nullify        (replay_nullify),
+      .tlp_take           (replay_take),
+      .tlp_sent           (tlp_sent),
       .scrub              (scrub),
       .halted             (halted),
       .retrain            (replay_retrain),
@@ -277,33 +293,42 @@ module wk_dll
 
   // transmit
   wk_dll_tx u_tx (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .abandon      (link_reset),
-      .acknak_enable(state == DL_FC_INIT2 || state == DL_ACTIVE),
-      .tlp_enable   (state == DL_ACTIVE && !halted),
-      .ack_due      (ack_due),
-      .nak_due      (nak_due),
-      .ack_seq      (ack_seq),
-      .acknak_sent  (acknak_sent),
-      .fc_valid     (fc_dllp_valid),
-      .fc_dllp      (fc_dllp),
-      .fc_taken     (fc_dllp_taken),
-      .tlp_valid    (tlp_valid),
-      .tlp_data     (tlp_data),
-      .tlp_sop      (tlp_sop),
-      .tlp_eop      (tlp_eop),
-      .tlp_nbytes   (tlp_nbytes),
-      .tlp_nullify  (tlp_nullify),
-      .tlp_take     (tlp_take),
-      .tx_valid     (tx_valid),
-      .tx_ready     (tx_ready),
-      .tx_data      (tx_data),
-      .tx_sop       (tx_sop),
-      .tx_eop       (tx_eop),
-      .tx_type      (tx_type),
-      .tx_nbytes    (tx_nbytes),
-      .tx_nullify   (tx_nullify)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .abandon       (link_reset),
+      .acknak_enable (state == DL_FC_INIT2 || state == DL_ACTIVE),
+      .tlp_enable    (state == DL_ACTIVE && !halted),
+      .ack_due       (ack_due),
+      .nak_due       (nak_due),
+      .ack_seq       (ack_seq),
+      .acknak_sent   (acknak_sent),
+      .fc_valid      (fc_dllp_valid),
+      .fc_dllp       (fc_dllp),
+      .fc_taken      (fc_dllp_taken),
+      .new_valid     (new_valid),
+      .new_data      (new_data),
+      .new_sop       (new_sop),
+      .new_eop       (new_eop),
+      .new_nbytes    (new_nbytes),
+      .new_nullify   (new_nullify),
+      .new_take      (new_take),
+      .new_underrun  (new_underrun),
+      .replay_valid  (replay_valid),
+      .replay_data   (replay_data),
+      .replay_sop    (replay_sop),
+      .replay_eop    (replay_eop),
+      .replay_nbytes (replay_nbytes),
+      .replay_nullify(replay_nullify),
+      .replay_take   (replay_take),
+      .tlp_sent      (tlp_sent),
+      .tx_valid      (tx_valid),
+      .tx_ready      (tx_ready),
+      .tx_data       (tx_data),
+      .tx_sop        (tx_sop),
+      .tx_eop        (tx_eop),
+      .tx_type       (tx_type),
+      .tx_nbytes     (tx_nbytes),
+      .tx_nullify    (tx_nullify)
   );
 
   // link controls

@@ -16,6 +16,16 @@ module wk_dll_frame
     output logic                      commit_valid,
     output logic [PACKET_BYTES_W-1:0] commit_bytes,
 
+    // packet beats toward the transmitter
+    output logic                new_valid,
+    output logic [  BEAT_W-1:0] new_data,
+    output logic                new_sop,
+    output logic                new_eop,
+    output logic [NBYTES_W-1:0] new_nbytes,
+    output logic                new_nullify,
+    input  logic                new_take,
+    input  logic                new_underrun,
+
     // replay buffer writes
     output logic                   wr_valid,
     input  logic                   wr_ready,
@@ -35,6 +45,7 @@ module wk_dll_frame
   typedef struct packed {
     logic [BEAT_W-1:0]      data;
     logic [NBYTES_W-1:0]    nbytes;
+    logic                   first;
     logic                   last;
     logic                   nullified;
     logic [WORD_ADDR_W-1:0] addr;
@@ -90,6 +101,7 @@ module wk_dll_frame
     end else begin
       beat.data   = {tlp_in.data[BEAT_W-SHIFT_W-1:0], carry_in};
       beat.nbytes = NBYTES_W'(BEAT_BYTES);
+      beat.first  = tlp_in.sop;
       beat.addr   = start + WORD_ADDR_W'(index >> 1);
       beat.upper  = index[0];
       if (tlp_in.eop && !carry_next) begin
@@ -149,14 +161,21 @@ module wk_dll_frame
   packet_beat_t                    f2_q;
   logic                            f2_valid_q;
   logic                            spill_q;
+  logic                            drop_q;
   logic         [            31:0] crc_q;
+  logic         [            31:0] lcrc;
   logic         [LCRC_BYTES*8-1:0] spill_data;
   logic         [      BEAT_W-1:0] byte_mask;
   logic         [      BEAT_W-1:0] out_data;
+  logic         [    NBYTES_W-1:0] out_nbytes;
   logic                            out_last;
   logic                            out_spills;
-  logic                            out_ready;
-  logic                            out_valid;
+  logic                            word_ok;
+  logic                            advance;
+
+  // A withdrawn tlp already has beats on the link, so it leaves with the
+  // complement of its lcrc as well as the nullify flag.
+  assign lcrc = f2_q.nullified ? ~crc : crc;
 
   always_comb begin
     byte_mask = '0;
@@ -167,44 +186,60 @@ module wk_dll_frame
 
   always_comb begin
     out_data   = f2_q.data & byte_mask;
+    out_nbytes = NBYTES_W'(BEAT_BYTES);
     out_last   = 1'b0;
     out_spills = 1'b0;
     if (spill_q) begin
-      out_data = BEAT_W'(spill_data);
-      out_last = 1'b1;
+      out_data   = BEAT_W'(spill_data);
+      out_nbytes = NBYTES_W'(int'(f2_q.nbytes) + LCRC_BYTES - BEAT_BYTES);
+      out_last   = 1'b1;
     end else if (f2_q.last) begin
-      out_data = out_data | (BEAT_W'(crc) << (8 * int'(f2_q.nbytes)));
+      out_data = out_data | (BEAT_W'(lcrc) << (8 * int'(f2_q.nbytes)));
       if (int'(f2_q.nbytes) + LCRC_BYTES <= BEAT_BYTES) begin
-        out_last = 1'b1;
+        out_nbytes = NBYTES_W'(int'(f2_q.nbytes) + LCRC_BYTES);
+        out_last   = 1'b1;
       end else begin
         out_spills = 1'b1;
       end
     end
   end
 
-  assign out_valid = f2_valid_q;
-  assign f2_ready  = !f2_valid_q || (out_ready && !out_spills);
+  // each beat goes to the link and into the word register in the same cycle
+  assign new_valid   = f2_valid_q && !drop_q && word_ok;
+  assign new_data    = out_data;
+  assign new_sop     = f2_q.first && !spill_q;
+  assign new_eop     = out_last;
+  assign new_nbytes  = out_nbytes;
+  assign new_nullify = out_last && f2_q.nullified;
+
+  // After an underrun the rest of the packet is only written to the buffer,
+  // and the replay that the partner's Nak or the replay timer starts sends it.
+  assign advance     = f2_valid_q && word_ok && (drop_q || new_take);
+  assign f2_ready    = !f2_valid_q || (advance && !out_spills);
 
   always_ff @(posedge clk) begin
     if (!rst_n || link_reset) begin
       f2_valid_q <= 1'b0;
       spill_q    <= 1'b0;
+      drop_q     <= 1'b0;
     end else begin
-      if (out_valid && out_ready) begin
+      if (advance) begin
         spill_q    <= out_spills;
         f2_valid_q <= out_spills;
       end
       if (load) f2_valid_q <= 1'b1;
+      if (new_underrun) drop_q <= 1'b1;
+      else if (advance && out_last) drop_q <= 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
     if (load) begin
       f2_q <= beat;
-    end else if (out_valid && out_ready && out_spills) begin
+    end else if (advance && out_spills) begin
       f2_q.addr  <= f2_q.upper ? f2_q.addr + 1'b1 : f2_q.addr;
       f2_q.upper <= !f2_q.upper;
-      crc_q      <= crc;
+      crc_q      <= lcrc;
     end
   end
 
@@ -216,7 +251,7 @@ module wk_dll_frame
 
   assign makes_word = f2_q.upper || out_last;
   assign wr_free    = !wr_valid || wr_ready;
-  assign out_ready  = !makes_word || wr_free;
+  assign word_ok    = !makes_word || wr_free;
 
   always_ff @(posedge clk) begin
     if (!rst_n || link_reset) begin
@@ -224,7 +259,7 @@ module wk_dll_frame
       wr_valid     <= 1'b0;
     end else begin
       if (wr_ready) wr_valid <= 1'b0;
-      if (out_valid && out_ready) begin
+      if (advance) begin
         half_valid_q <= !makes_word;
         if (makes_word) wr_valid <= 1'b1;
       end
@@ -232,7 +267,7 @@ module wk_dll_frame
   end
 
   always_ff @(posedge clk) begin
-    if (out_valid && out_ready) begin
+    if (advance) begin
       if (!makes_word) half_q <= out_data;
       if (makes_word) begin
         wr_addr <= f2_q.addr;

@@ -27,8 +27,9 @@ module wk_dll_replay
     input  logic [   WORD_ADDR_W-1:0] wr_addr,
     input  logic [        WORD_W-1:0] wr_data,
     input  logic                      wr_last,
+    input  logic                      frame_busy,
 
-    // tlp packet beats toward the transmitter
+    // replayed tlp packet beats toward the transmitter
     output logic                tlp_valid,
     output logic [  BEAT_W-1:0] tlp_data,
     output logic                tlp_sop,
@@ -36,6 +37,7 @@ module wk_dll_replay
     output logic [NBYTES_W-1:0] tlp_nbytes,
     output logic                tlp_nullify,
     input  logic                tlp_take,
+    input  logic                tlp_sent,
 
     // scrub slot of the replay buffer
     wk_scrub_if.ram scrub,
@@ -166,7 +168,6 @@ module wk_dll_replay
   logic               timer_on_q;
   logic [LIMIT_W-1:0] timer_q;
   logic               restart_q;
-  logic               packet_sent;
 
   assign acknak_take = acknak_valid && !link_reset && !halted;
   assign acknak_ok = (newest_seq - acknak_seq) <= unacked;
@@ -195,7 +196,7 @@ module wk_dll_replay
       err_replay_rollover <= 1'b0;
 
       if (timer_on_q) timer_q <= timer_q + 1'b1;
-      if (packet_sent && !timer_on_q && !nothing_unacked) begin
+      if (tlp_sent && !timer_on_q && !nothing_unacked) begin
         timer_on_q <= 1'b1;
         timer_q    <= '0;
       end
@@ -219,7 +220,7 @@ module wk_dll_replay
     end
   end
 
-  // read walk over the unacknowledged packets, oldest first
+  // replay walk over the unacknowledged packets, oldest first
   logic [         SEQ_W-1:0] rd_seq_q;
   logic [   WORD_ADDR_W-1:0] rd_addr_q;
   logic [       WORDS_W-1:0] rd_left_q;
@@ -266,7 +267,9 @@ module wk_dll_replay
   assign pick_seq = (restart_q || !pick_stays) ? oldest_seq : rd_seq_q;
   assign boundary = rd_left_q == '0 && init_done && !flush;
   assign credit = int'(fifo_count) + int'(pipe_valid_q[0]) + int'(pipe_valid_q[1]) < FIFO_DEPTH;
-  assign issue = rd_left_q != '0 && credit && init_done && !flush;
+  // Replay reads wait until the framer has written its last tlp, so no link
+  // write takes a read slot and the output fifo cannot run dry inside a packet.
+  assign issue = rd_left_q != '0 && credit && init_done && !flush && !frame_busy;
   assign walk_idle = rd_left_q == '0 && rd_seq_q == next_transmit_seq;
 
   always_ff @(posedge clk) begin
@@ -276,7 +279,7 @@ module wk_dll_replay
       rd_first_q <= 1'b0;
     end else if (halted) begin
       rd_left_q <= '0;
-    end else if (boundary) begin
+    end else if (boundary && replay_active_q) begin
       rd_seq_q <= pick_seq;
       if (pick_seq != written_seq_q) begin
         rd_addr_q  <= ring_start[pick_seq[WORD_ADDR_W-1:0]];
@@ -313,7 +316,7 @@ module wk_dll_replay
     end
   end
 
-  // ram port, initialization first, then replay reads ahead of new writes
+  // ram port, initialization first, then link writes ahead of replay reads
   logic                   ram_req;
   logic                   ram_we;
   logic [WORD_ADDR_W-1:0] ram_addr;
@@ -323,7 +326,8 @@ module wk_dll_replay
   logic                   ram_sbe;
   logic                   ram_dbe;
 
-  assign wr_ready = init_done && !issue && !link_reset;
+  // a link write is never refused, because its beat has already been sent
+  assign wr_ready = init_done && !link_reset;
 
   always_comb begin
     ram_req   = 1'b0;
@@ -335,12 +339,12 @@ module wk_dll_replay
       ram_we    = 1'b1;
       ram_addr  = init_count_q[WORD_ADDR_W-1:0];
       ram_wdata = '0;
-    end else if (issue) begin
-      ram_req = 1'b1;
     end else if (wr_valid && wr_ready) begin
       ram_req  = 1'b1;
       ram_we   = 1'b1;
       ram_addr = wr_addr;
+    end else if (issue) begin
+      ram_req = 1'b1;
     end
   end
 
@@ -440,8 +444,6 @@ module wk_dll_replay
       out_in_packet_q <= !tlp_eop;
     end
   end
-
-  assign packet_sent = tlp_valid && tlp_take && tlp_eop && !tlp_nullify;
 
   // a packet that cannot be replayed stops the transmitter until the link goes down
   always_ff @(posedge clk) begin
