@@ -16,16 +16,50 @@ transmit path and the replay rules that the Murphi models check.
 Transmit path
 -------------
 
-Every TLP leaves through the replay buffer. The framer takes a TLP from the
-egress, puts the two sequence bytes in front of it and the LCRC behind it, and
-writes the packet into the next free words of the buffer. The sequence number
-is used up when the egress ends the TLP without ``nullify``, and the start word
-and length of the packet are then entered in the descriptor ring. A read walk
-sends the packets from the buffer in sequence order. It reads a packet only
-after its last word has been written, so a first transmission and a replay use
-the same path, and a packet that the egress nullifies is never sent. Words
-read from the buffer pass the two-cycle read latency of ``wk_ecc_ram`` and a
-four-word output FIFO before they become link beats.
+A new TLP goes to the link and into the replay buffer at the same time. The
+framer takes the TLP from the egress, puts the two sequence bytes in front of
+it and the LCRC behind it, and hands each packet beat to the transmitter in
+the cycle in which it pairs the beat into a word for the buffer. The buffer
+therefore adds no latency to a first transmission, and the words it holds are
+exactly the beats that were sent. The sequence number is used up when the
+egress ends the TLP without ``nullify``, and the start word and length of the
+packet are then entered in the descriptor ring.
+
+Only a replay reads the buffer. The replay walk sends the unacknowledged
+packets in sequence order. Words read from the buffer pass the two-cycle read
+latency of ``wk_ecc_ram`` and a four-word output FIFO before they become link
+beats.
+
+A TLP that the egress withdraws with ``nullify`` has already started on the
+link, so its last beat carries ``tx_nullify`` and the complement of its LCRC.
+It uses up no sequence number and its words are left unused. When the egress
+leaves a gap inside a new TLP while the link is ready for the next beat, the
+packet is cut short with a nullified closing beat, because the link cannot
+idle inside a packet. The framer still writes the whole TLP into the buffer
+and numbers it, and the next replay sends it.
+
+Latency
+-------
+
+The data link layer takes the following share of the idle-latency target of
+the interface specification (Performance).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - Path
+     - Measured from and to
+     - Cycles
+   * - Transmit
+     - The egress handshake of the first beat of a new TLP, on an idle link
+       with ``tx_ready`` high, to its first packet beat presented with
+       ``tx_valid``
+     - 2
+   * - Receive
+     - The last beat of a TLP packet on the receive stream to the last beat of
+       the TLP toward the ingress, which carries the verdict
+     - 2
 
 Replay rules
 ------------
@@ -60,8 +94,9 @@ them.
        replaced by ACKD_SEQ + 1. The free pointer of the buffer stays where it
        was until the replay ends, because the walk may still read those words
    * - New TLP during a replay
-     - No new TLP starts while a replay is active. A TLP already in the framer
-       is finished, numbered and written, and the walk sends it in its turn
+     - No new TLP starts while a replay is active. A TLP already taken by the
+       framer is sent first and numbered, and the replay that follows sends
+       it again in its turn
    * - Replay read with a single-bit error
      - The word is corrected on the fly and the packet goes out unchanged,
        whether or not the scrubber is working on the same word
@@ -73,8 +108,12 @@ them.
        is treated the same way
    * - Scrub write-back against a functional write
      - The scrub slot of ``wk_ecc_ram`` reads a word in a free port cycle and
-       writes the corrected word back in a later free cycle. A framer write to
+       writes the corrected word back in a later free cycle. A link write to
        the same word in between cancels the write-back
+   * - Gap of the egress inside a new TLP
+     - The packet is cut short on the link with ``tx_nullify``. The TLP is
+       still written whole and numbered, and the partner's Nak of the next
+       TLP or the replay timer replays it
    * - Containment
      - The port goes to DL_Inactive. The packet on the link is abandoned, the
        framer, the walk and the FIFO are emptied, and the unacknowledged TLPs
@@ -84,8 +123,11 @@ them.
        words) plus one spare word, so the word ring is never completely full,
        and fewer than 2048 TLPs are unacknowledged
    * - Port priority of the replay buffer
-     - A walk read goes before a framer write, and the scrub slot takes only
-       cycles with neither
+     - A link write goes before a replay read, and the scrub slot takes only
+       cycles with neither. A link write is never refused, because its beat
+       is already on the link. Replay reads wait while the framer holds a TLP
+       or a word, so no write takes a read slot during a replay and the FIFO
+       cannot run dry inside a packet
    * - Read credit
      - A read is issued only while the FIFO entries plus the reads in flight
        are fewer than the FIFO depth
@@ -115,13 +157,15 @@ because the receiver only ever sends legal ones.
 clock cycle. Its tables are the replay buffer words with a SECDED state each
 (good, single-bit error, double-bit error), the descriptor ring with the start
 word and length of each unacknowledged sequence number, the free and
-allocation pointers, the framer with its word register in front of the RAM,
-the count of packets fully written, the read walk, the two-cycle RAM read
-latency, the output FIFO, the packet on the link with its nullify flag, the
-scrub slot of ``wk_ecc_ram`` with its cancel on a functional write, and the
-containment and halt flags. The inputs of a cycle are the link ready, an Ack
-or Nak, and a new TLP of one or two words from the egress, which the egress
-may nullify on any word. The link partner counts the packets it receives in
+allocation pointers, the framer, which puts each word on the link and into
+its word register in front of the RAM in the same cycle, with the flag of a
+packet cut short, the count of packets fully written, the replay walk, the
+two-cycle RAM read latency, the output FIFO, the packet on the link with its
+source and nullify flag, the scrub slot of ``wk_ecc_ram`` with its cancel on
+a functional write, and the containment and halt flags. The inputs of a cycle
+are the link ready, an Ack or Nak, a new TLP of one or two words from the
+egress, which the egress may nullify on any word, and a gap of the egress
+inside its TLP. The link partner counts the packets it receives whole and in
 order. It acknowledges all of them, and a Nak may name any of them, which
 stands for the loss of the packets after it.
 
@@ -183,26 +227,29 @@ The checks are these.
   after the receiver has accepted it, a new TLP never overwrites an entry still
   held, no read touches a freed word or a word not yet written, and the framer
   writes only inside its own packet (both models).
-* Data: every word sent is the word written under that sequence number, the
-  words of a packet leave in order and whole, and a packet with a double-bit
-  error or a wrong sequence field ends with ``tx_nullify``
-  (``wk_replay_pipe.m``).
+* Data: every replayed word is the word written, and first sent, under that
+  sequence number, the words of a packet leave in order, new and replayed
+  words never mix in one packet, and a packet with a double-bit error or a
+  wrong sequence field ends with ``tx_nullify`` (``wk_replay_pipe.m``).
 * Scrub: a scrub write-back never follows a functional write to its word
   (``wk_replay_pipe.m``).
 * Legal DLLPs: a valid Ack, a repeated Ack or Nak(ACKD_SEQ) never trips the
   protocol error (both models).
-* Deadlock and progress: some rule is enabled in every state, and from every
-  state the system can reach completion. For ``wk_acknak.m`` that is every TLP
-  delivered and acknowledged with both links empty. For ``wk_replay_pipe.m`` it
-  is the pipeline empty with nothing unacknowledged and every buffer word
-  free, or the port contained or halted with nothing on the link.
+* Deadlock: in ``wk_acknak.m`` some rule is enabled in every state, and from
+  every state the system can reach completion, which is every TLP delivered
+  and acknowledged with both links empty. ``wk_replay_pipe.m`` has an idle
+  cycle enabled in every state, so a state from which no rule leads to another
+  state is its deadlock. A contained or halted port leaves that state through
+  link down, which clears the link state and keeps the upsets in the words.
 
 Cover statements make sure each corner case is reached: replay across the
 sequence wrap, Nak(ACKD_SEQ) with TLPs outstanding, a repeated Ack, Nak during
 replay, an Ack that skips part of a replay, REPLAY_NUM rollover, a Nak while the
 scrubber holds a corrected word that is being replayed, a cancelled scrub
 write-back, single-bit and double-bit errors on a replay read, containment in
-the middle of a packet, an egress nullify, and a packet across the word wrap.
+the middle of a packet, an egress nullify, a packet across the word wrap, a
+new TLP sent ahead of a requested replay, and an egress gap that cuts a packet
+short, followed by that TLP written whole.
 
 What the models leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -214,24 +261,32 @@ Flow control, nullified TLPs and link down are not in it.
 
 ``wk_replay_pipe.m`` moves one 32-byte word per link cycle instead of one
 beat, so the LCRC insertion, the beat order inside a word and the DLLPs that
-share the link are not in it. DLLP priority appears only as cycles in which
+share the link are not in it. The framer's second stage is folded into the
+link cycle, so a new TLP is admitted only in a cycle in which the link takes
+its first word, and the two-cycle transmit latency is not in the model. Nor
+is the underrun of the output FIFO inside a replayed packet, because the
+model's link takes a word per cycle where the design's takes at most one per
+two. The unit bench asserts that ``tx_valid`` never falls inside a packet. DLLP priority appears only as cycles in which
 the link takes no word. The replay timer is reduced to the Nak input, which
 drives the same request. The model allows one fault per run: a single-bit
 upset followed by one scrub read-modify-write of any word, a double-bit upset,
 or containment. Two faults in one run and scrubs of good words, which change
 nothing, are left out to keep the run under five minutes. After containment
-or a halt the model takes no more DLLPs, and the reset that follows
-containment or a link down is not modelled.
+or a halt the model takes no more DLLPs until the link goes down. Progress is
+not checked in the pipeline model. After the exploration, rumur's liveness
+proof settled about 500 of its 600,000 states per second on two cores, so the
+run would have taken over twenty minutes. A pipeline that keeps
+moving without finishing, such as a replay that never gets past its first
+packet, is left to the unit bench, whose tests fail when traffic does not
+settle.
 
 Results
 ~~~~~~~
 
-Both models pass ``make model``. The machine was an 8-core host shared with
-other builds, with a load average between 18 and 27. The exploration is
-spread over the cores, and the liveness proof that follows it runs on one
-core. ``wk_replay_pipe.m`` took 235 s when it ran alone and 580 s while a
-second model ran beside it, so on a machine with fewer free cores it can pass
-the five-minute mark.
+The machine was an 8-core host shared with other builds, with a load average
+near 17, and ``make model`` gives each model two threads.
+``wk_replay_pipe.m`` took 143 s, and ``wk_acknak.m`` was not changed since its
+figures below were taken.
 
 .. list-table::
    :header-rows: 1
@@ -247,14 +302,14 @@ the five-minute mark.
      - 32 s
      - No error, all covers hit, liveness proved
    * - ``wk_replay_pipe.m``
-     - 759,680
-     - 4,939,120
-     - 235 s
-     - No error, all covers hit, liveness proved
+     - 615,781
+     - 4,385,581
+     - 143 s
+     - No error, no deadlock, all covers hit
 
 Each model was also run with one rule broken at a time to see that its checks
 can fail. Every counterexample found this way is repeated by a directed test
-of the unit bench (``dv/dll``).
+of the unit bench (``dv/dll``) or by an assertion of its checker.
 
 .. list-table:: Counterexamples and their tests
    :header-rows: 1
@@ -272,18 +327,23 @@ of the unit bench (``dv/dll``).
        the freed entry
      - ``ack_mid_replay``
    * - Free pointer follows ACKD_SEQ during a replay
-     - Replay of two packets, an Ack for the first arrives while the walk
-       reads it, and the next read touches a freed word
+     - A one-word and a two-word TLP are sent, Nak(ACKD_SEQ) starts a replay,
+       Ack 0 arrives during it, and the next read touches a freed word
      - ``ack_mid_replay``
    * - Walk keeps a sequence number already acknowledged
-     - An Ack passes the walk during a replay, and at the next boundary the
-       walk looks up the ring entry of an acknowledged TLP
+     - TLP 0 is sent as Nak(ACKD_SEQ) arrives, Ack 0 follows before the walk's
+       next boundary, and the walk looks up the ring entry of TLP 0
      - ``ack_mid_replay``
    * - Walk loads a packet before its last word is written
-     - A two-word TLP is numbered when the egress ends it, and the walk reads
-       its second word while it is still in the framer's word register
-     - ``traffic``
-   * - Scrub write-back forgets a framer write made while it waits for a free
+     - TLP 0 of one word goes out in the cycle in which Nak(ACKD_SEQ) arrives,
+       and the walk looks the packet up while its word is still in the write
+       register
+     - assertion ``a_no_read_while_framing``
+   * - Rest of a packet cut short is not written
+     - A two-word TLP is cut short after its first word and its second word
+       never reaches the buffer, so nothing can replay it
+     - ``egress_gaps``
+   * - Scrub write-back forgets a link write made while it waits for a free
        slot
      - Single-bit upset, scrub read, the word is freed and rewritten by the
        framer, and the old word is written back over it
@@ -297,8 +357,8 @@ of the unit bench (``dv/dll``).
        FIFO of two
      - ``replay_backpressure``
    * - Restart flag never cleared
-     - The walk returns to the oldest packet at every boundary, so a replay of
-       two packets never passes the first
+     - The walk returns to the oldest packet at every boundary, so the replay
+       never ends and no new TLP can start
      - ``nak_mid_replay``
    * - 7 of 8 sequence numbers outstanding (``wk_acknak.m``)
      - The receiver's NEXT_RCV_SEQ leaves the window from ACKD_SEQ + 1 to
@@ -306,14 +366,16 @@ of the unit bench (``dv/dll``).
        the limit of half the space is kept as the specification gives it
      - none, the replay buffer holds at most 239 packets
 
-Three broken rules gave no counterexample. Ignoring a Nak or a timer expiry
-during a replay passed in both models, because the timer always recovers, and
-the restart is kept for latency. A scrub write-back that misses a framer write
-in the cycle right after the scrub read cannot fail here, because the framer
-writes a word no earlier than two cycles after it is freed. The slot itself is
-covered by the primitive bench (``ecc_ram_race``). Admission with room for the
-largest packet but no spare word broke no safety check, and its liveness proof
-was not run to the end. ``buffer_full`` fills the buffer to its limit.
+Some broken rules gave no counterexample. In ``wk_acknak.m``, ignoring a Nak or
+a timer expiry during a replay passed, because the timer always recovers, and
+the restart is kept for latency. In ``wk_replay_pipe.m``, admitting new TLPs
+during a replay passed (849,233 states), because a new TLP at a packet
+boundary goes ahead of the replayed ones and the partner only sees it out of
+order. The rule is kept because the interface specification makes new TLPs
+wait. Replay reads issued while the framer holds a TLP were not run to the
+end, because the model does not check an underrun of the output FIFO. The
+unit bench found that fault as ``tx_valid`` falling inside a replayed packet
+in ``egress_gaps``.
 
 Two counterexamples met while the pipeline model was written came from its own
 bookkeeping and were fixed in the model. A scrub write-back into a word that

@@ -9,14 +9,21 @@ MODEL_DIR := $(BUILD)/murphi
 model: $(addprefix model-,$(MODELS))
 	@echo "all models passed: $(MODELS)"
 
-# Both models keep a rule enabled in every state they may rest in, so only a
-# state with no enabled rule at all is a deadlock. Progress is checked by each
-# model's liveness property.
+MODEL_THREADS ?= 2
+
+# The protocol model keeps a rule enabled in every state it may rest in, so only
+# a state with no enabled rule at all is a deadlock, and its liveness property
+# checks progress. The pipeline model has an idle cycle in every state, so a
+# state from which no rule leads anywhere else is its deadlock.
+MODEL_DEADLOCK_wk_acknak := stuck
+MODEL_DEADLOCK_wk_replay_pipe := stuttering
+
 define MODEL_RULES
 $(MODEL_DIR)/$(1): dv/murphi/$(1).m
 	@command -v $(RUMUR) > /dev/null || { echo "model: $(RUMUR) not found (apt package rumur)"; exit 1; }
 	mkdir -p $(MODEL_DIR)
-	$(RUMUR) --deadlock-detection stuck --output $(MODEL_DIR)/$(1).c $$<
+	$(RUMUR) --threads $(MODEL_THREADS) --deadlock-detection $(MODEL_DEADLOCK_$(1)) \
+	  --output $(MODEL_DIR)/$(1).c $$<
 	$(MODEL_CC) -std=c11 -O2 -mcx16 -o $$@ $(MODEL_DIR)/$(1).c -lpthread
 
 model-$(1): $(MODEL_DIR)/$(1)

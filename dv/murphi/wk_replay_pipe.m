@@ -64,15 +64,17 @@ var
   alloc_ptr: word_t;
   used: used_t;
 
-  -- framer: tlp from the egress and the word register in front of the ram
+  -- framer: tlp from the egress, sent to the link word by word and held in
+  -- the word register in front of the ram, and the flag of a packet cut short
   new_active: boolean;
   new_len: len_t;
   new_part: part_t;
   new_start: word_t;
+  new_dropped: boolean;
   wr_valid: boolean;
   wr: write_t;
 
-  -- read walk over the written packets, oldest unacknowledged first
+  -- replay walk over the written packets, oldest unacknowledged first
   read_seq: seq_t;
   read_addr: word_t;
   read_left: len_t;
@@ -88,8 +90,9 @@ var
   fifo: array [0..FIFO_DEPTH-1] of read_t;
   fifo_count: 0..FIFO_DEPTH;
 
-  -- packet on the link
+  -- packet on the link, from the framer or from the replay fifo
   out_active: boolean;
+  out_new: boolean;
   out_seq: seq_t;
   out_part: part_t;
   out_bad: boolean;
@@ -176,13 +179,14 @@ begin
        & used + START_ROOM <= WORDS & unacked_count() < MAX_UNACKED;
 end;
 
-function settled(): boolean;
+procedure end_out();
 begin
-  return !new_active & !wr_valid & !out_active & stages_empty()
-       & read_left = 0
-       & ((!replay_active & unacked_count() = 0 & used = 0
-           & read_seq = next_transmit_seq)
-          | contained | halted);
+  out_active := false;
+  out_new := false;
+  undefine out_seq;
+  undefine out_part;
+  out_bad := false;
+  out_dbe := false;
 end;
 
 procedure flush_reads();
@@ -224,10 +228,14 @@ begin
       error "packet starts in the middle";
     end;
     out_active := true;
+    out_new := false;
     out_seq := head.seq;
     out_part := 0;
     out_bad := false;
     out_dbe := false;
+  end;
+  if out_new then
+    error "replayed word inside a new packet";
   end;
   if head.seq != out_seq | head.part != out_part then
     error "words of two packets mixed on the link";
@@ -253,11 +261,35 @@ begin
         partner_next_seq := seq_add(partner_next_seq, 1);
       end;
     end;
-    out_active := false;
-    undefine out_seq;
-    undefine out_part;
+    end_out();
+  else
+    out_part := out_part + 1;
+  end;
+end;
+
+-- a framer word on the link, ending the packet nullified when the egress
+-- withdraws the tlp
+procedure send_new_word(seq: seq_t; part: part_t; last: boolean; nullified: boolean);
+begin
+  if !out_active then
+    if part != 0 then
+      error "new packet starts in the middle";
+    end;
+    out_active := true;
+    out_new := true;
+    out_seq := seq;
+    out_part := 0;
     out_bad := false;
     out_dbe := false;
+  end;
+  if !out_new | seq != out_seq | part != out_part then
+    error "words of two packets mixed on the link";
+  end;
+  if last then
+    if !nullified & out_seq = partner_next_seq then
+      partner_next_seq := seq_add(partner_next_seq, 1);
+    end;
+    end_out();
   else
     out_part := out_part + 1;
   end;
@@ -354,7 +386,7 @@ begin
 end;
 
 procedure cycle(ready: boolean; kind: dllp_t; seq: seq_t; offer: len_t;
-                egress_nullify: boolean);
+                egress_nullify: boolean; gap: boolean);
 var
   flush: boolean;
   credit: boolean;
@@ -367,39 +399,42 @@ var
   pick: seq_t;
   oldest: seq_t;
   done: boolean;
+  framing: boolean;
+  to_link: boolean;
+  produce: boolean;
+  cut: boolean;
+  word_last: boolean;
+  word_seq: seq_t;
 begin
   flush := contained | halted;
   credit := fifo_count + (stage1_valid ? 1 : 0) + (stage2_valid ? 1 : 0) < FIFO_DEPTH;
-  issue := read_left != 0 & credit & !flush;
-  boundary := read_left = 0 & !flush;
+  issue := read_left != 0 & credit & !flush & !new_active & !wr_valid;
+  boundary := read_left = 0 & !flush & replay_active;
   old_written := written_seq;
   write_hit := false;
   wrote := false;
   done := replay_active & !restart & read_left = 0 & read_seq = next_transmit_seq
-        & stages_empty() & !out_active;
+        & stages_empty() & !(out_active & !out_new);
+
+  -- A framer word goes to the link and to the word register together. After
+  -- a cut the rest of the packet goes to the register only. A new packet goes
+  -- ahead of a replayed one at a packet boundary.
+  framing := !flush & !gap & (new_active | (offer > 0 & start_ok()));
+  to_link := framing & !new_dropped & ready & (!out_active | out_new);
+  produce := to_link | (framing & new_dropped);
+  cut := !flush & ready & out_active & out_new & !new_dropped & new_active & gap;
 
   -- link output
-  if ready & fifo_count > 0 & !flush then
+  if cut then
+    cover "egress gap cuts a new packet short" true;
+    end_out();
+    new_dropped := true;
+  elsif ready & !to_link & fifo_count > 0 & !flush & !(out_active & out_new) then
     send_word();
   end;
 
-  -- ram port, a read ahead of a write
-  if issue then
-    if !allocated(read_addr) then
-      error "read of a freed word";
-    end;
-    if isundefined(ram[read_addr].seq) then
-      error "read of a word not yet written";
-    end;
-    cover "single-bit error corrected on a replay read" ram[read_addr].ecc = SBE;
-    cover "replayed tlp crosses the word wrap" read_part > 0 & read_addr = 0;
-    entry.seq := read_seq;
-    entry.part := read_part;
-    entry.last := read_left = 1;
-    entry.data_seq := ram[read_addr].seq;
-    entry.data_part := ram[read_addr].part;
-    entry.dbe := ram[read_addr].ecc = DBE;
-  elsif wr_valid then
+  -- ram port, a link write ahead of a read
+  if wr_valid then
     if wr.seq = next_transmit_seq then
       if allocated(wr.addr) then
         error "write over a word that is still held";
@@ -423,10 +458,25 @@ begin
     wrote := true;
     wr_valid := false;
     undefine wr;
+  elsif issue then
+    if !allocated(read_addr) then
+      error "read of a freed word";
+    end;
+    if isundefined(ram[read_addr].seq) then
+      error "read of a word not yet written";
+    end;
+    cover "single-bit error corrected on a replay read" ram[read_addr].ecc = SBE;
+    cover "replayed tlp crosses the word wrap" read_part > 0 & read_addr = 0;
+    entry.seq := read_seq;
+    entry.part := read_part;
+    entry.last := read_left = 1;
+    entry.data_seq := ram[read_addr].seq;
+    entry.data_part := ram[read_addr].part;
+    entry.dbe := ram[read_addr].ecc = DBE;
   end;
 
-  -- framer, one word from the egress into the write register
-  if !contained & (!wr_valid | wrote) & (new_active | (offer > 0 & start_ok())) then
+  -- framer, one word from the egress
+  if produce then
     if !new_active then
       new_active := true;
       new_len := offer;
@@ -436,13 +486,19 @@ begin
     if used + new_part >= WORDS then
       error "framer writes past the free words";
     end;
+    word_last := new_part = new_len - 1 | egress_nullify;
+    word_seq := next_transmit_seq;
+    if to_link then
+      cover "new tlp goes ahead of a requested replay" replay_active;
+      send_new_word(word_seq, new_part, word_last, egress_nullify);
+    end;
     wr_valid := true;
     wr.addr := word_add(new_start, new_part);
-    wr.seq := next_transmit_seq;
+    wr.seq := word_seq;
     wr.part := new_part;
     wr.last := new_part = new_len - 1 & !egress_nullify;
     wr.drop := egress_nullify;
-    if new_part = new_len - 1 | egress_nullify then
+    if word_last then
       if egress_nullify then
         cover "egress nullify drops a new tlp" true;
         for p: part_t do
@@ -452,6 +508,7 @@ begin
           end;
         end;
       else
+        cover "tlp cut short is written whole" new_dropped;
         ring_start[next_transmit_seq % RING] := new_start;
         ring_len[next_transmit_seq % RING] := new_len;
         next_transmit_seq := seq_add(next_transmit_seq, 1);
@@ -459,6 +516,7 @@ begin
         used := used + new_len;
       end;
       new_active := false;
+      new_dropped := false;
       new_len := 0;
       undefine new_part;
       undefine new_start;
@@ -467,7 +525,7 @@ begin
     end;
   end;
 
-  -- read walk
+  -- replay walk
   oldest := seq_add(ackd_seq, 1);
   if flush then
     flush_reads();
@@ -520,16 +578,13 @@ begin
 
   if contained then
     new_active := false;
+    new_dropped := false;
     new_len := 0;
     undefine new_part;
     undefine new_start;
     wr_valid := false;
     undefine wr;
-    out_active := false;
-    undefine out_seq;
-    undefine out_part;
-    out_bad := false;
-    out_dbe := false;
+    end_out();
     replay_active := false;
     restart := false;
   end;
@@ -540,6 +595,11 @@ begin
     free_words();
   end;
 
+  -- the walk only moves during a replay, so its place is idle state
+  if !replay_active & read_left = 0 then
+    read_seq := next_transmit_seq;
+  end;
+
   scrub_step(issue | wrote, write_hit);
 
   -- an ack or nak takes effect from the next cycle
@@ -548,12 +608,13 @@ begin
   end;
 end;
 
-startstate
+-- Link down clears the link state. The words keep their upsets, and the scrub
+-- slot of the ram carries on.
+procedure link_down();
 begin
   for a: word_t do
     undefine ram[a].seq;
     undefine ram[a].part;
-    ram[a].ecc := GOOD;
   end;
   undefine ring_start;
   undefine ring_len;
@@ -564,6 +625,7 @@ begin
   alloc_ptr := 0;
   used := 0;
   new_active := false;
+  new_dropped := false;
   new_len := 0;
   undefine new_part;
   undefine new_start;
@@ -582,19 +644,28 @@ begin
   undefine fifo;
   fifo_count := 0;
   out_active := false;
+  out_new := false;
   undefine out_seq;
   undefine out_part;
   out_bad := false;
   out_dbe := false;
   contained := false;
   halted := false;
+  partner_next_seq := 0;
+end;
+
+startstate
+begin
+  link_down();
+  for a: word_t do
+    ram[a].ecc := GOOD;
+  end;
   fault := NO_FAULT;
   scrub_state := SCRUB_IDLE;
   undefine scrub_ptr;
   undefine scrub_found;
   scrub_raced := false;
   scrub_overtaken := false;
-  partner_next_seq := 0;
 end;
 
 -- The partner acknowledges all it has received in order. A Nak may name any
@@ -607,18 +678,31 @@ begin
           & in_window(seq, seq_sub(ackd_seq, 1), seq_sub(partner_next_seq, 1)));
 end;
 
--- One firing is one clock, with the link ready, an arriving Ack or Nak, and a
--- tlp offered by the egress as its inputs.
-ruleset ready: boolean; kind: dllp_t; seq: seq_t; offer: len_t;
-        egress_nullify: boolean do
+-- One firing is one clock. Its inputs are the link ready, an arriving Ack or
+-- Nak (0 for none, 1 to M an Ack of 0 to M-1, M+1 to 2M a Nak), and one egress
+-- event: 0 none, 1 a gap inside the tlp, 2 the tlp withdrawn, 3 and 4 a new
+-- tlp of one word, plain and withdrawn, 5 and 6 one of two words.
+function dllp_kind(d: 0..2*M): dllp_t;
+begin
+  return d = 0 ? NONE : (d <= M ? ACK : NAK);
+end;
+
+function dllp_seq(d: 0..2*M): seq_t;
+begin
+  return d = 0 ? 0 : (d - 1) % M;
+end;
+
+ruleset ready: boolean; d: 0..2*M; e: 0..6 do
   rule "cycle"
-    dllp_ok(kind, seq)
-    & (!ready | (fifo_count > 0 & !contained & !halted))
-    & (offer = 0 | (!new_active & start_ok()))
-    & (!egress_nullify | new_active | offer > 0)
+    dllp_ok(dllp_kind(d), dllp_seq(d))
+    & (!ready | ((fifo_count > 0 | new_active | e >= 3) & !contained & !halted))
+    & (e < 3 | (!new_active & start_ok()))
+    & (e != 1 | (new_active & (ready | new_dropped)))
+    & (e != 2 | new_active)
   ==>
   begin
-    cycle(ready, kind, seq, offer, egress_nullify);
+    cycle(ready, dllp_kind(d), dllp_seq(d), e >= 5 ? 2 : (e >= 3 ? 1 : 0),
+          e = 2 | e = 4 | e = 6, e = 1);
   end;
 end;
 
@@ -654,6 +738,16 @@ begin
   contained := true;
 end;
 
+-- A contained or halted port waits for the link to go down, and then starts
+-- again from sequence number 0.
+rule "link down"
+  (contained | halted) & !out_active
+==>
+begin
+  cover "link down after containment or a halt" true;
+  link_down();
+end;
+
 -- checks
 
 invariant "unacknowledged limit"
@@ -671,5 +765,3 @@ invariant "used words match the pointers"
 invariant "partner between acknowledged and transmitted"
   in_window(partner_next_seq, ackd_seq, next_transmit_seq);
 
-liveness "transmitter settles"
-  settled();

@@ -93,12 +93,13 @@ not been measured yet.
 | Same: mean VOQ occupancy at most 1.5 times the model's | 118.45 against 37.53 cells, 3.16 times (missed) | `make sched-perf` |
 | Same: matched weight at least 0.9 of the maximum | 0.795 (missed) | `make sched-perf` |
 | Scrubbing: every SRAM word within 2^20 cycles under full traffic | met by the scrubber alone at 75% memory load (scrub bench, test `pacing`); not measured in the block | `make test-scrub` |
+| Data link share of the idle latency, 2 cycles from the egress to the link | 2 cycles | `make test-dll` (test `tx_latency`) |
 | Idle latency of a 64-byte posted write, 48 cycles or fewer | not measured (top bench does not pass yet) | `make latency` |
 | Link utilization at least 95% | not measured | |
 | 384 MHz at the ASAP7 slow corner | not measured (`make synth` and `make pnr` do not exist yet) | |
 
 The Murphi models of the Ack/Nak protocol (805,699 states) and of the replay
-pipeline (759,680 states) pass under `make model`.
+pipeline (615,781 states, 143 s on two threads) pass under `make model`.
 
 ## Known issues
 
@@ -112,7 +113,7 @@ Each line gives an open problem and its reason.
 - A TLP longer than the egress MPS is reserved whole at its first cell and split by the egress, not split at its VOQ head, so a partner that never advertises a whole large TLP's credits (PH 1, PD 8 at MPS 128) never receives it (voq bench, test `head_split`).
 - The table of forwarded peer non-posted requests is not built, so containment does not answer peer requests already sent to the contained port.
 - Two-cell grants are not built, so alternating 76-byte and 16-byte TLPs are expected to hold a link near 87% busy. Link utilization has not been measured.
-- The data link layer writes every TLP whole into the replay buffer before sending it, which adds about 12 cycles to the idle-latency budget's 2 cycles of framing. The 48-cycle target may be missed.
+- A gap of the egress inside a TLP that has started on the link cuts the packet short with a nullified closing beat, and the TLP only reaches the partner in the replay that the partner's Nak or the replay timer starts. The egress passes pauses of its own input through, and each pause inside a TLP costs a replay round trip.
 - SRAM contents are not written after reset by the VOQ stores and reassembly pools, so background scrubbing of words never written since power-up can count false double-bit errors and raise SCRUB_UNCORRECTABLE.
 - ECC_LAST carries no word address for errors found by functional reads, because the scrub interface carries no read address (scrub bench, test `functional_address`).
 - A host request that times out while queued in input 8 is not removed from the store, because no expiry path from the completion tracker to the VOQ is defined. Only a request still in the host bridge's output register is dropped.
@@ -121,5 +122,5 @@ Each line gives an open problem and its reason.
 - Output 8's quotas cannot each hold nine partial TLPs of the largest size inside its 128-cell pool, as the architecture asks.
 - With 256 replay-buffer words at most 239 TLPs can be unacknowledged, so the 2048-outstanding limit is never reached.
 - Yosys's `setundef -undriven` finds about 54,000 undriven bits inside the flattened block, feeding process multiplexers, which neither Yosys's `check` nor Verilator's lint reports. They have not been traced. The elab check counts undriven top-level outputs and the nets that `check` reports.
-- The Murphi replay-pipeline model takes about 4 minutes alone and near 10 with a second model running on a busy machine, so it may pass the five-minute limit on two cores.
+- The Murphi replay-pipeline model checks no progress property, only safety and deadlock, because rumur's liveness proof over its 600,000 states would take over twenty minutes on two cores.
 - Coverage, formal proofs, synthesis and layout have not been run. Timing figures in the unit chapters are pre-placement estimates.
