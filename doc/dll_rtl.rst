@@ -3,9 +3,10 @@ Data link layer microarchitecture
 
 Each root port has one ``wk_dll``. It receives the framed packet stream of the
 physical layer, checks and strips the sequence number and LCRC of every TLP
-and passes the TLP cut-through to ``wk_tl_ingress``. It frames the whole TLPs
-of ``wk_tl_egress`` with a sequence number and LCRC, keeps them in the replay
-buffer until the link partner acknowledges them, and sends them from there.
+and passes the TLP cut-through to ``wk_tl_ingress``. It frames the TLPs of
+``wk_tl_egress`` with a sequence number and LCRC and sends them as they
+arrive, keeps a copy in the replay buffer until the link partner acknowledges
+them, and replays them from there.
 It also runs flow-control initialization and the link state. The protocol
 rules are those of the Interface specification, section "Data link layer",
 and of the chapter `Data link layer <dll.rst>`_. The unit is split into five
@@ -26,13 +27,14 @@ modules under one wrapper.
      - Receive LCRC and sequence checks, realignment of the TLP stream, Ack
        and Nak scheduling, DLLP decode, NEXT_RCV_SEQ
    * - ``wk_dll_frame``
-     - Framing of new TLPs into replay buffer words with their LCRC
+     - Framing of new TLPs with their LCRC, toward the link and into replay
+       buffer words
    * - ``wk_dll_replay``
      - Replay buffer, descriptor ring, NEXT_TRANSMIT_SEQ and ACKD_SEQ, Ack
-       and Nak processing, replay timer, read walk toward the link
+       and Nak processing, replay timer, replay walk toward the link
    * - ``wk_dll_tx``
-     - Transmit arbitration between Ack or Nak, flow-control DLLPs and TLP
-       packets
+     - Transmit arbitration between Ack or Nak, flow-control DLLPs, new TLPs
+       and replayed TLPs, and the closing beat of a packet cut short
 
 Ports
 -----
@@ -105,28 +107,48 @@ transmitter is between packets, and reads NEXT_RCV_SEQ - 1 in that cycle.
 Transmit path
 -------------
 
-A new TLP is written whole into the replay buffer before any of it is sent.
-``wk_dll_frame`` shifts the TLP up by the two sequence bytes, runs the LCRC
-over the packet beats, places the LCRC behind the last data byte (spilling
-into one more beat when needed) and pairs beats into 32-byte words. The
-sequence number is used up, and the descriptor ring entry written, when the
-egress hands over the last beat without ``nullify``. A TLP withdrawn by the
-egress leaves its words behind unused and does not count as written.
+A new TLP is sent while it is written into the replay buffer.
+``wk_dll_frame`` shifts the TLP up by the two sequence bytes and runs the
+LCRC over the packet beats as they enter its second stage. The second stage
+places the LCRC behind the last data byte, spilling into one more beat when
+needed, and offers each beat to ``wk_dll_tx``. A beat moves only when the
+transmitter takes it, and in that cycle it also enters the register that pairs
+beats into 32-byte words for the buffer, so a ``tx_ready`` stall holds the
+buffer write as well. The first packet beat is presented on ``tx_valid`` two
+cycles after the egress hands over the first TLP beat. The sequence number is
+used up, and the descriptor ring entry written, when the egress hands over the
+last beat without ``nullify``.
 
-Every TLP packet, first transmission or replay, is read from the buffer by one
-read walk. The walk visits sequence numbers in order and reads the words of
-each packet into a four-word FIFO. At each packet boundary it looks the next
-sequence number up in the descriptor ring. A packet is read only after its
-last word has been written. A replay sets the walk back to ACKD_SEQ + 1 at
-its next packet boundary. An Ack that frees the packet the walk would read
-next moves the walk to the oldest packet still unacknowledged. Packets
-already in the FIFO are sent as they are, which the partner treats as
-duplicates or out-of-order TLPs.
+A TLP withdrawn by the egress ends on the link with ``tx_nullify`` and the
+complement of its LCRC. Its words stay behind unused and it does not count as
+written. When the transmitter is inside a new packet and ready for the next
+beat, but the framer has none, it sends a closing beat of 16 zero bytes with
+``tx_eop`` and ``tx_nullify``. The framer then writes the rest of the TLP into
+the buffer without offering it to the link, and the TLP is numbered as usual.
 
-The replay buffer port gives initialization writes first, then walk reads,
-then framer writes. Reads are issued only against free FIFO entries, so the
-framer keeps at least half of the port at any link rate, and the scrubber
-takes its slot in cycles without a functional access.
+``wk_dll_tx`` chooses a packet at each packet boundary in this order: Ack or
+Nak, flow-control DLLP, new TLP, replayed TLP. Inside a packet it takes beats
+only from the source that started it.
+
+Because a beat moves only when the transmitter takes it, ``tx_ready`` reaches
+``tx_tlp.ready`` through the transmitter's choice and the framer's second
+stage, about ten gate levels, in the same cycle. The egress registers its
+output, so the path ends at the enables of that register.
+
+Only replays read the buffer. A replay request sets the walk back to ACKD_SEQ
++ 1 at its next packet boundary, and the walk visits the sequence numbers in
+order, reading the words of each packet into a four-word FIFO. At each packet
+boundary it looks the next sequence number up in the descriptor ring. A
+packet is read only after its last word has been written. An Ack that frees
+the packet the walk would read next moves the walk to the oldest packet still
+unacknowledged. Packets already in the FIFO are sent as they are, which the
+partner treats as duplicates or out-of-order TLPs.
+
+The replay buffer port gives initialization writes first, then link writes,
+then replay reads. Replay reads are issued only against free FIFO entries and
+only while the framer holds neither a TLP nor a word, so a replay packet never
+waits for a write slot once it has started. The scrubber takes its slot in
+cycles without a functional access.
 
 .. list-table:: Replay buffer state
    :header-rows: 1
@@ -207,12 +229,13 @@ Verification
 The unit bench ``dv/dll`` joins ``wk_dll`` to the link partner models
 (``wk_phy_model`` and ``wk_partner_dll``). The bench plays the egress and the
 ingress, compares every TLP in both directions with what was sent, checks
-that every replayed packet is bit for bit its first transmission, checks the
-LCRC and CRC of everything the block sends against the bit-serial references
-of ``wk_link_pkg``, and can inject Ack and Nak DLLPs between the partner's
-packets. ``dv/chk/wk_dll_chk.sv`` holds the assertions on the transmit
-handshake, the packet structure of both streams, the buffer and
-unacknowledged limits and the replay rules.
+that every replayed packet is bit for bit its first whole transmission, checks
+the LCRC and CRC of everything the block sends against the bit-serial
+references of ``wk_link_pkg``, checks that no whole nullified packet carries a
+good LCRC, and can inject Ack and Nak DLLPs between the partner's packets.
+``dv/chk/wk_dll_chk.sv`` holds the assertions on the transmit handshake, the
+packet structure of both streams, the buffer and unacknowledged limits and the
+replay rules.
 
 .. list-table:: Tests of the unit bench (``make test-dll``)
    :header-rows: 1
@@ -223,6 +246,11 @@ unacknowledged limits and the replay rules.
    * - ``traffic``
      - 300 TLPs each way arrive once, in order and unchanged, with Acks and
        UpdateFCs sent, no replay and no error
+   * - ``tx_latency``, ``rx_latency``
+     - 24 TLPs of 4 to 128 bytes of payload on an idle Gen3 x4 link each
+       reach ``tx_valid`` within the 2 transmit cycles, and their verdict
+       within the 2 receive cycles, of the latency table (`Data link layer
+       <dll.rst>`_, Latency)
    * - ``fc_init``
      - Partner limits from InitFC, infinite completion data, our advertised
        values at the partner, InitFC resent, link status
@@ -230,8 +258,12 @@ unacknowledged limits and the replay rules.
      - Bad LCRCs give ERR_BAD_TLP and at most one Nak each. Duplicates and
        nullified TLPs are dropped without Nak or error
    * - ``egress_nullify``
-     - TLPs withdrawn by the egress use up no sequence number and never reach
-       the link
+     - Every TLP withdrawn by the egress reaches the link exactly once,
+       nullified, and uses up no sequence number
+   * - ``egress_gaps``
+     - Gaps in 30% of the egress beats cut new packets short. Every TLP is
+       delivered once and in order, and the partner sends no more Naks than
+       packets were cut short
    * - ``nak_ackd_seq``, ``ack_repeat``, ``acknak_invalid``
      - Nak(ACKD_SEQ) replays from ACKD_SEQ + 1 without error, repeated Acks do
        nothing, an Ack beyond NEXT_TRANSMIT_SEQ - 1 and a Nak behind ACKD_SEQ
@@ -258,9 +290,12 @@ unacknowledged limits and the replay rules.
    * - ``nak_scrub_replay``, ``scrub_race``
      - Naks and new writes while the scrubber corrects words, no damaged
        TLP
-   * - ``unacked_limit``, ``buffer_full``
-     - At Gen1 x1, new TLPs wait for room and the unacknowledged packets never
-       hold more than 256 words
+   * - ``unacked_limit``, ``buffer_full``, ``buffer_full_wrap``
+     - The partner acknowledges one TLP every 200 cycles, inside the replay
+       timer, so the buffer fills at the Gen3 x4 link rate. New TLPs then
+       wait for room while the link is idle, the unacknowledged packets never
+       hold more than 256 words and, with the word pointers wrapped, reach
+       more than 238
    * - ``dllp_priority``
      - Every accepted TLP is acknowledged within ACK_LIMIT plus one largest
        packet

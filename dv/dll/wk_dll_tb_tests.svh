@@ -183,6 +183,35 @@ task automatic test_tx_latency();
   if (partner_delivered != 24) fail("not every tlp was delivered");
 endtask
 
+// a tlp from the partner, from its last packet beat on the receive stream to
+// the last beat toward the ingress, which carries the verdict
+localparam longint RX_VERDICT_CYCLES = 2;
+
+task automatic test_rx_latency();
+  longint arrived_at;
+  longint worst;
+  start();
+  worst = 0;
+  for (int i = 0; i < 24; i++) begin
+    wait_idle();
+    send_partner(make_tlp(i % 3, 1 + 5 * i, i));
+    arrived_at = -1;
+    while (arrived_at < 0) begin
+      @(posedge clk);
+      if (rx_valid && rx_eop && rx_type == PKT_TLP) arrived_at = cycle;
+    end
+    while (!(rx_tlp.valid && rx_tlp.eop)) @(posedge clk);
+    if (cycle - arrived_at > worst) worst = cycle - arrived_at;
+    if (cycle - arrived_at > RX_VERDICT_CYCLES) begin
+      fail($sformatf("tlp %0d took %0d cycles to its verdict, the budget is %0d", i,
+                     cycle - arrived_at, RX_VERDICT_CYCLES));
+    end
+  end
+  wait_idle();
+  $display("rx_latency: verdict in at most %0d cycles", worst);
+  if (block_delivered != 24) fail("not every tlp was delivered");
+endtask
+
 // gaps of the egress inside a tlp cut the packet short, and the replay sends it whole
 task automatic test_egress_gaps();
   start();
@@ -639,6 +668,7 @@ initial begin
     "retrain_width": test_retrain_width();
     "reset_mid": test_reset_mid();
     "tx_latency": test_tx_latency();
+    "rx_latency": test_rx_latency();
     "egress_gaps": test_egress_gaps();
     default: fail($sformatf("unknown test %s", test));
   endcase

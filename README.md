@@ -122,5 +122,6 @@ Each line gives an open problem and its reason.
 - Output 8's quotas cannot each hold nine partial TLPs of the largest size inside its 128-cell pool, as the architecture asks.
 - With 256 replay-buffer words at most 239 TLPs can be unacknowledged, so the 2048-outstanding limit is never reached.
 - Yosys's `setundef -undriven` finds about 54,000 undriven bits inside the flattened block, feeding process multiplexers, which neither Yosys's `check` nor Verilator's lint reports. They have not been traced. The elab check counts undriven top-level outputs and the nets that `check` reports.
+- The receive side of the data link layer gives its verdict 3 cycles after the last packet beat, not the 2 of its latency share, when that beat carries more than 6 bytes, because those bytes leave in one more output beat (dll bench, test `rx_latency`). The 64-byte posted write of the idle-latency target is not affected.
 - The Murphi replay-pipeline model checks no progress property, only safety and deadlock, because rumur's liveness proof over its 600,000 states would take over twenty minutes on two cores.
 - Coverage, formal proofs, synthesis and layout have not been run. Timing figures in the unit chapters are pre-placement estimates.
