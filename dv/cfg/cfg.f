@@ -10,5 +10,6 @@ rtl/common/wk_blk_stat_if.sv
 -f rtl/cfg.f
 dv/chk/wk_cfg_chk.sv
 dv/cfg/wk_cfg_model_pkg.sv
++incdir+dv/chk
 +incdir+dv/cfg
 dv/cfg/wk_cfg_tb.sv

@@ -33,6 +33,9 @@ module wk_dll_chk
     input logic                     replay_active,
     input logic                     commit_valid,
     input logic                     frame_start,
+    input logic                     frame_busy,
+    input logic                     frame_wr_valid,
+    input logic                     frame_wr_ready,
     input logic                     halted,
     input logic                     init_done,
     input logic                     read_issue,
@@ -121,6 +124,16 @@ module wk_dll_chk
   a_commit_active :
   assert property (@(posedge clk) disable iff (!rst_n) commit_valid |-> !link_reset)
   else $error("wk_dll: tlp committed while the link is inactive");
+
+  // a link write carries a beat already sent, so the buffer must take it
+  a_link_write_taken :
+  assert property (@(posedge clk) disable iff (!rst_n || link_reset)
+      init_done && frame_wr_valid |-> frame_wr_ready)
+  else $error("wk_dll: replay buffer refused a link write");
+
+  a_no_read_while_framing :
+  assert property (@(posedge clk) disable iff (!rst_n || link_reset) read_issue |-> !frame_busy)
+  else $error("wk_dll: replay read while the framer holds a tlp");
 
   a_read_allocated :
   assert property (@(posedge clk) disable iff (!rst_n || link_reset)

@@ -9,5 +9,6 @@ rtl/prim/wk_tmr_reg.sv
 -f rtl/contain.f
 dv/chk/wk_contain_chk.sv
 dv/contain/wk_contain_model_pkg.sv
++incdir+dv/chk
 +incdir+dv/contain
 dv/contain/wk_contain_tb.sv

@@ -44,26 +44,7 @@ module wk_contain_tb;
       .flushing   (flushing)
   );
 
-  bind wk_contain wk_contain_chk u_chk (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .contained  (contain.contained),
-      .blocked    (contain.blocked),
-      .flush_valid(contain.flush_valid),
-      .flush_port (contain.flush_port),
-      .flush_done (contain.flush_done),
-      .reasm_valid(contain.reasm_valid),
-      .reasm_port (contain.reasm_port),
-      .reasm_done (contain.reasm_done),
-      .tags_valid (contain.tags_valid),
-      .tags_port  (contain.tags_port),
-      .tags_done  (contain.tags_done),
-      .msi_req    (stat.msi_req),
-      .msi_port   (stat.msi_port),
-      .msi_done   (stat.msi_done),
-      .seq_active (stat.seq_active),
-      .flushing   (flushing)
-  );
+  `include "wk_contain_chk_bind.svh"
 
   contain_model model;
 

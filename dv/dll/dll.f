@@ -15,5 +15,6 @@ dv/bfm/wk_phy_model.sv
 dv/bfm/wk_partner_dll.sv
 dv/prim/wk_ram_1rw_upset.sv
 dv/chk/wk_dll_chk.sv
++incdir+dv/chk
 +incdir+dv/dll
 dv/dll/wk_dll_tb.sv

@@ -202,38 +202,7 @@ module wk_dll_tb;
       .discard     (discard)
   );
 
-  bind wk_dll wk_dll_chk u_chk (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .tx_valid     (tx_valid),
-      .tx_ready     (tx_ready),
-      .tx_data      (tx_data),
-      .tx_sop       (tx_sop),
-      .tx_eop       (tx_eop),
-      .tx_type      (tx_type),
-      .tx_nbytes    (tx_nbytes),
-      .tx_nullify   (tx_nullify),
-      .link_reset   (link_reset),
-      .rx_tlp_valid (rx_tlp.valid),
-      .rx_tlp_sop   (rx_tlp.sop),
-      .rx_tlp_eop   (rx_tlp.eop),
-      .rx_tlp_good  (rx_tlp.good),
-      .tx_tlp_valid (tx_tlp.valid),
-      .tx_tlp_ready (tx_tlp.ready),
-      .tx_tlp_sop   (tx_tlp.sop),
-      .tx_tlp_eop   (tx_tlp.eop),
-      .used         (u_replay.used),
-      .unacked      (u_replay.unacked),
-      .replay_active(u_replay.replay_active_q),
-      .commit_valid (commit_valid),
-      .frame_start  (u_frame.take && tx_tlp.sop),
-      .halted       (halted),
-      .init_done    (init_done),
-      .read_issue   (u_replay.issue),
-      .read_addr    (u_replay.rd_addr_q),
-      .free_ptr     (u_replay.free_ptr_q),
-      .alloc_ptr    (u_replay.alloc_ptr_q)
-  );
+  `include "wk_dll_chk_bind.svh"
 
   bind wk_ram_1rw wk_ram_1rw_upset #(
       .WORDS(WORDS),

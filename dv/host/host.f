@@ -23,4 +23,5 @@ rtl/host/wk_host_mmio.sv
 rtl/host/wk_host_bridge.sv
 dv/chk/wk_host_bridge_chk.sv
 dv/host/wk_host_tb_pkg.sv
++incdir+dv/chk
 dv/host/wk_host_tb.sv

@@ -2130,6 +2130,6 @@ module wk_host_tb;
     finish_test();
   end
 
-  bind wk_host_bridge wk_host_bridge_chk u_chk (.*);
+  `include "wk_host_bridge_chk_bind.svh"
 
 endmodule

@@ -10,4 +10,5 @@ rtl/tl/wk_tl_ingress_credit.sv
 rtl/tl/wk_tl_ingress.sv
 dv/chk/wk_tl_ingress_chk.sv
 dv/ingress/wk_ingress_model_pkg.sv
++incdir+dv/chk
 dv/ingress/wk_ingress_tb.sv

@@ -31,4 +31,5 @@ dv/prim/wk_lfsr_test.sv
 dv/prim/wk_crc_test.sv
 dv/prim/wk_fifo_exercise.sv
 dv/prim/wk_fifo_test.sv
++incdir+dv/chk
 dv/prim/wk_prim_tb.sv

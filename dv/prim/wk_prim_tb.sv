@@ -65,86 +65,12 @@ module wk_prim_tb;
       .WIDTH(WIDTH)
   ) u_upset ();
 
-  bind wk_ram_1rw wk_ram_1rw_chk #(
-      .WORDS(WORDS),
-      .WIDTH(WIDTH),
-      .HOLD_RDATA(HOLD_RDATA)
-  ) u_chk (
-      .clk  (clk),
-      .en   (en),
-      .we   (we),
-      .addr (addr),
-      .rdata(rdata)
-  );
-
-  bind wk_ecc_ram wk_ecc_ram_chk #(
-      .WORDS(WORDS)
-  ) u_chk (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .req        (req),
-      .we         (we),
-      .addr       (addr),
-      .rvalid     (rvalid),
-      .rd_sbe     (rd_sbe),
-      .rd_dbe     (rd_dbe),
-      .scrub_req  (scrub_req),
-      .scrub_ack  (scrub_ack),
-      .scrub_addr (scrub_addr),
-      .scrub_sbe  (scrub_sbe),
-      .scrub_dbe  (scrub_dbe),
-      .scrub_read (scrub_read),
-      .scrub_write(scrub_write),
-      .ram_addr   (ram_addr)
-  );
-
-  bind wk_tmr_reg wk_tmr_reg_chk #(
-      .WIDTH(WIDTH),
-      .RESET_VALUE(RESET_VALUE)
-  ) u_chk (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .we      (we),
-      .d       (d),
-      .q       (q),
-      .disagree(disagree),
-      .copy_a  (copy_a),
-      .copy_b  (copy_b),
-      .copy_c  (copy_c)
-  );
-
-  bind wk_lfsr wk_lfsr_chk #(
-      .WIDTH(WIDTH),
-      .SEED (SEED)
-  ) u_chk (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .en   (en),
-      .state(state)
-  );
-
-  bind wk_lcrc_beat wk_lcrc_beat_chk u_chk (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .valid    (valid),
-      .nbytes   (nbytes),
-      .crc      (crc),
-      .crc_valid(crc_valid)
-  );
-
-  bind wk_fifo wk_fifo_chk #(
-      .WIDTH(WIDTH),
-      .DEPTH(DEPTH)
-  ) u_chk (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (in_valid),
-      .in_ready (in_ready),
-      .out_valid(out_valid),
-      .out_ready(out_ready),
-      .out_data (out_data),
-      .count    (count)
-  );
+  `include "wk_ram_1rw_chk_bind.svh"
+  `include "wk_ecc_ram_chk_bind.svh"
+  `include "wk_tmr_reg_chk_bind.svh"
+  `include "wk_lfsr_chk_bind.svh"
+  `include "wk_lcrc_beat_chk_bind.svh"
+  `include "wk_fifo_chk_bind.svh"
 
   // tests
   wk_ram_1rw_test u_ram_1rw_test (

@@ -14,4 +14,5 @@ rtl/switch/wk_sched_grant.sv
 rtl/switch/wk_sched.sv
 dv/chk/wk_sched_chk.sv
 dv/sched/wk_sched_ref_pkg.sv
++incdir+dv/chk
 dv/sched/wk_sched_tb.sv

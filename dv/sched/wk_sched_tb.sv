@@ -67,22 +67,7 @@ module wk_sched_tb;
     assign rsv_need_seen[i] = credit_if[i].rsv_need;
   end
 
-  bind wk_sched wk_sched_chk u_chk (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .phase       (phase),
-      .weight      (weight),
-      .random_match(random_match),
-      .merged_match(merged_match),
-      .slot_match  (slot_match),
-      .grant_match (grant_match),
-      .grant_valid (grant_valid),
-      .grant_out   (grant_out),
-      .sel_valid   (sel_valid),
-      .sel_src     (sel_src),
-      .rsv_valid   (rsv_valid),
-      .rsv_src     (rsv_src)
-  );
+  `include "wk_sched_chk_bind.svh"
 
   initial begin
     clk = 1'b0;

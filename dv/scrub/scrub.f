@@ -6,5 +6,6 @@ rtl/common/wk_scrub_stat_if.sv
 rtl/scrub/wk_scrub.sv
 dv/chk/wk_scrub_chk.sv
 dv/scrub/wk_scrub_tb_ram.sv
++incdir+dv/chk
 +incdir+dv/scrub
 dv/scrub/wk_scrub_tb.sv

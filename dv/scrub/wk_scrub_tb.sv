@@ -44,15 +44,7 @@ module wk_scrub_tb;
       .stat (stat)
   );
 
-  bind wk_scrub wk_scrub_chk #(
-      .NUM_RAMS(NUM_RAMS)
-  ) u_chk (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .scrub_enable(blk.scrub_enable),
-      .req         (req_q),
-      .ack         (ack)
-  );
+  `include "wk_scrub_chk_bind.svh"
 
   // clock, cycle count and watchdog
   initial begin

@@ -39,4 +39,5 @@ dv/chk/wk_tl_egress_field_chk.sv
 dv/switch_out/wk_switch_out_pkg.sv
 dv/switch_out/wk_switch_out_link.sv
 dv/switch_out/wk_switch_out_host.sv
++incdir+dv/chk
 dv/switch_out/wk_switch_out_tb.sv

@@ -228,66 +228,9 @@ module wk_switch_out_tb;
   end
 
   // assertions
-  bind wk_reasm wk_reasm_chk #(
-      .OUTPUT(OUTPUT)
-  ) u_chk (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .phase         (phase_q),
-      .cell_valid    (cell_in.cell_valid),
-      .cell_src      (cell_in.src_port),
-      .sel_valid     (xcfg.sel_valid[OUTPUT]),
-      .sel_src       (xcfg.sel_src[OUTPUT]),
-      .rsv_valid     (credit.rsv_valid),
-      .available     (available_q),
-      .free_count    (free_count),
-      .out_valid     (tlp_out.valid),
-      .out_ready     (tlp_out.ready),
-      .out_data      (tlp_out.data),
-      .out_sop       (tlp_out.sop),
-      .out_eop       (tlp_out.eop),
-      .out_nbytes    (tlp_out.nbytes),
-      .out_nullify   (tlp_out.nullify),
-      .reasm_valid   (contain.reasm_valid),
-      .reasm_done    (contain.reasm_done[OUTPUT]),
-      .protocol_error(protocol_error),
-      .list_collision(list_collision),
-      .overflow      (overflow)
-  );
-
-  bind wk_tl_egress wk_tl_egress_chk u_chk (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .in_ready   (tlp_in.ready),
-      .out_valid  (tlp_out.valid),
-      .out_ready  (tlp_out.ready),
-      .out_data   (tlp_out.data),
-      .out_sop    (tlp_out.sop),
-      .out_eop    (tlp_out.eop),
-      .out_nbytes (tlp_out.nbytes),
-      .out_nullify(tlp_out.nullify),
-      .out_split  (tlp_out.meta.split),
-      .claim_valid(credit.claim_valid),
-      .claim_src  (credit.claim_src),
-      .overflow   (rsv_overflow),
-      .underflow  (rsv_underflow)
-  );
-
-  bind wk_tl_egress_field wk_tl_egress_field_chk #(
-      .WIDTH(WIDTH)
-  ) u_chk (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .link_down     (link_down),
-      .clear         (clear),
-      .infinite      (infinite),
-      .limit         (limit_q),
-      .consumed      (consumed_q),
-      .reserved      (reserved_q),
-      .avail         (avail_q),
-      .increase_valid(increase_valid_q),
-      .increase      (increase_q)
-  );
+  `include "wk_reasm_chk_bind.svh"
+  `include "wk_tl_egress_chk_bind.svh"
+  `include "wk_tl_egress_field_chk_bind.svh"
 
   bind wk_ram_1rw wk_ram_1rw_upset #(
       .WORDS(WORDS),

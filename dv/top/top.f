@@ -1,3 +1,4 @@
++incdir+dv/chk
 +incdir+dv/model
 +incdir+dv/top
 -f rtl/prim_sim_macros.f

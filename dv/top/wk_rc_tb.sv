@@ -329,7 +329,7 @@ module wk_rc_tb;
     end
   end
 
-  `include "wk_rc_binds.svh"
+  `include "wk_chk_binds.svh"
 
   initial begin
     cycle = 0;

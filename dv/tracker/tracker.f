@@ -13,4 +13,5 @@ rtl/host/wk_cpl_tracker_match.sv
 rtl/host/wk_cpl_tracker.sv
 dv/chk/wk_cpl_tracker_chk.sv
 dv/tracker/wk_tracker_model_pkg.sv
++incdir+dv/chk
 dv/tracker/wk_tracker_tb.sv

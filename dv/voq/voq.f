@@ -26,4 +26,5 @@ rtl/switch/wk_voq.sv
 dv/chk/wk_voq_chk.sv
 dv/voq/wk_voq_model_pkg.sv
 dv/voq/wk_voq_harness.sv
++incdir+dv/chk
 dv/voq/wk_voq_tb.sv

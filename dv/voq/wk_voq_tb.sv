@@ -25,49 +25,7 @@ module wk_voq_tb;
       .rst_n(rst_n)
   );
 
-  bind wk_voq wk_voq_chk #(
-      .INPUT(INPUT)
-  ) u_chk (
-      .clk(clk),
-      .rst_n(rst_n),
-      .phase(sched.phase),
-      .weight(sched.weight),
-      .in_accept(tlp_in.valid && tlp_in.ready),
-      .in_ready(tlp_in.ready),
-      .in_sop(tlp_in.sop),
-      .in_eop(tlp_in.eop),
-      .cell_valid(cell_out.cell_valid),
-      .beat_valid(cell_out.valid),
-      .beat_sop(cell_out.sop),
-      .beat_eop(cell_out.eop),
-      .reinit(reinit),
-      .pool_pop(pool_pop),
-      .pool_ok(pool_ok),
-      .pool_cell(pool_cell),
-      .pool_push(pool_push),
-      .pool_push_cell(pool_push_cell),
-      .alloc_fail(u_write.alloc_fail),
-      .large_alloc(u_write.alloc),
-      .unit_take(unit_cell_take),
-      .link_pending(u_write.link_req),
-      .link_new(u_write.alloc && u_write.past_stage),
-      .link_ack(link_ack),
-      .fifo_in_valid(fifo_in_valid),
-      .fifo_in_ready(fifo_in_ready),
-      .grant(grant),
-      .flush_take(flush_take),
-      .unit_count(unit_count),
-      .cells(ord.cells),
-      .flushing(flushing),
-      .commit_valid(commit.valid),
-      .desc_write(desc_write),
-      .credit_valid(credit_ret.valid),
-      .pack_full(pack_valid && u_tail.finish == 2'd0),
-      .sealed_commit (u_tail.busy && !u_tail.commit.long_tlp && completing[u_tail.sq] &&
-                      unit_count[u_tail.sq] == 10'd1),
-      .flush_move(flush_take && flush_kind == TAKE_MOVE),
-      .flush_discard(flush_take && flush_kind == TAKE_DISCARD)
-  );
+  `include "wk_voq_chk_bind.svh"
 
   // watchdog
   initial begin

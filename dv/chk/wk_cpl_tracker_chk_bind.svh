@@ -1,0 +1,22 @@
+bind wk_cpl_tracker wk_cpl_tracker_chk u_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .alloc_valid (tag.alloc_valid),
+    .alloc_ready (tag.alloc_ready),
+    .alloc_tag   (tag.alloc_tag),
+    .lookup_valid(tag.lookup_valid),
+    .lookup_ready(tag.lookup_ready),
+    .lookup_tag  (tag.lookup_tag),
+    .result_valid(tag.result_valid),
+    .result_match(tag.result_match),
+    .result_final(tag.result_final),
+    .end_valid   (tag.end_valid),
+    .end_ready   (tag.end_ready),
+    .end_tag     (tag.end_tag),
+    .end_timeout (tag.end_timeout),
+    .tags_valid  (contain.tags_valid),
+    .tags_done   (contain.tags_done),
+    .prescale    (blk.prescale),
+    .cpl_timeout (blk.cpl_timeout),
+    .upset       (upset.disagree)
+);
