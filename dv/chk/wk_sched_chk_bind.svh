@@ -5,6 +5,7 @@ bind wk_sched wk_sched_chk u_chk (
     .weight      (weight),
     .random_match(random_match),
     .merged_match(merged_match),
+    .used_nonzero(used_nonzero),
     .slot_match  (slot_match),
     .grant_match (grant_match),
     .grant_valid (grant_valid),

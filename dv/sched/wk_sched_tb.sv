@@ -273,7 +273,6 @@ module wk_sched_tb;
       end
       if (!is_permutation(order)) error($sformatf("permutation %0d is not a permutation", k));
     end
-    retain(perm, weight, next_random_match);
 
     for (int i = 0; i < NUM_PORTS; i++) begin
       for (int j = 0; j < NUM_PORTS; j++) begin
@@ -281,6 +280,7 @@ module wk_sched_tb;
         if (model_grant[i] == j && weight[i][j] > 0) model_used[i][j] = weight[i][j] - 1;
       end
     end
+    retain(perm, model_used, next_random_match);
     merge_fill(model_prev, model_random, model_used, slot % NUM_PORTS, next_slot);
     model_slot   = next_slot;
     model_prev   = next_slot;

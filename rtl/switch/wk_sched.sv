@@ -4,13 +4,13 @@ module wk_sched
     parameter int PERMS   = 4,
     parameter int MATCH_W = WEIGHT_W + 4
 ) (
-    input  logic                             clk,
-    input  logic                             rst_n,
-           wk_sched_if.sched                 voq        [NUM_PORTS],
-           wk_credit_if.sched                credit     [NUM_PORTS],
-           wk_xbar_cfg_if.sched              xbar,
-    output logic                [PORT_W-1:0] grant_count,
-    output logic                [PORT_W-1:0] match_count,
+    input  logic                              clk,
+    input  logic                              rst_n,
+           wk_sched_if.sched                  voq        [NUM_PORTS],
+           wk_credit_if.sched                 credit     [NUM_PORTS],
+           wk_xbar_cfg_if.sched               xbar,
+    output logic                [ PORT_W-1:0] grant_count,
+    output logic                [ PORT_W-1:0] match_count,
     output logic                [MATCH_W-1:0] slot_weight
 );
 
@@ -29,11 +29,16 @@ module wk_sched
   logic       [NUM_PORTS-1:0][     PORT_W-1:0]               rsv_src;
   wk_need_t   [NUM_PORTS-1:0]                                rsv_need;
 
+  // weights net of the grant asserted in this cycle, valid in phase 0
+  logic       [NUM_PORTS-1:0][  NUM_PORTS-1:0][WEIGHT_W-1:0] net_weight;
+  logic       [NUM_PORTS-1:0][  NUM_PORTS-1:0]               net_nonzero;
+
   // matchings, one-hot rows per input
   logic       [NUM_PORTS-1:0][  NUM_PORTS-1:0]               random_match;
   logic       [NUM_PORTS-1:0][  NUM_PORTS-1:0]               merged_match;
   logic       [NUM_PORTS-1:0][  NUM_PORTS-1:0]               slot_match;
   logic       [NUM_PORTS-1:0][  NUM_PORTS-1:0]               grant_match;
+  logic       [NUM_PORTS-1:0][  NUM_PORTS-1:0]               grant_pair;
 
   // timeslot record, valid in the grant cycle
   logic       [    PERMS-1:0][  NUM_PORTS-1:0][  PORT_W-1:0] perm;
@@ -85,6 +90,9 @@ module wk_sched
 
   assign slot_weight = (phase == '0) ? match_weight : '0;
 
+  // revalidation moves one cell per grant
+  assign grant_pair  = '0;
+
   // permutations
   wk_sched_perm #(
       .PERMS(PERMS)
@@ -101,7 +109,8 @@ module wk_sched
       .clk         (clk),
       .rst_n       (rst_n),
       .phase       (phase),
-      .weight      (weight),
+      .net_weight  (net_weight),
+      .net_nonzero (net_nonzero),
       .perm        (perm),
       .random_match(random_match)
   );
@@ -113,8 +122,11 @@ module wk_sched
       .phase       (phase),
       .weight      (weight),
       .grant_match (grant_match),
+      .grant_pair  (grant_pair),
       .random_match(random_match),
       .slot_match  (slot_match),
+      .net_weight  (net_weight),
+      .net_nonzero (net_nonzero),
       .used_weight (used_weight),
       .used_nonzero(used_nonzero),
       .merged_match(merged_match)
@@ -124,6 +136,7 @@ module wk_sched
       .clk         (clk),
       .rst_n       (rst_n),
       .phase       (phase),
+      .used_weight (used_weight),
       .merged_match(merged_match),
       .used_nonzero(used_nonzero),
       .slot_match  (slot_match)
