@@ -226,8 +226,9 @@ scrubber's first request.
 Verification
 ------------
 
-The unit bench ``dv/dll`` joins ``wk_dll`` to the link partner models
-(``wk_phy_model`` and ``wk_partner_dll``). The bench plays the egress and the
+The unit bench ``dv/dll`` joins ``wk_dll`` to the link partner models of the
+top-level bench (``wk_lp_phy`` and ``wk_lp_dll`` of root port 3), whose fault
+knobs it sets directly. The bench plays the egress and the
 ingress, compares every TLP in both directions with what was sent, checks
 that every replayed packet is bit for bit its first whole transmission, checks
 the LCRC and CRC of everything the block sends against the bit-serial

@@ -262,9 +262,17 @@ Data link layer (dll)
        UpdateFCs sent, no error
      - Exists
    * - ``egress_nullify``
-     - A TLP withdrawn by the egress uses no sequence number and never reaches
-       the link
+     - A TLP withdrawn by the egress uses no sequence number and reaches the
+       link once, nullified
      - Exists
+   * - ``egress_gaps``
+     - Gaps of the egress inside TLPs cut packets short on the link, and every
+       TLP still arrives once and in order through the replays
+     - Exists
+   * - ``tx_latency``, ``rx_latency``
+     - The data link layer's share of the idle latency, 2 cycles each way
+     - Exists. ``rx_latency`` fails for packets whose last beat carries more
+       than 6 bytes (known issue)
    * - ``ack_mid_replay``
      - An Ack during a replay frees packets ahead of the walk, which skips them
        and reads no freed word
@@ -277,8 +285,8 @@ Data link layer (dll)
      - Link not ready during a replay, with reads held to the free FIFO entries
      - Exists
    * - ``buffer_full``
-     - Small TLPs with Acks withheld fill the replay buffer to its limit, then
-       all are delivered
+     - Small TLPs with Acks trickled one TLP at a time fill the replay buffer
+       to its limit, then all are delivered
      - Exists
    * - ``contain_mid_replay``
      - Containment during a timer replay raises link disable and counts the
@@ -753,8 +761,10 @@ Crossbar, reassembly and egress (switch_out)
 Link partner models (partner)
 -----------------------------
 
-The partner stack of the dll and top benches is checked against itself by
-joining two stacks through one physical layer model.
+The partner stack of this bench (``wk_phy_model``, ``wk_partner_dll`` and
+``wk_endpoint_model``) is checked against itself by joining two stacks through
+one physical layer model. The dll and top benches use the ``wk_lp_*`` models
+of the top bench instead.
 
 .. list-table::
    :header-rows: 1

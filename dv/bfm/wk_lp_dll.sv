@@ -11,7 +11,6 @@ module wk_lp_dll
   /* verilator no_inline_module */
 
   localparam int FC_INIT_PERIOD = 128;
-  localparam int REPLAY_TIMEOUT = 4000;
   localparam int HDR_MOD = 256;
   localparam int DATA_MOD = 4096;
 
@@ -134,6 +133,8 @@ module wk_lp_dll
     if (port_state.bad_dllp_crc > 0) begin
       bad = 1'b1;
       port_state.bad_dllp_crc--;
+    end else if (port_state.bad_dllp_pct > 0 && $urandom_range(99) < port_state.bad_dllp_pct) begin
+      bad = 1'b1;
     end
     packet.bytes = dllp_packet(word, bad);
     packet.dllp = 1'b1;
@@ -342,9 +343,11 @@ module wk_lp_dll
     need = tlp.data_credits();
     if (!hdr_infinite[c] && !fits(limit_hdr[c], used_hdr[c], 1, HDR_MOD)) return 1'b0;
     if (!data_infinite[c] && !fits(limit_data[c], used_data[c], need, DATA_MOD)) return 1'b0;
-    if (port_state.nullify_tx > 0) begin
+    if (port_state.nullify_tx > 0 || (port_state.nullify_tx_pct > 0 && $urandom_range(
+            99
+        ) < port_state.nullify_tx_pct)) begin
       bytes_t copy = tlp_packet(next_seq, tlp.b, 1'b0, 1'b1);
-      port_state.nullify_tx--;
+      if (port_state.nullify_tx > 0) port_state.nullify_tx--;
       send_tlp_packet(port_state, copy);
       return 1'b1;
     end
@@ -361,9 +364,11 @@ module wk_lp_dll
     tlp.seen = cycle;
     log_link(EV_INGRESS, port, tlp);
     port_state.tlps_sent++;
-    if (port_state.corrupt_tx > 0) begin
+    if (port_state.corrupt_tx > 0 || (port_state.corrupt_tx_pct > 0 && $urandom_range(
+            99
+        ) < port_state.corrupt_tx_pct)) begin
       bytes_t bad = tlp_packet(entry.seq, tlp.b, 1'b1, 1'b0);
-      port_state.corrupt_tx--;
+      if (port_state.corrupt_tx > 0) port_state.corrupt_tx--;
       send_tlp_packet(port_state, bad);
     end else send_tlp_packet(port_state, entry.packet);
     return 1'b1;
@@ -416,7 +421,7 @@ module wk_lp_dll
       end
       if (unacked.size() != 0) begin
         replay_timer++;
-        if (replay_timer >= REPLAY_TIMEOUT && replay_pos < 0) begin
+        if (replay_timer >= port_state.replay_timeout && replay_pos < 0) begin
           replay_pos   = 0;
           replay_timer = 0;
         end
@@ -444,7 +449,8 @@ module wk_lp_dll
         end else if (ack_due && !port_state.hold_acks) begin
           send_dllp(port_state, dllp_acknak(1'b0, 12'(int'(next_rcv) - 1)), 1'b1);
           ack_due = 1'b0;
-        end else if ((state == DL_FC_INIT1 || state == DL_FC_INIT2) && fc_index < 3) begin
+        end else if ((state == DL_FC_INIT1 || state == DL_FC_INIT2) && fc_index < 3 &&
+                     !port_state.hold_init) begin
           automatic logic [7:0] base = state == DL_FC_INIT1 ? DLLP_INIT_FC1 : DLLP_INIT_FC2;
           send_dllp(
               port_state, dllp_fc(

@@ -36,7 +36,7 @@ package wk_lp_pkg;
     int ack_delay;
     bit hold_acks;
 
-    // faults
+    // faults, counts of packets to damage and percentages of all packets, 0 for none
     int corrupt_tx;
     int nullify_tx;
     int corrupt_rx;
@@ -44,6 +44,15 @@ package wk_lp_pkg;
     int dup_dllp_pct;
     int bad_dllp_crc;
     int nak_storm;
+    int corrupt_tx_pct;
+    int nullify_tx_pct;
+    int bad_dllp_pct;
+
+    // replay timer of the partner, in cycles
+    int replay_timeout;
+
+    // InitFC DLLPs withheld while set, so the block's own InitFC resends show
+    bit hold_init;
 
     // tlps between the endpoint and the data link layer
     wk_tlp tx_q[$];
@@ -75,6 +84,7 @@ package wk_lp_pkg;
       width = WIDTH_X4;
       update_period = 64;
       ack_delay = 32;
+      replay_timeout = 4000;
       foreach (adv_hdr[i]) begin
         adv_hdr[i] = 64;
         adv_data[i] = 512;

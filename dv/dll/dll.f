@@ -11,8 +11,10 @@ rtl/common/wk_port_cfg_if.sv
 rtl/common/wk_discard_if.sv
 -f rtl/dll.f
 dv/bfm/wk_link_pkg.sv
-dv/bfm/wk_phy_model.sv
-dv/bfm/wk_partner_dll.sv
+dv/model/wk_tb_pkg.sv
+dv/bfm/wk_lp_pkg.sv
+dv/bfm/wk_lp_phy.sv
+dv/bfm/wk_lp_dll.sv
 dv/prim/wk_ram_1rw_upset.sv
 dv/chk/wk_dll_chk.sv
 +incdir+dv/chk

@@ -2,6 +2,9 @@ localparam int RAM_WORDS = 256;
 localparam longint ACK_LIMIT_GEN3_X4_512 = 69;
 localparam longint LONGEST_PACKET_CYCLES = 60;
 
+// longer than two InitFC resend periods of the block
+localparam int INIT_HOLD_CYCLES = 600;
+
 // data link share of the idle-latency budget on the transmit side
 localparam longint TX_FRAMING_CYCLES = 2;
 
@@ -34,18 +37,18 @@ task automatic drop_expectations();
   egress_q.delete();
   egress_nullify_q.delete();
   expect_partner_q.delete();
-  partner_q.delete();
+  wk_lp_pkg::lp[PORT].tx_q.delete();
   expect_block_q.delete();
   forget_sent();
   forget_limits();
 endtask
 
 task automatic link_cycle_down(int down_cycles);
-  u_phy.pull_down();
+  phy_pull_down();
   repeat (down_cycles) @(posedge clk);
   drop_expectations();
   reset_advertised();
-  u_phy.release_down();
+  phy_release_down();
   wait_active();
 endtask
 
@@ -83,7 +86,16 @@ task automatic test_traffic();
 endtask
 
 task automatic test_fc_init();
-  u_partner.set_credits(20, 100, 10, 20, 30, 0);
+  partner_credits(20, 100, 10, 20, 30, 0);
+
+  // the partner answers only after two of our resend periods
+  wk_lp_pkg::lp[PORT].hold_init = 1'b1;
+  fork
+    begin
+      repeat (INIT_HOLD_CYCLES) @(posedge clk);
+      wk_lp_pkg::lp[PORT].hold_init = 1'b0;
+    end
+  join_none
   start();
   if (!lim_seen[0] || lim_hdr[0] != 20 || lim_data[0] != 100 || lim_hdr_inf[0] || lim_data_inf[0]) begin
     fail("posted limits differ from the partner's initfc");
@@ -101,12 +113,12 @@ task automatic test_fc_init();
   if (!cfg.dl_active || !cfg.link_up) fail("link status not active");
   traffic(200, 64);
   wait_idle();
-  if (u_partner.overflow_errors != 0) fail("credits of the partner exceeded");
+  if (wk_tb_pkg::errors != 0) fail("credits of the partner exceeded");
 endtask
 
 task automatic test_rx_bad_lcrc();
   start();
-  u_partner.corrupt_lcrc_percent = 15;
+  wk_lp_pkg::lp[PORT].corrupt_tx_pct = 15;
   traffic(300);
   wait_idle();
   expect_some(ERR_BAD_TLP);
@@ -117,10 +129,10 @@ endtask
 
 task automatic test_rx_duplicate();
   start();
-  u_partner.replay_limit = 24;
+  wk_lp_pkg::lp[PORT].replay_timeout = 24;
   traffic(200, 8);
   wait_idle();
-  if (u_partner.replays == 0) fail("partner never replayed");
+  if (wk_lp_pkg::lp[PORT].tlps_replayed == 0) fail("partner never replayed");
   if (block_dropped == 0) fail("no duplicate reached the block");
   expect_no(ERR_BAD_TLP);
   if (naks_sent != 0) fail("nak for a duplicate");
@@ -128,7 +140,7 @@ endtask
 
 task automatic test_rx_nullified();
   start();
-  u_partner.nullify_percent = 20;
+  wk_lp_pkg::lp[PORT].nullify_tx_pct = 20;
   traffic(200);
   wait_idle();
   if (block_dropped == 0) fail("no nullified tlp reached the block");
@@ -140,8 +152,7 @@ task automatic test_egress_nullify();
   start();
   nullified_mix(200, 16, 4);
   wait_idle();
-  if (u_partner.bad_tlps != 0 || u_partner.naks_sent != 0)
-    fail("egress nullify used up a sequence number");
+  if (wk_lp_pkg::lp[PORT].naks_sent != 0) fail("egress nullify used up a sequence number");
   if (egress_withdrawn == 0) fail("no tlp was withdrawn by the egress");
   if (tlps_nullified != egress_withdrawn) begin
     fail($sformatf("%0d withdrawn tlps, %0d nullified on the link", egress_withdrawn, tlps_nullified
@@ -156,7 +167,7 @@ task automatic test_tx_latency();
   longint taken_at;
   longint worst;
   start();
-  u_partner.set_credits(0, 0, 0, 0, 0, 0);
+  partner_credits(0, 0, 0, 0, 0, 0);
   worst = 0;
   for (int i = 0; i < 24; i++) begin
     wait_idle();
@@ -203,8 +214,12 @@ task automatic test_rx_latency();
     while (!(rx_tlp.valid && rx_tlp.eop)) @(posedge clk);
     if (cycle - arrived_at > worst) worst = cycle - arrived_at;
     if (cycle - arrived_at > RX_VERDICT_CYCLES) begin
-      fail($sformatf("tlp %0d took %0d cycles to its verdict, the budget is %0d", i,
-                     cycle - arrived_at, RX_VERDICT_CYCLES));
+      fail($sformatf(
+           "tlp %0d took %0d cycles to its verdict, the budget is %0d",
+           i,
+           cycle - arrived_at,
+           RX_VERDICT_CYCLES
+           ));
     end
   end
   wait_idle();
@@ -222,14 +237,15 @@ task automatic test_egress_gaps();
   $display("egress_gaps: %0d packets cut short, %0d replayed", tlps_skipped, tlps_replayed);
   if (block_delivered != 300 || partner_delivered != 300) fail("not every tlp was delivered");
   if (tlps_nullified == 0) fail("no gap reached the link");
-  if (u_partner.naks_sent > tlps_nullified) fail("partner sent more naks than packets cut short");
+  if (wk_lp_pkg::lp[PORT].naks_sent > tlps_nullified)
+    fail("partner sent more naks than packets cut short");
   expect_no(ERR_DL_PROTOCOL);
   expect_no(ERR_UNCORR_INTERNAL);
 endtask
 
 task automatic test_nak_ackd_seq();
   start();
-  u_partner.ack_delay = 100_000;
+  partner_ack_delay(100_000);
   traffic(12, 16, 1'b0);
   wait_first(12);
   repeat (20) @(posedge clk);
@@ -238,13 +254,13 @@ task automatic test_nak_ackd_seq();
   if (tlps_replayed == 0) fail("nak of ACKD_SEQ replayed nothing");
   if (first_replay_seq != 0) fail($sformatf("replay started at %0d, not at 0", first_replay_seq));
   expect_no(ERR_DL_PROTOCOL);
-  u_partner.ack_delay = -1;
+  partner_ack_delay(-1);
   wait_idle();
 endtask
 
 task automatic test_ack_repeat();
   start();
-  u_partner.ack_delay = 600;
+  partner_ack_delay(600);
   traffic(40, 8, 1'b0);
   wait_idle();
   expect_some(ERR_REPLAY_TIMEOUT);
@@ -252,7 +268,7 @@ task automatic test_ack_repeat();
   repeat (600) @(posedge clk);
   expect_no(ERR_DL_PROTOCOL);
   clear_counts();
-  u_partner.ack_delay = -1;
+  partner_ack_delay(-1);
   traffic(40, 8);
   wait_idle();
   foreach (err_count[e])
@@ -278,12 +294,12 @@ task automatic test_seq_wrap_replay();
   start();
   writes(4080, 1);
   wait_idle(400_000);
-  u_partner.ack_delay = 700;
+  partner_ack_delay(700);
   writes(40, 1, 5);
   wait_first(4110);
   inject_acknak(1'b1, last_ack_seq);
   wait_idle();
-  u_partner.ack_delay = -1;
+  partner_ack_delay(-1);
   traffic(20, 8);
   wait_idle();
   if (next_new_seq > 100) fail("sequence numbers did not wrap");
@@ -293,7 +309,7 @@ endtask
 
 task automatic test_nak_mid_replay();
   start();
-  u_partner.ack_delay = 100_000;
+  partner_ack_delay(100_000);
   traffic(20, 32, 1'b0);
   wait_first(20);
   repeat (10) @(posedge clk);
@@ -304,7 +320,7 @@ task automatic test_nak_mid_replay();
   inject_acknak(1'b0, ack_ahead(3));
   repeat (40) @(posedge clk);
   inject_acknak(1'b1, last_ack_seq);
-  u_partner.ack_delay = -1;
+  partner_ack_delay(-1);
   wait_idle();
   if (tlps_replayed == 0) fail("no replay");
   expect_no(ERR_DL_PROTOCOL);
@@ -312,7 +328,7 @@ endtask
 
 task automatic test_nak_storm();
   start();
-  u_partner.ack_delay = 100_000;
+  partner_ack_delay(100_000);
   traffic(10, 32, 1'b0);
   wait_first(10);
   for (int i = 0; i < 4; i++) inject_q.push_back(dllp_packet(ack_nak(DLLP_NAK, last_ack_seq)));
@@ -320,23 +336,23 @@ task automatic test_nak_storm();
   repeat (20) @(posedge clk);
   if (retrain_count != 1) fail($sformatf("%0d retrain pulses after four naks", retrain_count));
   if (err_count[ERR_REPLAY_ROLLOVER] != 1) fail("no replay rollover");
-  u_partner.ack_delay = -1;
+  partner_ack_delay(-1);
   wait_idle();
-  u_partner.nak_storm(8);
+  wk_lp_pkg::lp[PORT].nak_storm = 8;
   traffic(50, 8);
   wait_idle();
   expect_no(ERR_DL_PROTOCOL);
 endtask
 
 task automatic test_dllp_drop_dup();
-  u_partner.set_credits(0, 0, 0, 0, 0, 0);
+  partner_credits(0, 0, 0, 0, 0, 0);
   start();
-  u_partner.drop_dllp_percent = 15;
-  u_partner.dup_dllp_percent = 15;
-  u_partner.corrupt_dllp_percent = 20;
+  wk_lp_pkg::lp[PORT].drop_dllp_pct = 15;
+  wk_lp_pkg::lp[PORT].dup_dllp_pct  = 15;
+  wk_lp_pkg::lp[PORT].bad_dllp_pct  = 20;
   traffic(300);
   wait_idle();
-  u_partner.clear_faults();
+  partner_clear_faults();
   if (bad_dllps_seen == 0) fail("the partner damaged no dllp");
   if (err_count[ERR_BAD_DLLP] != bad_dllps_seen) begin
     fail($sformatf("%0d bad dllps flagged, %0d received", err_count[ERR_BAD_DLLP], bad_dllps_seen));
@@ -346,23 +362,23 @@ endtask
 
 task automatic test_replay_timeout();
   start();
-  u_partner.ack_delay = 1000;
+  partner_ack_delay(1000);
   traffic(60, 16, 1'b0);
   wait_idle();
   expect_some(ERR_REPLAY_TIMEOUT);
-  if (u_partner.duplicates == 0) fail("partner saw no replayed tlp");
+  if (wk_lp_pkg::lp[PORT].duplicates_received == 0) fail("partner saw no replayed tlp");
   expect_no(ERR_DL_PROTOCOL);
 endtask
 
 task automatic test_replay_sbe();
   start();
-  u_partner.ack_delay = 100_000;
+  partner_ack_delay(100_000);
   traffic(16, 32, 1'b0);
   wait_first(16);
   repeat (20) @(posedge clk);
   upset_all_words(1'b0);
   inject_acknak(1'b1, last_ack_seq);
-  u_partner.ack_delay = -1;
+  partner_ack_delay(-1);
   wait_idle();
   if (tlps_replayed == 0) fail("no replay");
   expect_some(ERR_CORR_INTERNAL);
@@ -373,7 +389,7 @@ endtask
 task automatic test_replay_dbe();
   int after;
   start();
-  u_partner.ack_delay = 100_000;
+  partner_ack_delay(100_000);
   traffic(8, 32, 1'b0);
   wait_first(8);
   repeat (20) @(posedge clk);
@@ -391,7 +407,7 @@ task automatic test_replay_dbe();
   repeat (20) @(posedge clk);
   if (discard_count != 8)
     fail($sformatf("%0d replay discards at link down, expected 8", discard_count));
-  u_partner.ack_delay = -1;
+  partner_ack_delay(-1);
   traffic(30, 8);
   wait_idle();
 endtask
@@ -399,7 +415,7 @@ endtask
 task automatic test_nak_scrub_replay();
   start();
   scrub.req = 1'b1;
-  u_partner.ack_delay = 100_000;
+  partner_ack_delay(100_000);
   traffic(30, 32, 1'b0);
   wait_first(30);
   for (int n = 0; n < 6; n++) begin
@@ -407,7 +423,7 @@ task automatic test_nak_scrub_replay();
     inject_acknak(1'b1, last_ack_seq);
     repeat (40 + 17 * n) @(posedge clk);
   end
-  u_partner.ack_delay = -1;
+  partner_ack_delay(-1);
   wait_idle();
   scrub.req = 1'b0;
   expect_no(ERR_UNCORR_INTERNAL);
@@ -417,16 +433,16 @@ endtask
 task automatic test_unacked_limit();
   int stalled;
   int most;
-  u_partner.set_credits(0, 0, 0, 0, 0, 0);
+  partner_credits(0, 0, 0, 0, 0, 0);
   start();
-  u_partner.ack_delay = 100_000;
+  partner_ack_delay(100_000);
   writes(40, 128);
   fill_window(3000, stalled, most);
   if (stalled < 1000) fail($sformatf("new tlps waited %0d cycles for buffer room", stalled));
   if (most > RAM_WORDS) fail($sformatf("%0d words of tlps held in a buffer of 256", most));
   if (most < RAM_WORDS / 2) fail($sformatf("only %0d words were ever held", most));
   expect_no(ERR_REPLAY_TIMEOUT);
-  u_partner.ack_delay = -1;
+  partner_ack_delay(-1);
   wait_idle(400_000);
   if (partner_delivered != 40) fail("not every tlp was delivered");
 endtask
@@ -457,12 +473,12 @@ endtask
 task automatic test_link_down_replay();
   int expected;
   start();
-  u_partner.ack_delay = 700;
+  partner_ack_delay(700);
   traffic(60, 32, 1'b0);
   wait (err_count[ERR_REPLAY_TIMEOUT] != 0);
   repeat (5) @(posedge clk);
   discard_count = 0;
-  u_phy.pull_down();
+  phy_pull_down();
   repeat (300) @(posedge clk);
   expected = unacked_at_down;
   if (discard_count < expected - 2 || discard_count > expected) begin
@@ -471,9 +487,9 @@ task automatic test_link_down_replay();
   if (err_count[ERR_SURPRISE_DOWN] != 1) fail("surprise down not raised");
   drop_expectations();
   reset_advertised();
-  u_phy.release_down();
+  phy_release_down();
   wait_active();
-  u_partner.ack_delay = -1;
+  partner_ack_delay(-1);
   traffic(40, 8);
   wait_idle();
   if (sent_q.size() == 0 && next_new_seq != 40) fail("sequence numbers did not restart at 0");
@@ -481,7 +497,7 @@ endtask
 
 task automatic test_ack_mid_replay();
   start();
-  u_partner.ack_delay = 100_000;
+  partner_ack_delay(100_000);
   traffic(24, 64, 1'b0);
   wait_first(24);
   repeat (10) @(posedge clk);
@@ -493,7 +509,7 @@ task automatic test_ack_mid_replay();
     inject_acknak(1'b0, ack_ahead(1 + n));
     repeat (25) @(posedge clk);
   end
-  u_partner.ack_delay = -1;
+  partner_ack_delay(-1);
   wait_idle();
   if (tlps_replayed == 0) fail("no replay");
   expect_no(ERR_DL_PROTOCOL);
@@ -512,20 +528,20 @@ task automatic test_scrub_race();
   scrub.req = 1'b0;
   expect_no(ERR_UNCORR_INTERNAL);
   if (tlps_nullified != 0) fail("nullified after scrub write-backs");
-  if (u_partner.bad_tlps != 0) fail("partner received a damaged tlp");
+  if (wk_lp_pkg::lp[PORT].naks_sent != 0) fail("partner received a damaged tlp");
 endtask
 
 task automatic test_replay_backpressure();
   start();
-  u_partner.ack_delay = 100_000;
+  partner_ack_delay(100_000);
   traffic(16, 64, 1'b0);
   wait_first(16);
   inject_acknak(1'b1, last_ack_seq);
   repeat (6) @(posedge clk);
-  u_phy.retrain(RATE_GEN3, WIDTH_X4);
+  phy_retrain(RATE_GEN3, WIDTH_X4);
   repeat (200) @(posedge clk);
-  u_phy.retrain(RATE_GEN1, WIDTH_X1);
-  u_partner.ack_delay = -1;
+  phy_retrain(RATE_GEN1, WIDTH_X1);
+  partner_ack_delay(-1);
   wait_idle();
   if (tlps_replayed == 0) fail("no replay under back-pressure");
   expect_no(ERR_DL_PROTOCOL);
@@ -534,16 +550,16 @@ endtask
 task automatic test_buffer_full();
   int stalled;
   int most;
-  u_partner.set_credits(0, 0, 0, 0, 0, 0);
+  partner_credits(0, 0, 0, 0, 0, 0);
   start();
-  u_partner.ack_delay = 100_000;
+  partner_ack_delay(100_000);
   writes(300, 1, 3);
   fill_window(4000, stalled, most);
   if (stalled < 1000) fail($sformatf("new tlps waited %0d cycles for buffer room", stalled));
   if (most > RAM_WORDS) fail($sformatf("%0d words of tlps held in a buffer of 256", most));
   if (most < RAM_WORDS / 2) fail($sformatf("only %0d words were ever held", most));
   expect_no(ERR_REPLAY_TIMEOUT);
-  u_partner.ack_delay = -1;
+  partner_ack_delay(-1);
   wait_idle(400_000);
   if (partner_delivered != 300) fail("not every tlp was delivered");
 endtask
@@ -553,14 +569,14 @@ task automatic test_buffer_full_wrap();
   localparam int START_WORDS = 18;
   int stalled;
   int most;
-  u_partner.set_credits(0, 0, 0, 0, 0, 0);
+  partner_credits(0, 0, 0, 0, 0, 0);
   start();
 
   // fifty acknowledged one-word packets leave both pointers at word 50
   writes(50, 1);
   wait_idle(400_000);
 
-  u_partner.ack_delay = 100_000;
+  partner_ack_delay(100_000);
   writes(300, 1, 3);
   fill_window(4000, stalled, most);
   $display("buffer_full_wrap: at most %0d words held", most);
@@ -571,14 +587,14 @@ task automatic test_buffer_full_wrap();
          "only %0d words were held, a tlp may start with %0d words free", most, START_WORDS));
   end
   expect_no(ERR_REPLAY_TIMEOUT);
-  u_partner.ack_delay = -1;
+  partner_ack_delay(-1);
   wait_idle(400_000);
   if (partner_delivered != 350) fail("not every tlp was delivered");
 endtask
 
 task automatic test_contain_mid_replay();
   start();
-  u_partner.ack_delay = 700;
+  partner_ack_delay(700);
   traffic(60, 32, 1'b0);
   wait (err_count[ERR_REPLAY_TIMEOUT] != 0);
   contained = 1'b1;
@@ -591,7 +607,7 @@ task automatic test_contain_mid_replay();
   reset_advertised();
   contained = 1'b0;
   wait_active();
-  u_partner.ack_delay = -1;
+  partner_ack_delay(-1);
   traffic(40, 8);
   wait_idle();
 endtask
@@ -600,7 +616,7 @@ task automatic test_retrain_width();
   start();
   traffic(150, 32);
   repeat (300) @(posedge clk);
-  u_phy.retrain(RATE_GEN2, WIDTH_X2);
+  phy_retrain(RATE_GEN2, WIDTH_X2);
   traffic(150, 32);
   wait_idle();
   if (cfg.width != WIDTH_X2 || cfg.rate != RATE_GEN2)
@@ -619,7 +635,7 @@ task automatic test_reset_mid();
   send_block(make_tlp(0, 4, 1));
   repeat (3) @(posedge clk);
   rst_n <= 1'b1;
-  u_phy.train(RATE_GEN3, WIDTH_X4);
+  phy_train(RATE_GEN3, WIDTH_X4);
   early = 0;
   while (!fc.init_done) begin
     @(posedge clk);
@@ -636,6 +652,9 @@ endtask
 
 initial begin
   string test;
+  wk_lp_pkg::create_link_models();
+  wk_lp_pkg::lp[PORT].train = 1'b0;
+  partner_ack_delay(-1);
   if (!$value$plusargs("test=%s", test)) test = "traffic";
   clear_counts();
   case (test)

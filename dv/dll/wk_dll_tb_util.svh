@@ -227,82 +227,73 @@ function automatic void send_block(bytes_t t, bit nullify = 1'b0);
   egress_nullify_q.push_back(nullify);
 endfunction
 
+// credits the partner advertises, 0 for infinite, taken at the next link initialization
+function automatic void partner_credits(int ph, int pd, int nph, int npd, int cplh, int cpld);
+  wk_lp_pkg::lp[PORT].adv_hdr  = '{ph, nph, cplh};
+  wk_lp_pkg::lp[PORT].adv_data = '{pd, npd, cpld};
+endfunction
+
+// Cycles from the first accepted tlp to the partner's ack, and no wait past a
+// new setting. A delay of ACK_NEVER or more withholds every ack, duplicates'
+// included, so the block's replay timer cannot get them acknowledged.
+localparam int PARTNER_ACK_CYCLES = 32;
+localparam int ACK_NEVER = 100_000;
+
+function automatic void partner_ack_delay(int delay);
+  wk_lp_pkg::lp[PORT].hold_acks = delay >= ACK_NEVER;
+  wk_lp_pkg::lp[PORT].ack_delay = delay < 0 ? PARTNER_ACK_CYCLES : delay;
+  if (u_partner.ack_timer > wk_lp_pkg::lp[PORT].ack_delay) begin
+    u_partner.ack_timer = wk_lp_pkg::lp[PORT].ack_delay;
+  end
+endfunction
+
+function automatic void partner_clear_faults();
+  wk_lp_pkg::lp[PORT].corrupt_tx_pct = 0;
+  wk_lp_pkg::lp[PORT].nullify_tx_pct = 0;
+  wk_lp_pkg::lp[PORT].drop_dllp_pct  = 0;
+  wk_lp_pkg::lp[PORT].dup_dllp_pct   = 0;
+  wk_lp_pkg::lp[PORT].bad_dllp_pct   = 0;
+endfunction
+
+function automatic bit partner_idle();
+  return wk_lp_pkg::lp[PORT].tx_q.size() == 0 && wk_lp_pkg::lp[PORT].to_block.size() == 0 &&
+      wk_lp_pkg::lp[PORT].from_block.size() == 0 && !wk_lp_pkg::lp[PORT].tx_busy && u_partner.unacked.size() == 0 &&
+      u_partner.replay_pos < 0 && !u_partner.ack_pending && !u_partner.ack_due &&
+      !u_partner.nak_due;
+endfunction
+
 // tlps the partner received, compared in order
-bytes_t partner_rx_tlp;
-int     partner_delivered = 0;
+int partner_delivered = 0;
 
 initial
   forever begin
     @(posedge clk);
-    if (rst_n && ptl_rx_valid) begin
-      if (ptl_rx_sop) partner_rx_tlp = {};
-      for (int k = 0; k < int'(ptl_rx_nbytes); k++) partner_rx_tlp.push_back(ptl_rx_data[8*k+:8]);
-      if (ptl_rx_eop) begin
-        if (expect_partner_q.size() == 0) begin
-          fail($sformatf("partner received an unexpected tlp, %s", show(partner_rx_tlp)));
-        end else if (partner_rx_tlp != expect_partner_q[0]) begin
-          fail($sformatf(
-               "partner received %s, expected %s", show(partner_rx_tlp), show(expect_partner_q[0])
-               ));
-          void'(expect_partner_q.pop_front());
-        end else begin
-          void'(expect_partner_q.pop_front());
-          partner_delivered++;
-        end
+    while (rst_n && wk_lp_pkg::lp[PORT] != null && wk_lp_pkg::lp[PORT].rx_q.size() != 0) begin
+      wk_tb_pkg::wk_tlp tlp;
+      bytes_t got;
+      tlp = wk_lp_pkg::lp[PORT].rx_q.pop_front();
+      got = {};
+      foreach (tlp.b[i]) got.push_back(tlp.b[i]);
+      if (expect_partner_q.size() == 0) begin
+        fail($sformatf("partner received an unexpected tlp, %s", show(got)));
+      end else if (got != expect_partner_q[0]) begin
+        fail($sformatf("partner received %s, expected %s", show(got), show(expect_partner_q[0])));
+        void'(expect_partner_q.pop_front());
+      end else begin
+        void'(expect_partner_q.pop_front());
+        partner_delivered++;
       end
     end
   end
 
-// partner transaction layer sends
-bytes_t partner_q     [$];
+// partner transaction layer sends, in order
 bytes_t expect_block_q[$];
-bytes_t partner_tlp;
-int     partner_index;
-bit     partner_busy;
-
-initial begin
-  ptl_tx_valid = 1'b0;
-  partner_busy = 1'b0;
-end
-
-initial
-  forever begin
-    @(posedge clk);
-    if (!rst_n) begin
-      ptl_tx_valid <= 1'b0;
-      partner_busy = 1'b0;
-    end else begin
-      if (ptl_tx_valid && ptl_tx_ready) begin
-        partner_index += BEAT_BYTES;
-        if (ptl_tx_eop) partner_busy = 1'b0;
-      end
-      if (!(ptl_tx_valid && !ptl_tx_ready)) begin
-        if (!partner_busy && partner_q.size() != 0) begin
-          partner_tlp   = partner_q.pop_front();
-          partner_index = 0;
-          partner_busy  = 1'b1;
-        end
-        if (partner_busy) begin
-          logic [BEAT_W-1:0] beat;
-          int count;
-          beat  = '0;
-          count = partner_tlp.size() - partner_index;
-          if (count > BEAT_BYTES) count = BEAT_BYTES;
-          for (int k = 0; k < count; k++) beat[8*k+:8] = partner_tlp[partner_index+k];
-          ptl_tx_valid  <= 1'b1;
-          ptl_tx_data   <= beat;
-          ptl_tx_sop    <= partner_index == 0;
-          ptl_tx_eop    <= partner_index + BEAT_BYTES >= partner_tlp.size();
-          ptl_tx_nbytes <= NBYTES_W'(count);
-        end else begin
-          ptl_tx_valid <= 1'b0;
-        end
-      end
-    end
-  end
 
 function automatic void send_partner(bytes_t t);
-  partner_q.push_back(t);
+  wk_tb_pkg::wk_tlp tlp;
+  tlp = new();
+  foreach (t[i]) tlp.b.push_back(t[i]);
+  wk_lp_pkg::lp[PORT].tx_q.push_back(tlp);
   expect_block_q.push_back(t);
 endfunction
 
@@ -585,20 +576,41 @@ function automatic void clear_counts();
   upset_count   = 0;
 endfunction
 
+// physical layer of the partner
+function automatic void phy_train(wk_rate_e rate, wk_width_e width);
+  wk_lp_pkg::lp[PORT].rate  = rate;
+  wk_lp_pkg::lp[PORT].width = width;
+  wk_lp_pkg::lp[PORT].train = 1'b1;
+endfunction
+
+function automatic void phy_retrain(wk_rate_e rate, wk_width_e width);
+  wk_lp_pkg::lp[PORT].rate = rate;
+  wk_lp_pkg::lp[PORT].width = width;
+  wk_lp_pkg::lp[PORT].retrain_request = 1'b1;
+endfunction
+
+function automatic void phy_pull_down();
+  wk_lp_pkg::lp[PORT].train = 1'b0;
+endfunction
+
+function automatic void phy_release_down();
+  wk_lp_pkg::lp[PORT].train = 1'b1;
+endfunction
+
 // bring-up and settling
 task automatic start(wk_rate_e rate = RATE_GEN3, wk_width_e width = WIDTH_X4);
   forget_limits();
   rst_n <= 1'b0;
   repeat (4) @(posedge clk);
   rst_n <= 1'b1;
-  u_phy.train(rate, width);
+  phy_train(rate, width);
   wait_active();
 endtask
 
 task automatic wait_active();
   int waited;
   waited = 0;
-  while (!(fc.init_done && partner_active)) begin
+  while (!(fc.init_done && wk_lp_pkg::lp[PORT].dl_active)) begin
     @(posedge clk);
     waited++;
     if (waited > 5000) begin
@@ -612,7 +624,7 @@ task automatic wait_idle(int limit = IDLE_TIMEOUT);
   int waited;
   waited = 0;
   while (gen_q.size() != 0 || egress_q.size() != 0 || egress_busy || expect_partner_q.size() != 0 ||
-           partner_q.size() != 0 || expect_block_q.size() != 0 || !u_partner.idle() ||
+           expect_block_q.size() != 0 || !partner_idle() ||
            inject_q.size() != 0) begin
     @(posedge clk);
     waited++;
@@ -680,9 +692,9 @@ task automatic expect_some(wk_err_e e);
   if (err_count[e] == 0) fail($sformatf("%s was not raised", e.name()));
 endtask
 
+// the partner models report protocol errors and receiver overflows themselves
 task automatic check_partner_clean();
-  if (u_partner.protocol_errors != 0) fail("partner saw a data link protocol error");
-  if (u_partner.overflow_errors != 0) fail("partner saw a receiver overflow");
+  if (wk_tb_pkg::errors != 0) fail($sformatf("%0d errors in the link partner", wk_tb_pkg::errors));
 endtask
 
 task automatic finish();

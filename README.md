@@ -107,7 +107,7 @@ Each line gives an open problem and its reason.
 
 - The scheduler misses the occupancy and matched-weight targets (see the results). The miss comes from the planned FSA-M algorithm at N = 9 with about one cell per VOQ: the retained matching mostly drops to weight zero once granted, and the weight-blind wavefront fill supplies most pairs. NumPy variants of the merge and fill did not reach the targets either, and a change of algorithm needs a design review.
 - The block does not yet carry traffic end to end: in the top bench a configuration read from the CPU to bus 1 never leaves root port 0, so every top-level test but `reset_first_access` fails, and `make latency` reports no figure. The failing tests stay in `dv/top/bench.mk` as known failures, each cut after thirty seconds of wall time: smoke, enumerate, cpu_mem, cpu_cfg, dma, peer, reset_mid_traffic, link_down_mid, hot_reset, retrain_width, link_faults, timeout, contain_uncorr, contain_peer_table, contain_host_read, ordering, packed_relaxation, mps_change, mps_split_credits, continuation_credits, claim_starvation, credit_stall, host_read_stall, host_arbitration, cpu_read_buffer, fixed_wrap, intx_msg, link_util, link_util_mixed, random_all, scrub_pass and latency.
-- Two sets of link partner models exist: `wk_phy_model`, `wk_partner_dll` and `wk_endpoint_model` serve the data link and partner benches, and `wk_lp_phy`, `wk_lp_dll` and `wk_lp_endpoint` serve the top bench. One set should be retired.
+- Two sets of link partner models still exist. The data link bench and the top bench share `wk_lp_phy` and `wk_lp_dll`, but the partner bench tests `wk_phy_model`, `wk_partner_dll` and `wk_endpoint_model` against each other, so that set and `wk_link_pkg` stay until the partner bench is rebuilt on the `wk_lp_*` models.
 - The mutants table (30 one-line faults across the units) is committed, but its run did not finish before this landing, so `make mutants` is not yet part of the CI command.
 - The host bridge keeps output 8 busy while the CPU stalls R in the middle of a completion, and it returns write responses in AW order for all IDs.
 - A TLP longer than the egress MPS is reserved whole at its first cell and split by the egress, not split at its VOQ head, so a partner that never advertises a whole large TLP's credits (PH 1, PD 8 at MPS 128) never receives it (voq bench, test `head_split`).
