@@ -12,4 +12,8 @@ dll_KNOWN_FAIL := rx_latency
 # UNUSEDPARAM: the shared package holds constants of every unit
 # UNUSEDSIGNAL: the models keep whole integers for fields of which only some bits are used
 # MULTIDRIVEN: upset injection writes replay buffer cells from the testbench
-dll_VFLAGS := -Wno-UNUSEDPARAM -Wno-UNUSEDSIGNAL -Wno-MULTIDRIVEN
+# DECLFILENAME, UNDRIVEN, BLKSEQ: the link partner models keep several classes in one package,
+# verilator does not follow their members through handles, and the models update their own
+# state with blocking assignments in clocked processes
+dll_VFLAGS := -Wno-UNUSEDPARAM -Wno-UNUSEDSIGNAL -Wno-MULTIDRIVEN -Wno-DECLFILENAME -Wno-UNDRIVEN \
+  -Wno-BLKSEQ
