@@ -57,6 +57,7 @@ rtl/switch/wk_voq_free.sv
 rtl/switch/wk_voq_head.sv
 rtl/switch/wk_voq_send.sv
 rtl/switch/wk_voq_tail.sv
+rtl/switch/wk_voq_split.sv
 rtl/switch/wk_voq_write.sv
 rtl/switch/wk_voq.sv
 rtl/switch/wk_sched_fill.sv

@@ -2,10 +2,9 @@ BENCHES += voq
 voq_TOP := wk_voq_tb
 voq_F := dv/voq/voq.f
 voq_TESTS := basic pack_rules pack_relaxation posted_pass_np ido_ro_pass continuation_credits \
-  claim credit_stall head_split flush_ur reinit reject_release dbe_uerr host_admit_rate \
+  claim credit_stall head_split split_write split_completion split_digest split_credit_burst flush_ur reinit reject_release dbe_uerr host_admit_rate \
   credit_return_idle mps_change throughput scrub reset_mid random
 voq_SEED := 1
-# a tlp above the egress mps is reserved whole, not split at its voq head
-voq_KNOWN_FAIL := head_split
+voq_KNOWN_FAIL :=
 # the unrolled sub-queue logic of two stores compiles faster in smaller functions
 voq_VFLAGS := --output-split-cfuncs 2000

@@ -17,6 +17,7 @@ rtl/common/wk_credit_ret_if.sv
 rtl/common/wk_order_if.sv
 rtl/switch/wk_order.sv
 rtl/switch/wk_voq_free.sv
+rtl/switch/wk_voq_split.sv
 rtl/switch/wk_voq_write.sv
 rtl/switch/wk_voq_tail.sv
 rtl/switch/wk_voq_head.sv

@@ -248,7 +248,10 @@ module wk_voq_harness
   endfunction
 
   // what the store should do with a tlp that ends now
+  int pieces_made = 0;
+
   task automatic settle(voq_tlp t);
+    voq_tlp pieces[$];
     if (!t.good) return;
     charged_hdr[t.cls] += 1;
     charged_data[t.cls] += t.charged();
@@ -270,10 +273,15 @@ module wk_voq_harness
       end
       return;
     end
-    t.arrival = arrival_next++;
-    t.posted_before = posted_count[t.dest];
-    if (t.cls == CLS_P) posted_count[t.dest]++;
-    pending[t.dest].push_back(t);
+    split_tlp(t, split_bytes(mps[t.dest]), rcb128[t.dest] ? 128 : 64, pieces);
+    foreach (pieces[k]) begin
+      voq_tlp p = pieces[k];
+      p.arrival = arrival_next++;
+      p.posted_before = posted_count[t.dest];
+      if (p.cls == CLS_P) posted_count[t.dest]++;
+      pending[t.dest].push_back(p);
+    end
+    pieces_made += pieces.size();
   endtask
 
   // Beats change at the falling edge and are taken at the rising edge, and a
@@ -328,7 +336,7 @@ module wk_voq_harness
       tlp_in.eop = k == n - 1;
       tlp_in.nbytes = (k == n - 1) ? NBYTES_W'(t.bytes.size() - 16 * k) : NBYTES_W'(16);
       tlp_in.good = (k == n - 1) ? t.good : 1'b0;
-      tlp_in.meta = (k == n - 1) ? meta : '0;
+      tlp_in.meta = meta;
       @(posedge clk);
       while (!tlp_in.ready && rst_n) @(posedge clk);
       // a reset drops the tlp being sent
@@ -548,7 +556,10 @@ module wk_voq_harness
       uerr_tlps++;
       if (!expect_uerr) fail($sformatf("serial %0d flagged uncorrectable", serial));
     end else if (!same_bytes(rx_bytes[j], x.bytes)) begin
-      fail($sformatf("serial %0d toward %0d arrived with different contents", serial, j));
+      int at = 0;
+      while (at < rx_bytes[j].size() && at < x.bytes.size() && rx_bytes[j][at] == x.bytes[at]) at++;
+      fail($sformatf("serial %0d toward %0d arrived with different contents (%0d bytes, %0d expected, first difference at byte %0d)",
+                     serial, j, rx_bytes[j].size(), x.bytes.size(), at));
     end
     if (verbose) $display("%0t delivered serial %0d to %0d", $time, serial, j);
     check_order(j, x);
@@ -562,7 +573,7 @@ module wk_voq_harness
   endtask
 
   // the need reserved by a grant covers exactly the tlps that start in its cell
-  task automatic check_cell(grant_rec_t g, voq_tlp starts[$], wk_mps_e split);
+  task automatic check_cell(grant_rec_t g, voq_tlp starts[$]);
     int hdr;
     int data;
     int sum_hdr;
@@ -575,7 +586,7 @@ module wk_voq_harness
     if (!g.need.cont && starts.size() == 0) fail("first cell of a grant starts no tlp");
     foreach (starts[k]) begin
       t = starts[k];
-      tlp_need(t, split_bytes(split), rcb128[g.out] ? 128 : 64, hdr, data);
+      tlp_need(t, hdr, data);
       if (t.converted) begin
         hdr  = 1;
         data = 0;
@@ -672,12 +683,12 @@ module wk_voq_harness
         end
         if (cell_out.eop) begin
           rx_busy[j] = 0;
-          if (beat_in_cell == CELL_BEATS - 1) check_cell(cur_grant, cell_starts, cell_out.split);
+          if (beat_in_cell == CELL_BEATS - 1) check_cell(cur_grant, cell_starts);
           deliver(j);
         end
       end
       if (beat_in_cell == CELL_BEATS - 1 && !(cell_out.valid && cell_out.eop)) begin
-        check_cell(cur_grant, cell_starts, cell_out.split);
+        check_cell(cur_grant, cell_starts);
       end
       beat_in_cell <= (beat_in_cell == CELL_BEATS - 1) ? 0 : beat_in_cell + 1;
     end else if (rst_n && beat_in_cell != 0) begin

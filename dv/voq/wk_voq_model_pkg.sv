@@ -174,42 +174,103 @@ package wk_voq_model_pkg;
     return t;
   endfunction
 
-  // Credit need at an egress that cuts a memory write longer than its split
-  // size at multiples of the split size, and a completion longer than the
-  // split size after the last multiple of its completion boundary within one
-  // split size of the start (taken from the lower address), then in whole
-  // split sizes. Each piece rounds up to data credits on its own.
-  function automatic void tlp_need(voq_tlp t, int split_bytes, int boundary, output int hdr,
-                                   output int data);
-    int len_bytes;
-    int start;
-    int first_piece;
-    int rest;
-    len_bytes = 4 * t.length_dw();
+  // Credits a tlp reserves as it stands in the store: one header credit and
+  // its payload rounded up to 16-byte data credits.
+  function automatic void tlp_need(voq_tlp t, output int hdr, output int data);
+    hdr  = 1;
+    data = t.charged();
+  endfunction
+
+  function automatic int header_bytes(voq_tlp t);
+    return t.bytes[0][5] ? 16 : 12;
+  endfunction
+
+  // One piece of a split tlp: the original header with the fields that the
+  // Base Specification ties to the payload rewritten for the piece.
+  function automatic voq_tlp make_piece(voq_tlp t, int offset, int size, bit first, bit last);
+    /* verilator no_inline_task */
+    voq_tlp p = new();
+    int head = header_bytes(t);
+    int len = size / 4;
+    p.serial = t.serial;
+    p.kind = t.kind;
+    p.cls = t.cls;
+    p.dest = t.dest;
+    p.ro = t.ro;
+    p.ido = t.ido;
+    p.relaxed = t.relaxed;
+    p.order_id = t.order_id;
+    p.good = t.good;
+    for (int k = 0; k < head; k++) p.bytes.push_back(t.bytes[k]);
+    p.bytes[2] = {t.bytes[2][7:2], 2'(len >> 8)};
+    p.bytes[3] = 8'(len);
     if (t.kind == KIND_MWR) begin
-      start = ((t.bytes[0][5] ? t.bytes[15] : t.bytes[11]) & 8'hFC) |
-          (((t.bytes[0][5] ? t.bytes[14] : t.bytes[10]) & 1) << 8);
-      first_piece = split_bytes - (start % split_bytes);
+      // address of the piece, and byte enables that are full inside the tlp
+      longint addr = 0;
+      bit [3:0] first_be = t.bytes[7][3:0];
+      bit [3:0] last_be = t.bytes[7][7:4];
+      bit [3:0] piece_first = first ? first_be : 4'hF;
+      bit [3:0] piece_last = last ? last_be : 4'hF;
+      for (int k = 8; k < head; k++) addr = (addr << 8) | longint'(t.bytes[k]);
+      addr = (addr & ~longint'(3)) + offset;
+      for (int k = head - 1; k >= 8; k--) begin
+        p.bytes[k] = 8'(addr);
+        addr = addr >> 8;
+      end
+      if (len == 1) begin
+        piece_first = (first && last) ? first_be : first ? first_be : last_be;
+        piece_last  = 4'h0;
+      end
+      p.bytes[7] = {piece_last, piece_first};
+    end else begin
+      // byte count still to come from the first byte of the piece, and the
+      // address of that byte modulo 128
+      int lower = t.bytes[11] & 8'h7F;
+      int count = {t.bytes[6][3:0], t.bytes[7]};
+      int start = (lower & ~3) + offset;
+      if (count == 0) count = 4096;
+      if (!first) begin
+        count = count - (start - lower);
+        p.bytes[11] = 8'(start % 128);
+      end
+      p.bytes[6] = {t.bytes[6][7:4], 4'(count >> 8)};
+      p.bytes[7] = 8'(count);
+    end
+    for (int k = 0; k < size; k++) p.bytes.push_back(t.bytes[head+offset+k]);
+    return p;
+  endfunction
+
+  // The pieces that a tlp becomes when its egress has the given mps and
+  // completion boundary. A memory write is cut at multiples of the mps. A
+  // completion ends its first piece at the last multiple of the boundary
+  // within one mps of its dword-aligned start, and every later piece is one
+  // mps long. A tlp with a digest is never cut.
+  function automatic void split_tlp(voq_tlp t, int mps_bytes, int rcb_bytes, ref voq_tlp pieces[$]);
+    int total;
+    int offset;
+    int first_size;
+    int start;
+    pieces.delete();
+    total = 4 * t.length_dw();
+    if (!(t.kind == KIND_MWR || t.kind == KIND_CPLD) || !t.has_data() || t.bytes[2][7] ||
+        total <= mps_bytes) begin
+      pieces.push_back(t);
+      return;
+    end
+    if (t.kind == KIND_MWR) begin
+      start = {t.bytes[header_bytes(t)-2][0], t.bytes[header_bytes(t)-1]} & 'h1FC;
+      first_size = mps_bytes - (start % mps_bytes);
     end else begin
       start = t.bytes[11] & 8'h7C;
-      first_piece = split_bytes - (start % boundary);
+      first_size = mps_bytes - (start % rcb_bytes);
     end
-    if (!t.has_data()) begin
-      hdr  = 1;
-      data = 0;
-    end else if ((t.kind == KIND_MWR || t.kind == KIND_CPLD) && len_bytes > split_bytes) begin
-      rest = len_bytes - first_piece;
-      hdr  = 1;
-      data = (first_piece + 15) / 16;
-      while (rest > 0) begin
-        int piece = (rest > split_bytes) ? split_bytes : rest;
-        hdr++;
-        data += (piece + 15) / 16;
-        rest -= piece;
-      end
-    end else begin
-      hdr  = 1;
-      data = t.charged();
+    offset = 0;
+    while (offset < total) begin
+      int size;
+      size = (offset == 0) ? first_size : mps_bytes;
+      if (size > total - offset) size = total - offset;
+      pieces.push_back(make_piece(t, offset, size, offset == 0, offset + size == total));
+      offset += size;
     end
   endfunction
 

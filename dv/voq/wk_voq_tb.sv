@@ -375,10 +375,11 @@ module wk_voq_tb;
   endtask
 
   // A partner at MPS 128 that advertised PH 1 and PD 8 takes a 512-byte write
-  // only as pieces split at the head, which the store does not do.
+  // as four pieces, each reserving its own credits.
   task automatic t_head_split();
     voq_tlp big;
     int s;
+    int made;
     h.blocked[1] = 1;
     repeat (4) @(posedge clk);
     h.set_credits(1, CLS_P, 1, 8);
@@ -386,12 +387,119 @@ module wk_voq_tb;
     @(negedge clk);
     h.blocked[1] = 0;
     repeat (4) @(posedge clk);
+    made = h.pieces_made;
     s = h.next_serial();
     big = make_mwr(s, addr_of(s), 128);
     big.dest = 1;
     h.send(big);
     h.wait_drained(3000);
+    if (h.pieces_made - made != 4) h.fail($sformatf("%0d pieces, 4 expected", h.pieces_made - made));
     h.check_returns();
+  endtask
+
+  // Writes of 512 bytes four bytes past a 128-byte boundary become five
+  // pieces at MPS 128, and return exactly PH 1 and PD 32 each.
+  task automatic t_split_write();
+    int made;
+    int hdr_before;
+    int data_before;
+    h.mps[5] = MPS_128;
+    for (int n = 0; n < 2; n++) begin
+      voq_tlp big;
+      int s = h.next_serial();
+      longint base = (n == 0) ? addr_of(s) : 64'h0000_0001_0000_0000 + addr_of(s);
+      made = h.pieces_made;
+      hdr_before = h.returned_hdr[CLS_P];
+      data_before = h.returned_data[CLS_P];
+      big = make_mwr(s, base + 4, 128);
+      big.dest = 5;
+      h.send(big);
+      h.wait_drained(3000);
+      h.check_returns();
+      if (h.pieces_made - made != 5) begin
+        h.fail($sformatf("%0d pieces, 5 expected", h.pieces_made - made));
+      end
+      if (h.returned_hdr[CLS_P] - hdr_before != 1 || h.returned_data[CLS_P] - data_before != 32) begin
+        h.fail($sformatf("pieces returned PH %0d PD %0d for PH 1 PD 32 consumed",
+                         h.returned_hdr[CLS_P] - hdr_before, h.returned_data[CLS_P] - data_before));
+      end
+    end
+  endtask
+
+  // Completions cut at the completion boundary carry the byte count still to
+  // come and the lower address of their first byte.
+  task automatic t_split_completion();
+    int made;
+    int cases = 0;
+    int expect_pieces = 0;
+    h.mps[5] = MPS_128;
+    h.mps[6] = MPS_256;
+    for (int n = 0; n < 12; n++) begin
+      voq_tlp c;
+      voq_tlp pieces[$];
+      int s = h.next_serial();
+      int j = (n % 3 == 2) ? 6 : 5;
+      int len = 48 + 16 * (n % 6);
+      bit [6:0] lower = 7'(8'h26 + 8'(12 * n));
+      h.rcb128[j] = n % 2;
+      c = make_cpl(s, len, lower, 2000 - 4 * n);
+      c.dest = j;
+      split_tlp(c, split_bytes(h.mps[j]), h.rcb128[j] ? 128 : 64, pieces);
+      expect_pieces += pieces.size();
+      if (pieces.size() > 1) cases++;
+      made = h.pieces_made;
+      h.send(c);
+    end
+    h.wait_drained(5000);
+    if (cases < 8) h.fail("too few completions were split");
+    h.check_returns();
+  endtask
+
+  // A write with a digest is never split, so it keeps its ecrc and reaches
+  // the egress whole.
+  task automatic t_split_digest();
+    voq_tlp big;
+    int s;
+    int made;
+    h.mps[2] = MPS_128;
+    made = h.pieces_made;
+    s = h.next_serial();
+    big = make_mwr(s, addr_of(s) + 4, 128, 0, 0, 1);
+    big.dest = 2;
+    h.send(big);
+    h.wait_drained(3000);
+    if (h.pieces_made - made != 1) h.fail("a tlp with a digest was split");
+    h.check_returns();
+  endtask
+
+  // Many split writes, then a burst of one-cell writes up to the advertised
+  // header credits with grants held, and the returns equal what was consumed.
+  task automatic t_split_credit_burst();
+    h.mps[4] = MPS_128;
+    h.mps[5] = MPS_256;
+    for (int n = 0; n < 40; n++) begin
+      voq_tlp big;
+      int s = h.next_serial();
+      big = make_mwr(s, ((n % 2) ? 64'h0000_0002_0000_0000 : 0) + addr_of(s) + 4 * (1 + n % 31),
+                     96 + n % 33);
+      big.dest = 4 + n % 2;
+      h.send(big);
+    end
+    h.wait_drained();
+    h.check_returns();
+    h.grant_enable = 0;
+    for (int n = 0; n < ADV_PH; n++) begin
+      voq_tlp t;
+      int s = h.next_serial();
+      t = make_mwr(s, addr_of(s), 13);
+      t.dest = n % NUM_PORTS;
+      h.send(t);
+    end
+    repeat (20) @(posedge clk);
+    h.grant_enable = 1;
+    h.wait_drained();
+    h.check_returns();
+    h.check_discards();
   endtask
 
   // credits of committed, diverted and flushed tlps all come back
@@ -484,6 +592,7 @@ module wk_voq_tb;
     h.check_discards();
     h.grant_percent = 100;
     h.grant_enable  = 0;
+    for (int j = 0; j < NUM_PORTS; j++) h.mps[j] = MPS_512;
     for (int n = 0; n < 55; n++) begin
       voq_tlp t;
       int s = h.next_serial();
@@ -516,6 +625,7 @@ module wk_voq_tb;
     end
     // with no cell lost, 495 cells of long writes still fit
     h.grant_enable = 0;
+    for (int j = 0; j < NUM_PORTS; j++) h.mps[j] = MPS_512;
     for (int n = 0; n < 55; n++) begin
       voq_tlp t;
       int s = h.next_serial();
@@ -532,6 +642,7 @@ module wk_voq_tb;
   // a double-bit error in bank 0 flags the beats read from it
   task automatic t_dbe();
     int sent = 0;
+    int made = h.pieces_made;
     h.grant_enable = 0;
     for (int n = 0; n < 12; n++) begin
       voq_tlp t;
@@ -546,6 +657,7 @@ module wk_voq_tb;
     h.expect_uerr  = 1;
     h.grant_enable = 1;
     h.wait_drained();
+    sent = h.pieces_made - made;
     if (h.uerr_tlps != sent) h.fail($sformatf("%0d of %0d tlps flagged", h.uerr_tlps, sent));
     if (h.dbe_events == 0) h.fail("no uncorrectable error reported");
     h.expect_uerr = 0;
@@ -555,7 +667,7 @@ module wk_voq_tb;
     h.check_returns();
   endtask
 
-  // the split size and need follow the egress mps at head selection
+  // pieces follow the mps in force when a tlp is written, and a later change leaves them
   task automatic t_mps_change();
     h.grant_enable = 0;
     h.mps[6] = MPS_128;
@@ -753,6 +865,10 @@ module wk_voq_tb;
       "claim": t_claim();
       "credit_stall": t_credit_stall();
       "head_split": t_head_split();
+      "split_write": t_split_write();
+      "split_completion": t_split_completion();
+      "split_digest": t_split_digest();
+      "split_credit_burst": t_split_credit_burst();
       "credit_return_idle": t_credit_return_idle();
       "flush_ur": t_flush();
       "reinit": t_reinit();

@@ -145,6 +145,7 @@ module wk_voq
   logic        [   NUM_CLASSES-1:0][    TOTAL_W-1:0]              stored_q;
   logic        [NUM_ROOT_PORTS-1:0][NUM_CLASSES-1:0][TOTAL_W-1:0] discard_q;
   logic        [     NUM_PORTS-1:0]                               rcb_128;
+  wk_mps_e     [     NUM_PORTS-1:0]                               mps;
   logic        [   NUM_CLASSES-1:0][    TOTAL_W-1:0]              stored_next;
   logic                                                           moved;
   logic        [NUM_ROOT_PORTS-1:0][NUM_CLASSES-1:0][TOTAL_W-1:0] discard_next;
@@ -173,6 +174,8 @@ module wk_voq
       .tlp_in        (tlp_in),
       .blocked       (contain.blocked),
       .free_cells    (free_cells),
+      .mps           (mps),
+      .rcb_128       (rcb_128),
       .pool_pop      (pool_pop),
       .pool_ok       (pool_ok),
       .pool_cell     (pool_cell),
@@ -504,6 +507,10 @@ module wk_voq
   end
   assign rcb_128[HOST_PORT] = 1'b1;
 
+  for (genvar j = 0; j < NUM_PORTS; j++) begin : g_mps
+    assign mps[j] = credit[j].mps;
+  end
+
   // queued tlps per class, for the count a reinitialization discards
   always_comb begin
     logic [1:0] taken_cls;
@@ -597,7 +604,7 @@ module wk_voq
       acc_data_next[ret_pick] -= ACC_DATA_W'(credit_ret_data(acc_data_q[ret_pick]));
     end
     if (done_valid) begin
-      acc_hdr_next[done_cls] += ACC_HDR_W'(done_tlps);
+      acc_hdr_next[done_cls] += ACC_HDR_W'(head_unit[take_sq].ret_hdr);
       acc_data_next[done_cls] += ACC_DATA_W'(done_data);
     end
     if (drop_valid) begin

@@ -17,6 +17,12 @@ package wk_voq_pkg;
   localparam int CELLS_W = 4;
   localparam int TLPS_W = 3;
 
+  // pieces of one split tlp, and the cells they take at most (a 512-byte
+  // write with a four-dword header cut at mps 128 four bytes past a boundary)
+  localparam int MAX_PIECES = 5;
+  localparam int PIECE_INDEX_W = 3;
+  localparam int SPLIT_CELLS = 13;
+
   // store memories
   localparam int LINK_W = 64;
   localparam int DESC_W = 128;
@@ -55,6 +61,7 @@ package wk_voq_pkg;
     logic [NUM_MPS-1:0]                  short_rcb;
     wk_class_e                           ret_cls;
     logic [TLPS_W-1:0]                   tlps;
+    logic [TLPS_W-1:0]                   ret_hdr;
     logic [NEED_DATA_W-1:0]              ret_data;
   } wk_unit_t;
 
@@ -105,6 +112,10 @@ package wk_voq_pkg;
     logic [CELL_BEATS-1:0]      beat_eop;
     logic [CELL_BEATS-1:0][3:0] beat_bytes;
     wk_tlp_meta_t               meta;
+    logic                       piece;
+    logic [NEED_DATA_W-1:0]     need_data;
+    logic                       ret_hdr;
+    logic [NEED_DATA_W-1:0]     ret_data;
   } wk_commit_t;
 
   // ways a head unit gives up a cell
@@ -122,60 +133,26 @@ package wk_voq_pkg;
     return id[2:0] ^ id[5:3] ^ id[8:6] ^ id[11:9] ^ id[14:12] ^ {2'b00, id[15]};
   endfunction
 
-  // An egress cuts a memory write longer than the split size at multiples of
-  // the split size. It ends the first piece of a longer completion at the
-  // last multiple of its completion boundary within one split size of the
-  // start, known from the lower address, and the next pieces are whole split
-  // sizes. Every piece rounds up to 16-byte data credits on its own.
+  // A tlp in the store is never larger than the mps its egress had when it
+  // was written, so its need is one header credit and its own data credits
+  // at every mps.
   function automatic wk_tlp_need_t tlp_need(input logic [BEAT_W-1:0] hdr);
     wk_tlp_need_t need;
-    logic has_data;
-    logic splits;
-    logic cpl;
     logic [LEN_W:0] len_dw;
-    logic [12:0] bytes;
-    logic [12:0] start;
-    logic [12:0] last;
-    logic [12:0] start64;
-    logic [12:0] last64;
     logic [8:0] data_one;
-    logic [12:0] size;
     // verilator lint_off UNUSEDSIGNAL
     // header fields are read whole and used in part
     logic [2:0] fmt;
-    logic [63:0] address;
-    logic [6:0] lower;
     // verilator lint_on UNUSEDSIGNAL
 
     fmt = tlp_fmt(hdr);
-    address = tlp_address(hdr);
-    lower = cpl_lower_address(hdr);
-    has_data = fmt[1];
     len_dw = (tlp_length(hdr) == '0) ? 11'd1024 : {1'b0, tlp_length(hdr)};
-    bytes = {len_dw, 2'b00};
-    cpl = tlp_type(hdr) == TYPE_CPL || tlp_type(hdr) == TYPE_CPL_LOCKED;
-    splits = has_data && (tlp_type(hdr) == TYPE_MEM || cpl);
-    if (tlp_type(hdr) == TYPE_MEM) start = {4'b0000, address[8:2], 2'b00};
-    else start = {6'b000000, lower[6:2], 2'b00};
-    last = start + bytes - 13'd1;
-    start64 = {7'b0000000, start[5:0]};
-    last64 = start64 + bytes - 13'd1;
-    data_one = has_data ? 9'((len_dw + 11'd3) >> 2) : 9'd0;
-
-    // a completion starts within 128 bytes of a split boundary, so with a
-    // 128-byte boundary its pieces fall on multiples of the split size
+    data_one = fmt[1] ? 9'((len_dw + 11'd3) >> 2) : 9'd0;
     need.charged = (data_one > 9'(2 ** NEED_DATA_W - 1)) ? '1 : NEED_DATA_W'(data_one);
     for (int m = 0; m < NUM_MPS; m++) begin
-      size = 13'(128) << m;
-      if (splits && bytes > size) begin
-        need.hdr[m] = NEED_HDR_W'((last >> (7 + m)) - (start >> (7 + m)) + 13'd1);
-        need.data[m] = NEED_DATA_W'((last >> 4) - (start >> 4) + 13'd1);
-        need.short_rcb[m] = cpl && ((last >> (7 + m)) != (last64 >> (7 + m)));
-      end else begin
-        need.hdr[m] = NEED_HDR_W'(1);
-        need.data[m] = need.charged;
-        need.short_rcb[m] = 1'b0;
-      end
+      need.hdr[m] = NEED_HDR_W'(1);
+      need.data[m] = need.charged;
+      need.short_rcb[m] = 1'b0;
     end
     return need;
   endfunction

@@ -132,6 +132,9 @@ module wk_voq_tail
     hash = id_hash(commit.meta.order_id);
     ret_cls = convert ? CLS_NP : cls;
     small_data = convert ? '0 : need.data[0];
+    if (commit.piece) begin
+      for (int m = 0; m < NUM_MPS; m++) need.data[m] = commit.need_data;
+    end
 
     pat_valid = convert ? 4'b0001 : commit.beat_valid;
     pat_eop = convert ? 4'b0001 : commit.beat_eop;
@@ -192,6 +195,7 @@ module wk_voq_tail
       end
     end
     packed_unit.tlps = old_tail.tlps + 1'b1;
+    packed_unit.ret_hdr = old_tail.ret_hdr + 1'b1;
     for (int m = 0; m < NUM_MPS; m++) begin
       packed_unit.need_hdr[m]  = old_tail.need_hdr[m] + 1'b1;
       packed_unit.need_data[m] = old_tail.need_data[m] + small_data;
@@ -207,7 +211,7 @@ module wk_voq_tail
     new_unit.last = commit.long_tlp ? commit.last : target;
     new_unit.cells = commit.long_tlp ? commit.cells : CELLS_W'(1);
     new_unit.beat_valid = pat_valid;
-    new_unit.beat_sop = commit.long_tlp ? 4'b0000 : 4'b0001;
+    new_unit.beat_sop = (commit.long_tlp && commit.cells != CELLS_W'(1)) ? 4'b0000 : 4'b0001;
     new_unit.beat_eop = pat_eop;
     new_unit.beat_bytes = pat_bytes;
     if (cls == CLS_P) new_unit.tag.posted_hash[0] = hash;
@@ -223,7 +227,8 @@ module wk_voq_tail
     new_unit.short_rcb = commit.long_tlp ? need.short_rcb : '0;
     new_unit.ret_cls = ret_cls;
     new_unit.tlps = TLPS_W'(1);
-    new_unit.ret_data = need.charged;
+    new_unit.ret_hdr = TLPS_W'(!commit.piece || commit.ret_hdr);
+    new_unit.ret_data = commit.piece ? commit.ret_data : need.charged;
   end
 
   // converted requests join the completion sub-queue of this input's own voq
@@ -341,6 +346,6 @@ module wk_voq_tail
   assign divert_cls = commit.meta.cls;
   assign drop_valid = (commit.valid && commit.act == ACT_DISCARD) || no_cell;
   assign drop_cls = commit.meta.cls;
-  assign drop_data = need.charged;
+  assign drop_data = commit.piece ? commit.ret_data : need.charged;
 
 endmodule
