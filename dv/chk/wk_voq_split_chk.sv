@@ -46,7 +46,10 @@ module wk_voq_split_chk
   a_returns_equal_consumed :
   assert property (@(posedge clk) disable iff (!rst_n || reinit)
       piece_end && !more |-> hdr_total == 2'd1 && data_total == consumed_q)
-  else $error("pieces return PH %0d PD %0d for PH 1 PD %0d consumed", hdr_total, data_total, consumed_q);
+  else
+    $error(
+        "pieces return PH %0d PD %0d for PH 1 PD %0d consumed", hdr_total, data_total, consumed_q
+    );
 
   a_header_credit_last :
   assert property (@(posedge clk) disable iff (!rst_n || reinit) piece_end && more |-> !ret_hdr);

@@ -558,8 +558,14 @@ module wk_voq_harness
     end else if (!same_bytes(rx_bytes[j], x.bytes)) begin
       int at = 0;
       while (at < rx_bytes[j].size() && at < x.bytes.size() && rx_bytes[j][at] == x.bytes[at]) at++;
-      fail($sformatf("serial %0d toward %0d arrived with different contents (%0d bytes, %0d expected, first difference at byte %0d)",
-                     serial, j, rx_bytes[j].size(), x.bytes.size(), at));
+      fail($sformatf(
+           "serial %0d toward %0d arrived with different contents (%0d bytes, %0d expected, first difference at byte %0d)",
+           serial,
+           j,
+           rx_bytes[j].size(),
+           x.bytes.size(),
+           at
+           ));
     end
     if (verbose) $display("%0t delivered serial %0d to %0d", $time, serial, j);
     check_order(j, x);

@@ -406,7 +406,8 @@ module wk_voq_tb;
     big.dest = 1;
     h.send(big);
     h.wait_drained(3000);
-    if (h.pieces_made - made != 4) h.fail($sformatf("%0d pieces, 4 expected", h.pieces_made - made));
+    if (h.pieces_made - made != 4)
+      h.fail($sformatf("%0d pieces, 4 expected", h.pieces_made - made));
     h.check_returns();
   endtask
 
@@ -433,8 +434,11 @@ module wk_voq_tb;
         h.fail($sformatf("%0d pieces, 5 expected", h.pieces_made - made));
       end
       if (h.returned_hdr[CLS_P] - hdr_before != 1 || h.returned_data[CLS_P] - data_before != 32) begin
-        h.fail($sformatf("pieces returned PH %0d PD %0d for PH 1 PD 32 consumed",
-                         h.returned_hdr[CLS_P] - hdr_before, h.returned_data[CLS_P] - data_before));
+        h.fail($sformatf(
+               "pieces returned PH %0d PD %0d for PH 1 PD 32 consumed",
+               h.returned_hdr[CLS_P] - hdr_before,
+               h.returned_data[CLS_P] - data_before
+               ));
       end
     end
   endtask
@@ -445,6 +449,39 @@ module wk_voq_tb;
     int made;
     int cases = 0;
     int expect_pieces = 0;
+    // the worked example of the interface specification, 512 bytes at lower
+    // address 66h with byte count 2000, MPS 128 and RCB 64
+    int example_size[5] = '{92, 128, 128, 128, 36};
+    int example_lower[5] = '{'h66, 'h40, 'h40, 'h40, 'h40};
+    int example_count[5] = '{2000, 1910, 1782, 1654, 1526};
+    begin
+      voq_tlp c;
+      voq_tlp pieces[$];
+      int s = h.next_serial();
+      h.mps[5] = MPS_128;
+      h.rcb128[5] = 0;
+      c = make_cpl(s, 128, 7'h66, 2000);
+      c.dest = 5;
+      split_tlp(c, 128, 64, pieces);
+      if (pieces.size() != 5) h.fail($sformatf("example completion in %0d pieces", pieces.size()));
+      foreach (pieces[k]) begin
+        if (k < 5 && (4 * pieces[k].length_dw() != example_size[k] ||
+                      (pieces[k].bytes[11] & 8'h7F) != example_lower[k] ||
+                      {pieces[k].bytes[6][3:0], pieces[k].bytes[7]} != 12'(example_count[k]))) begin
+          h.fail($sformatf(
+                 "example piece %0d: %0d bytes, lower address %0h, byte count %0d",
+                 k,
+                 4 * pieces[k].length_dw(),
+                 pieces[k].bytes[11],
+                 {
+                   pieces[k].bytes[6][3:0], pieces[k].bytes[7]
+                 }
+                 ));
+        end
+      end
+      h.send(c);
+      h.wait_drained(3000);
+    end
     h.mps[5] = MPS_128;
     h.mps[6] = MPS_256;
     for (int n = 0; n < 12; n++) begin

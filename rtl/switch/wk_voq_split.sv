@@ -91,7 +91,6 @@ module wk_voq_split
   logic         [     PIECE_W-1:0]           piece_dw_q;
   logic         [     PIECE_W-1:0]           piece_left_q;
   logic         [    LEN_DW_W-1:0]           rem_dw_q;
-  logic         [    LEN_DW_W-1:0]           offset_q;
   logic                                      hdr_pending_q;
   logic                                      first_piece_q;
   logic         [   ADDR_DW_W-1:0]           addr_dw_q;
@@ -202,7 +201,6 @@ module wk_voq_split
   logic [2:0] pop_count;
   logic [RING_COUNT_W-1:0] need_dw;
   logic finish;
-  logic [LEN_DW_W-1:0] piece_end;
 
   always_comb begin
     need_dw = '0;
@@ -220,7 +218,6 @@ module wk_voq_split
       !(emit_eop && last_piece && !input_done_q);
   assign pop_count = (emit && out_ready) ? 3'(need_dw) : 3'd0;
   assign finish = out_ready && (emit_abort || (emit && emit_eop && last_piece));
-  assign piece_end = offset_q + LEN_DW_W'(piece_dw_q);
 
   // state
   always_ff @(posedge clk) begin
@@ -256,7 +253,6 @@ module wk_voq_split
       piece_dw_q    <= '0;
       piece_left_q  <= '0;
       rem_dw_q      <= '0;
-      offset_q      <= '0;
       addr_dw_q     <= '0;
       la_dw_q       <= '0;
       bc_q          <= '0;
@@ -265,7 +261,6 @@ module wk_voq_split
       first_piece_q <= 1'b1;
       piece_dw_q    <= first_dw;
       rem_dw_q      <= len_q - LEN_DW_W'(first_dw);
-      offset_q      <= '0;
       addr_dw_q     <= start_addr_dw;
       la_dw_q       <= start_la[6:2];
       bc_q          <= (cpl_byte_count(hdr_q) == '0) ? BC_W'(4096) : BC_W'(cpl_byte_count(hdr_q));
@@ -281,7 +276,6 @@ module wk_voq_split
         first_piece_q <= 1'b0;
         piece_dw_q <= next_dw;
         rem_dw_q <= rem_dw_q - LEN_DW_W'(next_dw);
-        offset_q <= piece_end;
         addr_dw_q <= addr_dw_q + ADDR_DW_W'(piece_dw_q);
         la_dw_q <= la_dw_q + LA_DW_W'(piece_dw_q);
         bc_q <= bc_q - BC_W'({piece_dw_q, 2'b00}) + (first_piece_q ? BC_W'(start_la[1:0]) : '0);
@@ -350,7 +344,7 @@ module wk_voq_split
     out_more = !last_piece && !emit_abort;
     out_need_data = NEED_DATA_W'((piece_dw_q + PIECE_W'(3)) >> 2);
     out_ret_hdr = last_piece || emit_abort;
-    out_ret_data = NEED_DATA_W'(((piece_end + LEN_DW_W'(3)) >> 2) - ((offset_q + LEN_DW_W'(3)) >> 2));
+    out_ret_data = last_piece ? NEED_DATA_W'((len_q + LEN_DW_W'(3)) >> 2) : '0;
 
     if (state_q == S_PASS) begin
       out_valid  = in_valid && !(in_sop && needs_split);

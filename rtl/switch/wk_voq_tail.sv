@@ -137,7 +137,7 @@ module wk_voq_tail
     end
 
     pat_valid = convert ? 4'b0001 : commit.beat_valid;
-    pat_eop = convert ? 4'b0001 : commit.beat_eop;
+    pat_eop   = convert ? 4'b0001 : commit.beat_eop;
     pat_bytes = commit.beat_bytes;
     if (convert) pat_bytes = {12'h000, UR_BYTES};
   end

@@ -65,71 +65,74 @@ module wk_voq_write
     logic [NEED_DATA_W-1:0]     ret_data;
   } piece_t;
 
-  logic           [BEAT_INDEX_W-1:0]                 beat_q;
-  logic                                              overflow_q;
-  logic                                              resync_q;
-  logic           [  CELL_BEATS-1:0][    BEAT_W-1:0] stage_q;
-  logic           [      BEAT_W-1:0]                 pair0_q;
-  logic           [      BEAT_W-1:0]                 pair1_q;
-  logic           [  VOQ_CELL_W-1:0]                 cell_q;
-  logic           [       SPARE-1:0][VOQ_CELL_W-1:0] spare_q;
-  logic           [     SPARE_W-1:0]                 spare_count_q;
-  logic           [     SPARE_W-1:0]                 used_q;
-  logic                                              link_pending_q;
-  logic           [  VOQ_CELL_W-1:0]                 link_addr_q;
-  logic           [  VOQ_CELL_W-1:0]                 link_data_q;
-  wk_commit_t                                        commit_q;
+  logic           [ BEAT_INDEX_W-1:0]                 beat_q;
+  logic                                               overflow_q;
+  logic                                               resync_q;
+  logic           [   CELL_BEATS-1:0][    BEAT_W-1:0] stage_q;
+  logic           [       BEAT_W-1:0]                 pair0_q;
+  logic           [       BEAT_W-1:0]                 pair1_q;
+  logic           [   VOQ_CELL_W-1:0]                 cell_q;
+  logic           [        SPARE-1:0][VOQ_CELL_W-1:0] spare_q;
+  logic           [      SPARE_W-1:0]                 spare_count_q;
+  logic           [      SPARE_W-1:0]                 used_q;
+  logic                                               link_pending_q;
+  logic           [   VOQ_CELL_W-1:0]                 link_addr_q;
+  logic           [   VOQ_CELL_W-1:0]                 link_data_q;
+  wk_commit_t                                         commit_q;
 
-  logic                                              accept;
-  logic           [BEAT_INDEX_W-1:0]                 beat;
-  logic           [             1:0]                 quarter;
-  logic                                              past_stage;
-  logic                                              need_cell;
-  logic                                              alloc;
-  logic                                              alloc_from_pool;
-  logic                                              alloc_fail;
-  logic           [  VOQ_CELL_W-1:0]                 alloc_cell;
-  logic                                              lost;
-  logic           [     SPARE_W-1:0]                 used_next;
-  logic           [       SPARE-1:0][VOQ_CELL_W-1:0] spare_grown;
-  logic           [     SPARE_W-1:0]                 count_grown;
-  logic           [     SPARE_W-1:0]                 shift;
-  logic                                              consume;
-  wk_commit_act_e                                    act;
-  logic           [  VOQ_CELL_W-1:0]                 push_cell;
+  logic                                               accept;
+  logic           [ BEAT_INDEX_W-1:0]                 beat;
+  logic           [              1:0]                 quarter;
+  logic                                               past_stage;
+  logic                                               need_cell;
+  logic                                               alloc;
+  logic                                               alloc_from_pool;
+  logic                                               alloc_fail;
+  logic           [   VOQ_CELL_W-1:0]                 alloc_cell;
+  logic                                               lost;
+  logic           [      SPARE_W-1:0]                 used_next;
+  logic           [        SPARE-1:0][VOQ_CELL_W-1:0] spare_grown;
+  logic           [      SPARE_W-1:0]                 count_grown;
+  logic           [      SPARE_W-1:0]                 shift;
+  logic                                               consume;
+  wk_commit_act_e                                     act;
+  logic           [   VOQ_CELL_W-1:0]                 push_cell;
 
   // beats after the splitter
-  logic                                              in_valid;
-  logic                                              in_ready;
-  logic           [      BEAT_W-1:0]                 in_data;
-  logic                                              in_sop;
-  logic                                              in_eop;
-  logic           [    NBYTES_W-1:0]                 in_nbytes;
-  logic                                              in_good;
-  wk_tlp_meta_t                                      in_meta;
-  logic                                              in_piece;
-  logic                                              in_more;
-  logic           [ NEED_DATA_W-1:0]                 in_need_data;
-  logic                                              in_ret_hdr;
-  logic           [ NEED_DATA_W-1:0]                 in_ret_data;
-  logic                                              split_valid;
-  logic                                              split_ready;
-  beat_t                                             split_beat;
-  logic                                              take_ready;
+  logic                                               in_valid;
+  logic                                               in_ready;
+  logic           [       BEAT_W-1:0]                 in_data;
+  logic                                               in_sop;
+  logic                                               in_eop;
+  // verilator lint_off UNUSEDSIGNAL
+  // a full beat's 16 is kept as 0 in the four-bit byte count of a cell
+  logic           [     NBYTES_W-1:0]                 in_nbytes;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                                               in_good;
+  wk_tlp_meta_t                                       in_meta;
+  logic                                               in_piece;
+  logic                                               in_more;
+  logic           [  NEED_DATA_W-1:0]                 in_need_data;
+  logic                                               in_ret_hdr;
+  logic           [  NEED_DATA_W-1:0]                 in_ret_data;
+  logic                                               split_valid;
+  logic                                               split_ready;
+  beat_t                                              split_beat;
+  logic                                               take_ready;
 
   // pieces of a split tlp
-  piece_t         [  MAX_PIECES-1:0]                 piece_q;
-  logic           [PIECE_INDEX_W-1:0]                piece_count_q;
-  logic           [PIECE_INDEX_W-1:0]                issue_q;
-  logic                                              issuing_q;
-  logic                                              cont_q;
-  logic           [     CELLS_W-1:0]                 piece_cells_q;
-  logic           [  VOQ_CELL_W-1:0]                 piece_first_q;
-  logic           [ NEED_DATA_W-1:0]                 ret_sum_q;
-  logic                                              tlp_sop;
-  logic                                              piece_mode;
-  piece_t                                            piece_new;
-  logic                                              split_commit;
+  piece_t         [   MAX_PIECES-1:0]                 piece_q;
+  logic           [PIECE_INDEX_W-1:0]                 piece_count_q;
+  logic           [PIECE_INDEX_W-1:0]                 issue_q;
+  logic                                               issuing_q;
+  logic                                               cont_q;
+  logic           [      CELLS_W-1:0]                 piece_cells_q;
+  logic           [   VOQ_CELL_W-1:0]                 piece_first_q;
+  logic           [  NEED_DATA_W-1:0]                 ret_sum_q;
+  logic                                               tlp_sop;
+  logic                                               piece_mode;
+  piece_t                                             piece_new;
+  logic                                               split_commit;
 
   // The host input admits at most one new tlp every two cycles and is held
   // back by ready. A root port's ingress has no back-pressure, so its beats
@@ -235,16 +238,16 @@ module wk_voq_write
   );
 
   // The pieces of a tlp commit one per cycle after its verdict. The skid
-  // queue can close the gap that the ingress leaves between tlps, so a tlp
-  // never starts in the cycle after another one started.
-  logic sop_taken_q;
+  // queue can close the gap that the ingress leaves after a one-beat tlp, so
+  // the cycle after one takes no beat.
+  logic one_beat_q;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || reinit) sop_taken_q <= 1'b0;
-    else sop_taken_q <= in_valid && in_ready && in_sop;
+    if (!rst_n || reinit) one_beat_q <= 1'b0;
+    else one_beat_q <= in_valid && in_ready && in_sop && in_eop;
   end
 
-  assign take_ready = rst_n && !reinit && !issuing_q && !(sop_taken_q && in_sop);
+  assign take_ready = rst_n && !reinit && !issuing_q && !one_beat_q;
   assign in_ready = take_ready;
 
   // after a reinitialization the rest of a tlp in flight is dropped
@@ -459,7 +462,7 @@ module wk_voq_write
   end
 
   // commit, one cycle after the last beat, and one piece per cycle after that
-  wk_commit_t commit_next;
+  wk_commit_t   commit_next;
   wk_tlp_meta_t piece_meta_q;
 
   always_ff @(posedge clk) begin
@@ -472,8 +475,7 @@ module wk_voq_write
     commit_next = commit_q;
     commit_next.valid = 1'b0;
     source = (split_commit && act == ACT_COMMIT) ? piece_q[0] : piece_q[issue_q];
-    if (accept && in_eop && !(piece_mode && in_more) &&
-        !(piece_mode && act == ACT_COMMIT)) begin
+    if (accept && in_eop && !(piece_mode && in_more) && !(piece_mode && act == ACT_COMMIT)) begin
       commit_next.valid = 1'b1;
       commit_next.act = act;
       commit_next.diverted = in_good && !lost && !alloc_fail &&
