@@ -86,6 +86,7 @@ package wk_ingress_model_pkg;
     bit         bus_master;
     bit         ido_cpl_en;
     int         mps_bytes;
+    int         peer_mps_bytes[PORTS];
   } route_cfg_t;
 
   typedef struct {
@@ -417,6 +418,11 @@ package wk_ingress_model_pkg;
           end
         end
       endcase
+    end
+    // a digest would not survive the cut to a smaller egress mps
+    if (v == V_FORWARD && b[2][7] && (kind == KIND_MWR || kind == KIND_CPLD) && dest != HOST &&
+        4 * length > cfg.peer_mps_bytes[dest]) begin
+      v = V_MALFORMED;
     end
     if (v == V_FORWARD && poisoned && o.cls != CLASS_CPL && dest == HOST) v = V_POISONED;
     forwardable = v == V_FORWARD && !overflow;

@@ -48,6 +48,10 @@ module wk_ingress_tb;
   logic [NUM_ROOT_PORTS-1:0] contained;
   logic [NUM_PORTS-1:0] blocked;
 
+  function automatic wk_mps_e mps_code(int bytes);
+    return (bytes == 512) ? MPS_512 : (bytes == 256) ? MPS_256 : MPS_128;
+  endfunction
+
   for (genvar p = 0; p < NUM_ROOT_PORTS; p++) begin : g_cfg
     assign port_cfg[p].mem_base = cfg.mem_base[p];
     assign port_cfg[p].mem_limit = cfg.mem_limit[p];
@@ -58,8 +62,7 @@ module wk_ingress_tb;
     assign port_cfg[p].mem_enable = cfg.mem_enable[p];
     assign port_cfg[p].bus_master = (p == PORT) ? cfg.bus_master : 1'b1;
     assign port_cfg[p].hot_reset = (p == PORT) ? hot_reset : 1'b0;
-    assign port_cfg[p].mps = (cfg.mps_bytes == 512) ? MPS_512 :
-        (cfg.mps_bytes == 256) ? MPS_256 : MPS_128;
+    assign port_cfg[p].mps = mps_code((p == PORT) ? cfg.mps_bytes : cfg.peer_mps_bytes[p]);
     assign port_cfg[p].rcb_128 = 1'b0;
     assign port_cfg[p].ido_req_en = 1'b0;
     assign port_cfg[p].ido_cpl_en = (p == PORT) ? cfg.ido_cpl_en : 1'b0;
@@ -257,12 +260,15 @@ module wk_ingress_tb;
     rx.eop   = 1'b0;
   endtask
 
+  int predicted_malformed = 0;
+
   // predict, then send
   task automatic send(tlp_bytes_t b, bit good = 1'b1);
     outcome_t o;
     o = predict(b, good, PORT, cfg, room_hdr, room_data);
     if (o.out != OUT_NONE) expected_out.push_back(o);
     if (o.event_bit != EV_NONE) expected_events.push_back(o);
+    if (o.event_bit == EV_MALFORMED) predicted_malformed++;
     if (o.intx_assert >= 0) intx_model[o.intx_assert] = 1'b1;
     if (o.intx_deassert >= 0) intx_model[o.intx_deassert] = 1'b0;
     if (o.dropped) dropped_model++;
@@ -587,6 +593,7 @@ module wk_ingress_tb;
     cfg.bus_master = 1'b1;
     cfg.ido_cpl_en = 1'b0;
     cfg.mps_bytes  = 512;
+    for (int p = 0; p < NUM_ROOT_PORTS; p++) cfg.peer_mps_bytes[p] = 512;
   endtask
 
   int mps_list[] = '{128, 256, 512};
@@ -911,6 +918,7 @@ module wk_ingress_tb;
 
   // malformed tlps
   task automatic test_malformed();
+    int malformed_before;
     bit [2:0] bad_fmt[] = '{
         3'd1,
         3'd3,
@@ -1005,6 +1013,34 @@ module wk_ingress_tb;
       drain();
     end
     cfg.mps_bytes = 512;
+
+    // a digest on a write or completion that a smaller egress mps would cut
+    cfg.peer_mps_bytes[1] = 128;
+    cfg.peer_mps_bytes[0] = 256;
+    repeat (4) @(negedge clk);
+    malformed_before = predicted_malformed;
+    foreach (mps_list[i]) begin
+      tlp_desc_t d;
+      d = request(mem_window_base(1), mps_list[i] / 4, 1'b1);
+      d.td = 1'b1;
+      post(build(d));
+      d = request(mem_window_base(1), 32, 1'b1);
+      d.td = 1'b1;
+      post(build(d));
+      d = completion(cfg.sec_bus[0], mps_list[i] / 4, 3'd0);
+      d.td = 1'b1;
+      post(build(d));
+      d = request(mem_window_base(1), mps_list[i] / 4, 1'b1);
+      post(build(d));
+    end
+    drain();
+    // writes of 256 and 512 bytes toward MPS 128, a completion of 512 bytes toward MPS 256
+    if (predicted_malformed - malformed_before != 3) begin
+      fail($sformatf(
+           "%0d digest tlps judged malformed, 3 expected", predicted_malformed - malformed_before));
+    end
+    cfg.peer_mps_bytes[1] = 512;
+    cfg.peer_mps_bytes[0] = 512;
 
     // 4 KB crossing
     post(mwr(mem_window_base(1) + 64'h0ffc, 1));

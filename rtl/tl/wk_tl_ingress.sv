@@ -205,15 +205,17 @@ module wk_tl_ingress
   endfunction
 
   // routing registers of every root port
-  logic [NUM_ROOT_PORTS-1:0][31:20] mem_base;
-  logic [NUM_ROOT_PORTS-1:0][31:20] mem_limit;
-  logic [NUM_ROOT_PORTS-1:0][63:20] pref_base;
-  logic [NUM_ROOT_PORTS-1:0][63:20] pref_limit;
-  logic [NUM_ROOT_PORTS-1:0][  7:0] sec_bus;
-  logic [NUM_ROOT_PORTS-1:0][  7:0] sub_bus;
-  logic [NUM_ROOT_PORTS-1:0]        mem_enable;
+  logic    [NUM_ROOT_PORTS-1:0][31:20] mem_base;
+  logic    [NUM_ROOT_PORTS-1:0][31:20] mem_limit;
+  logic    [NUM_ROOT_PORTS-1:0][63:20] pref_base;
+  logic    [NUM_ROOT_PORTS-1:0][63:20] pref_limit;
+  logic    [NUM_ROOT_PORTS-1:0][  7:0] sec_bus;
+  logic    [NUM_ROOT_PORTS-1:0][  7:0] sub_bus;
+  logic    [NUM_ROOT_PORTS-1:0]        mem_enable;
+  wk_mps_e [NUM_ROOT_PORTS-1:0]        port_mps;
 
   for (genvar p = 0; p < NUM_ROOT_PORTS; p++) begin : g_route
+    assign port_mps[p]   = route[p].mps;
     assign mem_base[p]   = route[p].mem_base;
     assign mem_limit[p]  = route[p].mem_limit;
     assign pref_base[p]  = route[p].pref_base;
@@ -386,6 +388,18 @@ module wk_tl_ingress
   end
 
   // verdict on the first beat
+  logic        digest_data;
+  logic [10:0] digest_length;
+  // verilator lint_off UNUSEDSIGNAL
+  // only the data bit of fmt is needed here
+  logic [ 2:0] first_fmt;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign first_fmt = tlp_fmt(b_data_q);
+  assign digest_data = tlp_td(
+      b_data_q
+  ) && first_fmt[1] && (b_info_q.kind.is_mem || b_info_q.kind.is_cpl);
+  assign digest_length = (tlp_length(b_data_q) == '0) ? 11'd1024 : {1'b0, tlp_length(b_data_q)};
   assign window_dest = lowest(window_claim);
   assign bus_dest = lowest(bus_claim);
   assign code = tlp_msg_code(b_data_q);
@@ -440,6 +454,13 @@ module wk_tl_ingress
           first_verdict = VERDICT_UNSUPPORTED;
         end
       end
+    end
+
+    // A write or completion with a digest that its egress would have to cut
+    // is malformed there, because its pieces could not keep the ecrc.
+    if (first_verdict == VERDICT_FORWARD && digest_data && first_dest < PORT_W'(NUM_ROOT_PORTS) &&
+        digest_length > (11'd32 << port_mps[first_dest[2:0]])) begin
+      first_verdict = VERDICT_MALFORMED;
     end
 
     // poisoned writes and requests do not reach the host
