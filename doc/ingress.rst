@@ -149,7 +149,8 @@ Outcome on the last beat
      - ERR_RCV_OVERFLOW
      - yes
      - Not forwarded, nothing settled
-   * - Malformed (TC, MPS, 4 KB, length)
+   * - Malformed (TC, MPS, 4 KB, length, digest on a TLP that its egress
+       MPS would split)
      - ERR_MALFORMED
      - yes
      - Credits freed at once
@@ -224,7 +225,7 @@ Meta sideband
    * - ``order_id``
      - Requester ID of a request or message, completer ID of a completion
    * - ``split``
-     - MPS_128. The VOQ head selection replaces it
+     - MPS_128, with no user
    * - ``poisoned``
      - EP bit of the header
 
@@ -274,18 +275,11 @@ Store pools
 ~~~~~~~~~~~
 
 The advertised credits (``ADV_*`` in ``wk_pkg``) are sized so that every
-sequence of TLPs that they allow fits its pool of the 512-cell store, with
-each TLP rounded up to whole 64-byte cells of its own. A posted TLP with d
-data credits is at most 20 + 16d bytes (a four-DW header and a digest) and
-takes ceil((20 + 16d) / 64) = 1 + floor((d + 1) / 4) cells. A completion is at
-most 16 + 16d bytes and takes ceil((d + 1) / 4) cells. The extra cells per data
-credit are therefore at most one in three for posted TLPs (d = 3) and one in
-four for completions (d = 4).
-
-For H header and D data credits the worst case is H + min(floor(D / 3),
-floor((D + H) / 4)) cells for posted TLPs and H + floor(D / 4) for completions,
-with each TLP at most 32 data credits. An exhaustive search over all sequences
-gives the same values.
+sequence of TLPs that they allow fits its pool of the 512-cell store after the
+input has split it to the egress MPS and rounded each piece up to whole 64-byte
+cells. The interface specification gives the rule (Credits advertised by a
+root port). The worst cases were found by an exhaustive search over payload
+sizes, start addresses, header sizes, MPS and RCB.
 
 .. list-table::
    :header-rows: 1
@@ -297,8 +291,8 @@ gives the same values.
      - Pool, cells
    * - Posted
      - 64
-     - 512
-     - 208
+     - 320
+     - 205
      - 216
    * - Non-posted
      - 64
@@ -307,8 +301,8 @@ gives the same values.
      - 80
    * - Completion
      - 64
-     - 512
-     - 192
+     - 320
+     - 205
      - 216
 
 Every non-posted request takes one cell (at most 16 bytes of header, 32 of
@@ -364,7 +358,8 @@ is off, one event at a time and the ledger bounds.
        itself, locked completions, ``relaxed_cpl``
    * - ``malformed``
      - Undefined Fmt and Type, TLP prefix, TC, payload and digest against
-       Length, payload above each MPS, 4 KB crossing
+       Length, payload above each MPS, 4 KB crossing, writes and completions
+       with a digest toward peer ports at a smaller MPS
    * - ``unsupported``
      - I/O, locked reads, AtomicOps, configuration requests, own window,
        unsupported messages, Bus Master Enable clear, UR completion bytes for

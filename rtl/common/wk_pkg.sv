@@ -38,11 +38,11 @@ package wk_pkg;
 
   // advertised credits and the store pools they fit
   localparam int ADV_PH = 64;
-  localparam int ADV_PD = 344;
+  localparam int ADV_PD = 320;
   localparam int ADV_NPH = 64;
   localparam int ADV_NPD = 32;
   localparam int ADV_CPLH = 64;
-  localparam int ADV_CPLD = 344;
+  localparam int ADV_CPLD = 320;
   localparam int STORE_CELLS_P = 216;
   localparam int STORE_CELLS_NP = 80;
   localparam int STORE_CELLS_CPL = 216;
