@@ -48,7 +48,7 @@ rtl/tl/wk_tl_ingress.sv
 rtl/tl/wk_tl_egress_claim.sv
 rtl/tl/wk_tl_egress_field.sv
 rtl/tl/wk_tl_egress_rsv.sv
-rtl/tl/wk_tl_egress_split.sv
+rtl/tl/wk_tl_egress_mps.sv
 rtl/tl/wk_tl_egress.sv
 rtl/tl/wk_root_port.sv
 rtl/switch/wk_order.sv

@@ -11,7 +11,7 @@ module wk_tl_egress_chk
     input logic                                  out_eop,
     input logic    [   NBYTES_W-1:0]             out_nbytes,
     input logic                                  out_nullify,
-    input wk_mps_e                               out_split,
+    input wk_mps_e                               mps,
     input logic    [NUM_CLASSES-1:0]             claim_valid,
     input logic    [NUM_CLASSES-1:0][PORT_W-1:0] claim_src,
     input logic                                  overflow,
@@ -52,21 +52,19 @@ module wk_tl_egress_chk
   assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> out_sop == !open_q)
   else $error("wk_tl_egress: sop out of place");
 
-  // no piece of a write or a completion carries more than its split size
+  // nothing above the port's mps reaches the link
   logic [ 2:1] fmt;
-  logic [ 4:0] kind;
   logic [10:0] length;
-  logic        splittable;
 
   assign fmt = out_data[7:6];
-  assign kind = tlp_type(out_data);
   assign length = (tlp_length(out_data) == '0) ? 11'd1024 : 11'(tlp_length(out_data));
-  assign splittable = fmt[1] && !fmt[2] && (kind == TYPE_MEM || kind == TYPE_CPL);
 
-  a_piece_size :
+  a_within_mps :
   assert property (@(posedge clk) disable iff (!rst_n)
-      out_valid && out_sop && !out_nullify && splittable |-> length <= (11'd32 << out_split))
-  else $error("wk_tl_egress: piece of %0d dwords above its split size", length);
+      out_valid && out_sop && !out_nullify && fmt[1] |-> length <= (11'd32 << $past(
+      mps
+  )))
+  else $error("wk_tl_egress: tlp of %0d dwords above the mps", length);
 
   // claims
   for (genvar cls = 0; cls < NUM_CLASSES; cls++) begin : g_claim

@@ -27,7 +27,7 @@ rtl/switch/wk_reasm_quota.sv
 rtl/tl/wk_tl_egress_rsv.sv
 rtl/tl/wk_tl_egress_claim.sv
 rtl/tl/wk_tl_egress_field.sv
-rtl/tl/wk_tl_egress_split.sv
+rtl/tl/wk_tl_egress_mps.sv
 rtl/tl/wk_tl_egress.sv
 dv/macro/fakeram7_256x256.sv
 dv/macro/fakeram7_256x32.sv

@@ -32,6 +32,7 @@ package wk_switch_out_pkg;
     byte unsigned bytes      [$];
     bit           discard;
     bit           corrupt;
+    bit           rejected;
     int           count_port;
     wk_discard_e  count_kind;
     piece_c       pieces     [$];
@@ -405,6 +406,7 @@ package wk_switch_out_pkg;
     int delivered[NUM_PORTS];
     int nullified[NUM_PORTS];
     int lost[NUM_PORTS];
+    int rejected[NUM_PORTS];
     int counted[NUM_PORTS][NUM_DISCARD_KINDS];
 
     function new();
@@ -414,12 +416,17 @@ package wk_switch_out_pkg;
         delivered[port] = 0;
         nullified[port] = 0;
         lost[port] = 0;
+        rejected[port] = 0;
         for (int kind = 0; kind < NUM_DISCARD_KINDS; kind++) counted[port][kind] = 0;
       end
     endfunction
 
     // a tlp that may go missing did, wholly or after some pieces
     function void missing(input tlp_c t, input int dst);
+      if (t.rejected) begin
+        rejected[dst]++;
+        return;
+      end
       if (t.next_piece != 0) nullified[dst]++;
       else lost[dst]++;
       counted[t.count_port][t.count_kind]++;
@@ -439,8 +446,8 @@ package wk_switch_out_pkg;
       tlp_c t;
       while (expected[src][dst].size() > 0) begin
         t = expected[src][dst][0];
-        if (t.seq == seq && !t.discard) break;
-        if (!(t.discard || t.corrupt)) break;
+        if (t.seq == seq && !t.discard && !t.rejected) break;
+        if (!(t.discard || t.corrupt || t.rejected)) break;
         void'(expected[src][dst].pop_front());
         missing(t, dst);
       end
@@ -463,7 +470,7 @@ package wk_switch_out_pkg;
         return;
       end
       t = expected[src][dst][0];
-      if (t.seq != seq || t.discard) begin
+      if (t.seq != seq || t.discard || t.rejected) begin
         fail($sformatf("output %0d: tlp %0d from %0d arrived, %0d expected", dst, seq, src, t.seq));
         return;
       end
@@ -542,7 +549,10 @@ package wk_switch_out_pkg;
       count = 0;
       for (int src = 0; src < NUM_PORTS; src++) begin
         foreach (expected[src][dst][k]) begin
-          if (!(expected[src][dst][k].discard || expected[src][dst][k].corrupt)) count++;
+          if (!(expected[src][dst][k].discard || expected[src][dst][k].corrupt ||
+                expected[src][dst][k].rejected)) begin
+            count++;
+          end
         end
       end
       return count;
@@ -555,7 +565,7 @@ package wk_switch_out_pkg;
           while (expected[src][dst].size() > 0) begin
             tlp_c t;
             t = expected[src][dst].pop_front();
-            if (t.discard || t.corrupt) missing(t, dst);
+            if (t.discard || t.corrupt || t.rejected) missing(t, dst);
             else fail($sformatf("output %0d: tlp %0d from %0d never arrived", dst, t.seq, src));
           end
         end

@@ -266,7 +266,7 @@ module wk_switch_out_tb;
       .out_eop    (tlp_out.eop),
       .out_nbytes (tlp_out.nbytes),
       .out_nullify(tlp_out.nullify),
-      .out_split  (tlp_out.meta.split),
+      .mps        (cfg.mps),
       .claim_valid(credit.claim_valid),
       .claim_src  (credit.claim_src),
       .overflow   (rsv_overflow),
@@ -532,6 +532,9 @@ module wk_switch_out_tb;
     wait_cycles(1);
   endtask
 
+  // tlps larger than the mps that their egress has now
+  bit over_mps = 0;
+
   function automatic int rcb_of(input int dst);
     return (dst < NUM_ROOT_PORTS && rcb128_cfg[dst]) ? 128 : 64;
   endfunction
@@ -547,8 +550,14 @@ module wk_switch_out_tb;
     int   pack_data;
     bit   host;
     host = dst == HOST_PORT;
+    // the inputs cut writes and completions to the mps of their egress
+    if (!host && !over_mps && (kind == KIND_MWR || kind == KIND_CPLD) &&
+        len_dw > (32 << int'(mps_cfg[dst]))) begin
+      len_dw = 32 << int'(mps_cfg[dst]);
+    end
     t = make_tlp(kind, src, dst, seq_next[src][dst], len_dw, four_dw, digest, offset);
-    t.split = host ? MPS_512 : mps_cfg[dst];
+    t.split = (host || over_mps) ? MPS_512 : mps_cfg[dst];
+    t.rejected = over_mps && !host && t.len_dw() > (32 << int'(mps_cfg[dst]));
     credit_model(t, rcb_of(dst), host, need_hdr, need_data);
     if (host) begin
       pack_hdr  = HOST_QUOTA_HDR[t.cls];
@@ -917,50 +926,72 @@ module wk_switch_out_tb;
     no_errors();
   endtask
 
-  task automatic test_split();
+  // Tlps written before the mps was lowered are dropped at the egress and
+  // logged, their credits come back to the ledger, and the rest pass.
+  task automatic test_mps_discard();
+    int expect_malformed[NUM_PORTS];
     mps_cfg = {MPS_512, MPS_256, MPS_128, MPS_512, MPS_256, MPS_128, MPS_256, MPS_128};
-    rcb128_cfg = 8'b1010_0110;
     for (int port = 0; port < NUM_ROOT_PORTS; port++) begin
-      sb.rcb_bytes[port] = rcb_of(port);
-      init_data[port][CLS_P] = 1024;
+      init_data[port][CLS_P]   = 1024;
       init_data[port][CLS_CPL] = 1024;
     end
+    for (int port = 0; port < NUM_PORTS; port++) expect_malformed[port] = 0;
     reset_dut();
-    for (int round = 0; round < 3; round++) begin
-      for (int k = 0; k < 500; k++) begin
-        int src;
-        int dst;
-        int len_dw;
-        kind_e kind;
-        tlp_c t;
-        src = urand(0, NUM_PORTS - 1);
-        dst = urand(0, NUM_ROOT_PORTS - 1);
-        kind = (urand(0, 1) == 1) ? KIND_MWR : KIND_CPLD;
-        len_dw = urand(0, 3) == 0 ? urand(1, 40) : urand(24, 128);
-        t = generate_tlp(
-            src,
-            dst,
-            kind,
-            len_dw,
-            1'(urand(
-                0, 1
-            )),
-            urand(
-                0, 5
-            ) == 0,
-            kind == KIND_MWR ? urand(
-                0, 1024 - len_dw
-            ) : urand(
-                0, 127)
-        );
-        while (queued_cells() > 300) wait_cycles(4);
-        if (k % 8 == 0) wait_cycles(1);
-      end
-      // a new maximum payload size applies to tlps chosen from now on only
-      for (int port = 0; port < NUM_ROOT_PORTS; port++) mps_cfg[port] = wk_mps_e'(urand(0, 2));
+    for (int k = 0; k < 600; k++) begin
+      int src;
+      int dst;
+      int len_dw;
+      kind_e kind;
+      tlp_c t;
+      src = urand(0, NUM_PORTS - 1);
+      dst = urand(0, NUM_ROOT_PORTS - 1);
+      kind = (urand(0, 1) == 1) ? KIND_MWR : KIND_CPLD;
+      len_dw = urand(0, 3) == 0 ? urand(1, 40) : urand(24, 128);
+      over_mps = urand(0, 3) == 0;
+      t = generate_tlp(
+          src,
+          dst,
+          kind,
+          len_dw,
+          1'(urand(
+              0, 1
+          )),
+          urand(
+              0, 5
+          ) == 0,
+          kind == KIND_MWR ? urand(
+              0, 1024 - len_dw
+          ) : urand(
+              0, 127)
+      );
+      if (t != null && t.rejected) expect_malformed[dst]++;
+      while (queued_cells() > 300) wait_cycles(4);
+      if (k % 8 == 0) wait_cycles(1);
     end
+    over_mps = 0;
     drain();
     check_idle();
+    check_discards();
+    for (int port = 0; port < NUM_ROOT_PORTS; port++) begin
+      if (sb.rejected[port] != expect_malformed[port]) begin
+        sb.fail($sformatf(
+                "output %0d: %0d tlps dropped above the mps, %0d expected",
+                port,
+                sb.rejected[port],
+                expect_malformed[port]
+                ));
+      end
+      if (err_seen[port][ERR_MALFORMED] != expect_malformed[port]) begin
+        sb.fail($sformatf(
+                "output %0d: %0d malformed errors for %0d tlps above the mps",
+                port,
+                err_seen[port][ERR_MALFORMED],
+                expect_malformed[port]
+                ));
+      end
+      err_seen[port][ERR_MALFORMED] = 0;
+    end
+    if (expect_malformed.sum() == 0) sb.fail("no tlp above the mps was generated");
     no_errors();
   endtask
 
@@ -986,7 +1017,7 @@ module wk_switch_out_tb;
       uncorr[port] = 0;
       none[port]   = 0;
     end
-    mps_cfg[1] = MPS_128;
+    mps_cfg[1] = MPS_512;
     init_data[1][CLS_P] = 1024;
     reset_dut();
     wait_cycles(20);
@@ -1499,7 +1530,7 @@ module wk_switch_out_tb;
     defaults();
     case (test)
       "random": test_random();
-      "split": test_split();
+      "mps_discard": test_mps_discard();
       "discard": test_discard();
       "pool_dbe": test_pool_dbe();
       "ledger": test_ledger();

@@ -242,7 +242,7 @@
       .out_eop    (tlp_out.eop),
       .out_nbytes (tlp_out.nbytes),
       .out_nullify(tlp_out.nullify),
-      .out_split  (tlp_out.meta.split),
+      .mps        (cfg.mps),
       .claim_valid(credit.claim_valid),
       .claim_src  (credit.claim_src),
       .overflow   (rsv_overflow),

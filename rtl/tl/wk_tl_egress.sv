@@ -60,15 +60,21 @@ module wk_tl_egress
       .underflow  (rsv_underflow)
   );
 
+  // tlps above the mps, dropped at the check
+  logic                                             reject;
+  logic      [       BEAT_W-1:0]                    reject_hdr;
+  wk_class_e                                        refund_cls;
+  logic      [DATA_CREDIT_W-1:0]                    refund_data;
+
   // link partner ledger
-  logic                                      init_done_q;
-  logic                                      link_down;
-  logic [NUM_CLASSES-1:0]                    hdr_inf;
-  logic [NUM_CLASSES-1:0]                    data_inf;
-  logic [NUM_CLASSES-1:0][ HDR_CREDIT_W-1:0] hdr_avail;
-  logic [NUM_CLASSES-1:0][DATA_CREDIT_W-1:0] data_avail;
-  logic [NUM_CLASSES-1:0]                    hdr_error;
-  logic [NUM_CLASSES-1:0]                    data_error;
+  logic                                             init_done_q;
+  logic                                             link_down;
+  logic      [  NUM_CLASSES-1:0]                    hdr_inf;
+  logic      [  NUM_CLASSES-1:0]                    data_inf;
+  logic      [  NUM_CLASSES-1:0][ HDR_CREDIT_W-1:0] hdr_avail;
+  logic      [  NUM_CLASSES-1:0][DATA_CREDIT_W-1:0] data_avail;
+  logic      [  NUM_CLASSES-1:0]                    hdr_error;
+  logic      [  NUM_CLASSES-1:0]                    data_error;
 
   always_ff @(posedge clk) begin
     if (!rst_n) init_done_q <= 1'b0;
@@ -81,48 +87,55 @@ module wk_tl_egress
     logic rsv_hit;
     logic ret_hit;
 
+    logic refund_hit;
+
     assign rsv_hit = credit.rsv_valid && !credit.rsv_need.cont &&
         credit.rsv_need.cls == wk_class_e'(cls);
     assign ret_hit = ret_valid && ret_cls == wk_class_e'(cls);
+    assign refund_hit = reject && refund_cls == wk_class_e'(cls);
 
     wk_tl_egress_field #(
         .WIDTH(HDR_CREDIT_W)
     ) u_hdr (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .link_down (link_down),
-        .clear     (ledger.clear),
-        .lim_valid (fc.lim_valid[cls]),
-        .lim_value (fc.lim_hdr[cls]),
-        .lim_inf   (fc.lim_hdr_inf[cls]),
-        .rsv_valid (rsv_hit),
-        .rsv_amount(credit.rsv_need.hdr),
-        .ret_valid (ret_hit),
-        .ret_keep  (ret_keep),
-        .ret_amount(ret_hdr),
-        .infinite  (hdr_inf[cls]),
-        .avail     (hdr_avail[cls]),
-        .fc_error  (hdr_error[cls])
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .link_down    (link_down),
+        .clear        (ledger.clear),
+        .lim_valid    (fc.lim_valid[cls]),
+        .lim_value    (fc.lim_hdr[cls]),
+        .lim_inf      (fc.lim_hdr_inf[cls]),
+        .rsv_valid    (rsv_hit),
+        .rsv_amount   (credit.rsv_need.hdr),
+        .ret_valid    (ret_hit),
+        .ret_keep     (ret_keep),
+        .ret_amount   (ret_hdr),
+        .refund_valid (refund_hit),
+        .refund_amount(HDR_CREDIT_W'(1)),
+        .infinite     (hdr_inf[cls]),
+        .avail        (hdr_avail[cls]),
+        .fc_error     (hdr_error[cls])
     );
 
     wk_tl_egress_field #(
         .WIDTH(DATA_CREDIT_W)
     ) u_data (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .link_down (link_down),
-        .clear     (ledger.clear),
-        .lim_valid (fc.lim_valid[cls]),
-        .lim_value (fc.lim_data[cls]),
-        .lim_inf   (fc.lim_data_inf[cls]),
-        .rsv_valid (rsv_hit),
-        .rsv_amount(credit.rsv_need.data),
-        .ret_valid (ret_hit),
-        .ret_keep  (ret_keep),
-        .ret_amount(ret_data),
-        .infinite  (data_inf[cls]),
-        .avail     (data_avail[cls]),
-        .fc_error  (data_error[cls])
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .link_down    (link_down),
+        .clear        (ledger.clear),
+        .lim_valid    (fc.lim_valid[cls]),
+        .lim_value    (fc.lim_data[cls]),
+        .lim_inf      (fc.lim_data_inf[cls]),
+        .rsv_valid    (rsv_hit),
+        .rsv_amount   (credit.rsv_need.data),
+        .ret_valid    (ret_hit),
+        .ret_keep     (ret_keep),
+        .ret_amount   (ret_data),
+        .refund_valid (refund_hit),
+        .refund_amount(refund_data),
+        .infinite     (data_inf[cls]),
+        .avail        (data_avail[cls]),
+        .fc_error     (data_error[cls])
     );
 
     // nothing is offered before the link is active
@@ -148,7 +161,7 @@ module wk_tl_egress
       .claim_src  (credit.claim_src)
   );
 
-  // input skid, then the splitter
+  // input skid, then the mps check
   beat_t in_beat;
   beat_t skid_beat;
   logic skid_valid;
@@ -183,10 +196,13 @@ module wk_tl_egress
       .count    (skid_count)
   );
 
-  wk_tl_egress_split u_split (
+  // Every tlp was cut to the mps its egress had when it entered the block. One
+  // above the current mps can only follow an mps change without the quiesce
+  // that software owes, so it is dropped and logged rather than sent.
+  wk_tl_egress_mps u_mps (
       .clk        (clk),
       .rst_n      (rst_n),
-      .rcb_128    (cfg.rcb_128),
+      .mps        (cfg.mps),
       .in_valid   (skid_valid),
       .in_ready   (skid_ready),
       .in_data    (skid_beat.data),
@@ -202,7 +218,11 @@ module wk_tl_egress
       .out_eop    (tlp_out.eop),
       .out_nbytes (tlp_out.nbytes),
       .out_nullify(tlp_out.nullify),
-      .out_meta   (tlp_out.meta)
+      .out_meta   (tlp_out.meta),
+      .reject     (reject),
+      .reject_hdr (reject_hdr),
+      .refund_cls (refund_cls),
+      .refund_data(refund_data)
   );
 
   assign tlp_out.good = 1'b1;
@@ -215,10 +235,14 @@ module wk_tl_egress
       err.event_pulse <= '0;
       err.event_pulse[ERR_FC_PROTOCOL] <= |{hdr_error, data_error};
       err.event_pulse[ERR_UNCORR_INTERNAL] <= rsv_overflow || rsv_underflow;
+      err.event_pulse[ERR_MALFORMED] <= reject;
     end
   end
 
-  assign err.hdr_valid = 1'b0;
-  assign err.hdr = '0;
+  always_ff @(posedge clk) begin
+    if (!rst_n) err.hdr_valid <= 1'b0;
+    else err.hdr_valid <= reject;
+    err.hdr <= reject_hdr;
+  end
 
 endmodule

@@ -1,9 +1,9 @@
-module wk_tl_egress_split
+module wk_tl_egress_mps
   import wk_pkg::*;
 (
-    input logic clk,
-    input logic rst_n,
-    input logic rcb_128,
+    input logic    clk,
+    input logic    rst_n,
+    input wk_mps_e mps,
 
     input  logic                        in_valid,
     output logic                        in_ready,
@@ -21,316 +21,93 @@ module wk_tl_egress_split
     output logic                        out_eop,
     output logic         [NBYTES_W-1:0] out_nbytes,
     output logic                        out_nullify,
-    output wk_tlp_meta_t                out_meta
+    output wk_tlp_meta_t                out_meta,
+
+    // a tlp above the mps, dropped with its credits given back to the ledger
+    output logic                          reject,
+    output logic      [       BEAT_W-1:0] reject_hdr,
+    output wk_class_e                     refund_cls,
+    output logic      [DATA_CREDIT_W-1:0] refund_data
 );
 
-  localparam int DW_W = 32;
-  localparam int BEAT_DW = 4;
-  localparam int RING = 8;
-  localparam int RING_PTR_W = 3;
-  localparam int RING_COUNT_W = 4;
   localparam int LEN_DW_W = 11;
-  localparam int PIECE_W = 8;
-  localparam int ADDR_DW_W = 10;
-  localparam int LA_DW_W = 5;
-  localparam int BC_W = 13;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [1:0] {
     S_IDLE,
     S_PASS,
-    S_PLAN,
-    S_PIECE,
+    S_DROP,
     S_FLUSH
   } state_e;
 
   state_e state_q;
 
-  // sop decode
+  // first beat decode
+  // verilator lint_off UNUSEDSIGNAL
+  // only the data bit of fmt is needed here
   logic [2:0] fmt;
+  // verilator lint_on UNUSEDSIGNAL
   logic [4:0] tlp_kind;
   logic [LEN_DW_W-1:0] len_dw;
-  logic [LEN_DW_W-1:0] split_dw;
-  logic is_mwr;
-  logic is_cpl;
-  logic needs_split;
+  logic oversize;
+  wk_class_e cls;
 
   assign fmt = tlp_fmt(in_data);
   assign tlp_kind = tlp_type(in_data);
   assign len_dw = (tlp_length(in_data) == '0) ? LEN_DW_W'(1024) : LEN_DW_W'(tlp_length(in_data));
-  assign split_dw = LEN_DW_W'(32) << in_meta.split;
-  assign is_mwr = fmt[1] && !fmt[2] && tlp_kind == TYPE_MEM;
-  assign is_cpl = fmt[1] && !fmt[2] && (tlp_kind == TYPE_CPL || tlp_kind == TYPE_CPL_LOCKED);
-  assign needs_split = (is_mwr || is_cpl) && len_dw > split_dw;
-
-  // captured header of a tlp being split
-  logic         [      BEAT_W-1:0]           hdr_q;
-  wk_tlp_meta_t                              meta_q;
-  logic                                      hdr4_q;
-  logic                                      cpl_q;
-  logic         [     PIECE_W-1:0]           split_dw_q;
-  logic         [    LEN_DW_W-1:0]           len_q;
-
-  // piece plan
-  logic         [     PIECE_W-1:0]           piece_dw_q;
-  logic         [     PIECE_W-1:0]           piece_left_q;
-  logic         [    LEN_DW_W-1:0]           rem_dw_q;
-  logic                                      hdr_pending_q;
-  logic                                      first_piece_q;
-  logic         [   ADDR_DW_W-1:0]           addr_dw_q;
-  logic         [     LA_DW_W-1:0]           la_dw_q;
-  logic         [        BC_W-1:0]           bc_q;
-
-  // input side
-  logic         [    LEN_DW_W-1:0]           pay_left_q;
-  logic                                      input_done_q;
-  logic                                      bad_q;
-
-  // payload ring
-  logic         [        RING-1:0][DW_W-1:0] ring_q;
-  logic         [  RING_PTR_W-1:0]           read_ptr_q;
-  logic         [  RING_PTR_W-1:0]           write_ptr_q;
-  logic         [RING_COUNT_W-1:0]           count_q;
-
-  logic                                      out_take;
-  assign out_take = !out_valid || out_ready;
-
-  // payload dwords at the ring head
-  logic [BEAT_DW-1:0][DW_W-1:0] head_dw;
-  always_comb begin
-    for (int k = 0; k < BEAT_DW; k++) head_dw[k] = ring_q[read_ptr_q+RING_PTR_W'(k)];
-  end
-
-  // plan of the first piece
-  logic [ADDR_DW_W-1:0] start_addr_dw;
-  logic [6:0] start_la;
-  logic [PIECE_W-1:0] offset_dw;
-  logic [PIECE_W-1:0] first_dw;
-
-  assign start_addr_dw = hdr4_q ? {hdr_q[115:112], hdr_q[127:122]} : {hdr_q[83:80], hdr_q[95:90]};
-  assign start_la = cpl_lower_address(hdr_q);
-  assign offset_dw = cpl_q ?
-      PIECE_W'(start_la[6:2]) & (rcb_128 ? PIECE_W'(31) : PIECE_W'(15)) :
-      PIECE_W'(start_addr_dw) & (split_dw_q - 1'b1);
-  assign first_dw = split_dw_q - offset_dw;
-
-  // next piece
-  logic [PIECE_W-1:0] next_dw;
-  logic last_piece;
-  assign next_dw = (rem_dw_q > LEN_DW_W'(split_dw_q)) ? split_dw_q : PIECE_W'(rem_dw_q);
-  assign last_piece = rem_dw_q == '0;
-
-  // piece header
-  logic [BEAT_W-1:0] piece_hdr;
-  logic [3:0] first_be;
-  logic [3:0] last_be;
+  assign oversize = fmt[1] && len_dw > (LEN_DW_W'(32) << mps);
 
   always_comb begin
-    first_be = 4'hF;
-    last_be  = 4'hF;
-    if (first_piece_q) begin
-      first_be = tlp_first_be(hdr_q);
-      if (piece_dw_q == PIECE_W'(1)) last_be = 4'h0;
-    end else if (last_piece) begin
-      if (piece_dw_q == PIECE_W'(1)) begin
-        first_be = tlp_last_be(hdr_q);
-        last_be  = 4'h0;
-      end else begin
-        last_be = tlp_last_be(hdr_q);
-      end
-    end
-
-    piece_hdr = hdr_q;
-    piece_hdr[23] = 1'b0;
-    {piece_hdr[17:16], piece_hdr[31:24]} = LEN_W'(piece_dw_q);
-    if (cpl_q) begin
-      {piece_hdr[51:48], piece_hdr[63:56]} = bc_q[BYTE_COUNT_W-1:0];
-      if (!first_piece_q) piece_hdr[94:88] = {la_dw_q, 2'b00};
-    end else begin
-      piece_hdr[59:56] = first_be;
-      piece_hdr[63:60] = last_be;
-      if (hdr4_q) {piece_hdr[115:112], piece_hdr[127:122]} = addr_dw_q;
-      else {piece_hdr[83:80], piece_hdr[95:90]} = addr_dw_q;
-    end
-    if (!hdr4_q) piece_hdr[127:96] = head_dw[0];
+    if (tlp_kind == TYPE_CPL || tlp_kind == TYPE_CPL_LOCKED) cls = CLS_CPL;
+    else if ((tlp_kind == TYPE_MEM && fmt[1]) || tlp_kind[4:3] == TYPE_MSG_HI) cls = CLS_P;
+    else cls = CLS_NP;
   end
 
-  // input acceptance
-  logic [2:0] beat_dw;
-  logic [LEN_DW_W-1:0] push_count;
-  logic split_input;
-  logic capture;
+  // beats
+  logic out_take;
+  logic first;
+  logic drop_first;
   logic pass_beat;
 
-  assign beat_dw = in_eop ? 3'((in_nbytes + 5'd3) >> 2) : 3'(BEAT_DW);
-  assign push_count = (pay_left_q < LEN_DW_W'(beat_dw)) ? pay_left_q : LEN_DW_W'(beat_dw);
-  assign split_input = (state_q == S_PLAN || state_q == S_PIECE) && !input_done_q &&
-      (pay_left_q == '0 || count_q <= RING_COUNT_W'(RING - BEAT_DW));
+  assign out_take = !out_valid || out_ready;
+  assign first = state_q == S_IDLE && in_sop;
+  assign drop_first = first && oversize;
+  assign pass_beat = in_valid && in_ready && ((first && !oversize) || state_q == S_PASS);
 
   always_comb begin
     unique case (state_q)
-      S_IDLE: in_ready = (in_sop && needs_split) || !in_sop || out_take;
-      S_PASS: in_ready = out_take;
-      S_PLAN, S_PIECE: in_ready = split_input;
-      S_FLUSH: in_ready = 1'b1;
-      default: in_ready = 1'b0;
+      S_IDLE:  in_ready = drop_first || !in_sop || out_take;
+      S_PASS:  in_ready = out_take;
+      default: in_ready = 1'b1;
     endcase
   end
-
-  assign capture = state_q == S_IDLE && in_valid && in_sop && needs_split;
-  assign pass_beat = in_valid && in_ready &&
-      ((state_q == S_IDLE && in_sop && !needs_split) || state_q == S_PASS);
-
-  // output beat of a piece
-  logic emit;
-  logic emit_abort;
-  logic emit_eop;
-  logic [2:0] pop_count;
-  logic [RING_COUNT_W-1:0] need_dw;
-  logic finish;
-
-  always_comb begin
-    need_dw = '0;
-    if (hdr_pending_q) need_dw = hdr4_q ? '0 : RING_COUNT_W'(1);
-    else if (piece_left_q < PIECE_W'(BEAT_DW)) need_dw = RING_COUNT_W'(piece_left_q);
-    else need_dw = RING_COUNT_W'(BEAT_DW);
-  end
-
-  assign emit_abort = state_q == S_PIECE && out_take && bad_q && !hdr_pending_q;
-  assign emit = state_q == S_PIECE && out_take && !bad_q && count_q >= need_dw;
-  assign emit_eop = emit && (hdr_pending_q ? (!hdr4_q && piece_dw_q == PIECE_W'(1)) :
-                                             piece_left_q <= PIECE_W'(BEAT_DW));
-  assign pop_count = emit ? 3'(need_dw) : 3'd0;
-  assign finish = (state_q == S_PIECE && out_take && bad_q) || (emit_eop && last_piece);
-
-  logic input_done_next;
-  assign input_done_next = input_done_q || (in_valid && in_ready && in_eop);
 
   // state
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state_q <= S_IDLE;
-    end else begin
+    end else if (in_valid && in_ready) begin
       unique case (state_q)
         S_IDLE: begin
-          if (capture) state_q <= S_PLAN;
+          if (drop_first && !in_eop) state_q <= S_DROP;
           else if (pass_beat && !in_eop) state_q <= in_nullify ? S_FLUSH : S_PASS;
         end
         S_PASS: begin
-          if (pass_beat && in_eop) state_q <= S_IDLE;
-          else if (pass_beat && in_nullify) state_q <= S_FLUSH;
+          if (in_eop) state_q <= S_IDLE;
+          else if (in_nullify) state_q <= S_FLUSH;
         end
-        S_PLAN:  state_q <= S_PIECE;
-        S_PIECE: begin
-          if (finish) state_q <= input_done_next ? S_IDLE : S_FLUSH;
-        end
-        S_FLUSH: begin
-          if (in_valid && in_eop) state_q <= S_IDLE;
-        end
-        default: state_q <= S_IDLE;
+        default: if (in_eop) state_q <= S_IDLE;
       endcase
     end
   end
 
-  // header capture and piece plan
+  // rejection and refund, one cycle after the first beat
   always_ff @(posedge clk) begin
-    if (capture) begin
-      hdr_q      <= in_data;
-      meta_q     <= in_meta;
-      hdr4_q     <= fmt[0];
-      cpl_q      <= is_cpl;
-      split_dw_q <= PIECE_W'(split_dw);
-      len_q      <= len_dw;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      hdr_pending_q <= 1'b0;
-      first_piece_q <= 1'b0;
-      piece_dw_q    <= '0;
-      piece_left_q  <= '0;
-      rem_dw_q      <= '0;
-      addr_dw_q     <= '0;
-      la_dw_q       <= '0;
-      bc_q          <= '0;
-    end else if (state_q == S_PLAN) begin
-      hdr_pending_q <= 1'b1;
-      first_piece_q <= 1'b1;
-      piece_dw_q    <= first_dw;
-      rem_dw_q      <= len_q - LEN_DW_W'(first_dw);
-      addr_dw_q     <= start_addr_dw;
-      la_dw_q       <= start_la[6:2];
-      bc_q          <= (cpl_byte_count(hdr_q) == '0) ? BC_W'(4096) : BC_W'(cpl_byte_count(hdr_q));
-    end else if (emit) begin
-      if (hdr_pending_q) begin
-        hdr_pending_q <= 1'b0;
-        piece_left_q  <= piece_dw_q - PIECE_W'(need_dw);
-      end else begin
-        piece_left_q <= piece_left_q - PIECE_W'(need_dw);
-      end
-      if (emit_eop && !last_piece) begin
-        hdr_pending_q <= 1'b1;
-        first_piece_q <= 1'b0;
-        piece_dw_q <= next_dw;
-        rem_dw_q <= rem_dw_q - LEN_DW_W'(next_dw);
-        addr_dw_q <= addr_dw_q + ADDR_DW_W'(piece_dw_q);
-        la_dw_q <= la_dw_q + LA_DW_W'(piece_dw_q);
-        bc_q <= bc_q - BC_W'({piece_dw_q, 2'b00}) + (first_piece_q ? BC_W'(start_la[1:0]) : '0);
-      end
-    end
-  end
-
-  // input bookkeeping
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      pay_left_q   <= '0;
-      input_done_q <= 1'b0;
-      bad_q        <= 1'b0;
-    end else if (capture) begin
-      pay_left_q   <= len_dw - (fmt[0] ? '0 : LEN_DW_W'(1));
-      input_done_q <= in_eop;
-      bad_q        <= in_nullify;
-    end else if (state_q == S_PLAN || state_q == S_PIECE) begin
-      if (in_valid && in_ready) begin
-        pay_left_q <= pay_left_q - push_count;
-        if (in_eop) input_done_q <= 1'b1;
-
-        // a tlp that ends short can only be dropped
-        if (in_nullify || (in_eop && pay_left_q > push_count)) bad_q <= 1'b1;
-      end
-    end
-  end
-
-  // ring
-  logic [RING_COUNT_W-1:0] push_dw;
-  logic [BEAT_DW-1:0][DW_W-1:0] push_src;
-
-  always_comb begin
-    push_dw  = '0;
-    push_src = in_data;
-    if (capture) begin
-      push_dw = fmt[0] ? '0 : RING_COUNT_W'(1);
-      push_src[0] = in_data[127:96];
-    end else if ((state_q == S_PLAN || state_q == S_PIECE) && in_valid && in_ready) begin
-      push_dw = RING_COUNT_W'(push_count);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int k = 0; k < BEAT_DW; k++) begin
-      if (RING_COUNT_W'(k) < push_dw) ring_q[write_ptr_q+RING_PTR_W'(k)] <= push_src[k];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || (finish && state_q == S_PIECE)) begin
-      read_ptr_q  <= '0;
-      write_ptr_q <= '0;
-      count_q     <= '0;
-    end else begin
-      read_ptr_q  <= read_ptr_q + RING_PTR_W'(pop_count);
-      write_ptr_q <= write_ptr_q + RING_PTR_W'(push_dw);
-      count_q     <= count_q + push_dw - RING_COUNT_W'(pop_count);
+    if (!rst_n) reject <= 1'b0;
+    else reject <= in_valid && drop_first;
+    if (in_valid && drop_first) begin
+      reject_hdr  <= in_data;
+      refund_cls  <= cls;
+      refund_data <= DATA_CREDIT_W'((len_dw + LEN_DW_W'(3)) >> 2);
     end
   end
 
@@ -342,25 +119,18 @@ module wk_tl_egress_split
       out_eop     <= 1'b0;
       out_nullify <= 1'b0;
     end else if (out_take) begin
-      out_valid   <= pass_beat || emit || emit_abort;
-      out_sop     <= pass_beat ? in_sop : emit && hdr_pending_q;
-      out_eop     <= pass_beat ? (in_eop || in_nullify) : (emit_eop || emit_abort);
-      out_nullify <= pass_beat ? in_nullify : emit_abort;
+      out_valid   <= pass_beat;
+      out_sop     <= in_sop;
+      out_eop     <= in_eop || in_nullify;
+      out_nullify <= in_nullify;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (out_take) begin
-      if (pass_beat) begin
-        out_data   <= in_data;
-        out_nbytes <= in_nbytes;
-        if (in_sop) out_meta <= in_meta;
-      end else if (emit || emit_abort) begin
-        out_data <= (emit && hdr_pending_q) ? piece_hdr : head_dw;
-        out_nbytes <= (emit && !hdr_pending_q && need_dw != RING_COUNT_W'(BEAT_DW)) ?
-            NBYTES_W'({need_dw, 2'b00}) : NBYTES_W'(BEAT_BYTES);
-        out_meta <= meta_q;
-      end
+    if (out_take && pass_beat) begin
+      out_data   <= in_data;
+      out_nbytes <= in_nbytes;
+      if (in_sop) out_meta <= in_meta;
     end
   end
 
