@@ -4,9 +4,10 @@ Egress transaction layer
 Each root port has one ``wk_tl_egress``. It keeps the credit ledger of the link
 partner, broadcasts the available credits and the port's MPS to every input,
 arbitrates the credit claims, and passes the TLPs released by its reassembly
-unit to the data link layer, splitting memory writes and completions that are
-larger than their split size. Because every TLP's credits were reserved when its
-first cell was granted, nothing here waits for credits.
+unit to the data link layer. The inputs cut every TLP to the port's MPS when
+it entered the block, so the egress only checks each TLP against the current
+MPS. Because every TLP's credits were reserved when its first cell was
+granted, nothing here waits for credits.
 
 Ports
 -----
@@ -26,7 +27,7 @@ Ports
      - Whole TLPs from the reassembly unit of this output
    * - ``tlp_out``
      - ``wk_tlp_if.src``
-     - TLPs and pieces toward the data link layer
+     - TLPs toward the data link layer
    * - ``fc``
      - ``wk_fc_if.egress``
      - The partner's limits from InitFC and UpdateFC, and ``init_done``
@@ -35,7 +36,7 @@ Ports
      - ``avail``, ``mps`` and claims out, reservations and claim requests in
    * - ``cfg``
      - ``wk_port_cfg_if.route``
-     - ``mps`` and ``rcb_128`` of the port
+     - ``mps`` of the port
    * - ``ledger``
      - ``wk_reasm_ledger_if.ledger``
      - Unit completions, purges and clears from the reassembly unit
@@ -44,7 +45,8 @@ Ports
      - ``blocked[PORT]`` in. The unit drives none of its outputs
    * - ``err``
      - ``wk_err_if.src``
-     - ERR_FC_PROTOCOL, and ERR_UNCORR_INTERNAL on a reservation record fault
+     - ERR_FC_PROTOCOL, ERR_MALFORMED with the header of a TLP above the MPS,
+       and ERR_UNCORR_INTERNAL on a reservation record fault
 
 The parameter ``PORT`` (0 to 7) selects the root port.
 
@@ -93,6 +95,8 @@ it by one addition, which keeps one adder level per cycle.
    * - InitFC or UpdateFC (``lim_valid``)
      - limit takes the value and avail rises by the difference, at most 3
        cycles later
+   * - TLP above the MPS dropped (refund)
+     - consumed falls by the TLP's credits and avail rises by them
    * - ``clear``
      - reserved becomes 0 and avail rises by what was reserved
    * - ``init_done`` falls
@@ -129,8 +133,8 @@ Broadcast
 
 ``avail`` of each class shows the clamped running values, or 0 with the
 infinite flag for an infinite field. Nothing is offered while ``init_done`` is
-low. ``mps`` follows ``cfg.mps``, and inputs use it for the need and split size
-of the heads they select.
+low. ``mps`` follows ``cfg.mps``, and inputs use it to split the TLPs they
+write.
 
 Claims
 ------
@@ -141,56 +145,36 @@ robin, starting after the input that held the claim last, and shows it on
 a first cell of that class at this output, drops its request, or the port is
 blocked. After a release the arbiter waits one cycle before granting again.
 
-Splitting
+MPS check
 ---------
 
-A memory write or a completion with data whose payload is larger than the split
-size in ``meta.split`` is split. The split size is the one chosen when the TLP's
-first cell was granted, so a later MPS change does not alter it. Every other
-TLP, and every piece that the inputs already split, passes unchanged. The rules
-are those of the Base Specification, section 2.2.2 for the payload size and
-section 2.3.1.1 for completions, and section 1.3.1 permits a root complex to
-split peer-to-peer requests.
-
-* A memory write is cut at every address that is a multiple of the split size.
-  The first piece keeps First DW BE, the last keeps Last DW BE, and inner
-  byte enables are Fh. A piece of one DW puts its byte enables in First DW BE
-  with Last DW BE 0. Address bits 11 to 2 are advanced, which is enough because
-  a request never crosses 4 KB.
-* A completion starts its first piece at the DW of its Lower Address and ends it
-  at the last multiple of the RCB (64 or 128 bytes, from ``cfg.rcb_128``) that
-  is within one split size of that DW. Later pieces are a whole split size,
-  apart from the last. Every piece carries the Byte Count remaining from its
-  first byte, and every piece after the first a Lower Address equal to its start
-  modulo 128.
-* Each piece keeps the header format, traffic class, attributes, poisoned bit,
-  requester or completer ID and tag. TD is cleared and the digest is dropped,
-  because the ECRC of the whole TLP does not cover a piece.
-
-A piece takes one header credit and its payload rounded up to 16 bytes. A TLP's
-pieces therefore take exactly the need that the inputs reserve for it.
+Every TLP was split to the port's MPS when it was written into its input's
+store, so an ordinary TLP passes the egress unchanged. A TLP with data whose
+payload is larger than the port's current MPS (``cfg.mps``, read at its first
+beat) can only be one that was queued before software lowered the MPS without
+first quiescing the port. It is not sent. The egress takes its beats and drops
+them, raises ERR_MALFORMED with the TLP's header in the next cycle, and gives
+its credits back to the ledger: one header credit and ceil(Length / 4) data
+credits of its class, taken from the header. Those credits had been counted as
+consumed when the unit completed, and the partner never receives the TLP, so
+the refund keeps ``consumed`` equal to what the partner will count.
 
 Datapath
 ~~~~~~~~
 
 TLPs enter through a two-beat skid buffer, so ``tlp_in.ready`` is registered.
-A TLP that is not split is copied beat by beat. For a TLP that is split, the
-header beat is kept, the plan of the first piece is made in the next cycle, and
-the payload flows through an 8-dword ring. Each piece starts with a rebuilt
-header beat, which for a 3-DW header also carries the first payload dword. The
-output is registered and moves one beat per cycle when the data link layer is
-ready. A split TLP takes two cycles more than a copied one, and a 3-DW piece
-header costs up to one beat.
+The check (``wk_tl_egress_mps``) decides on the first beat and copies the beats
+of a TLP that passes through a registered output, one beat per cycle when the
+data link layer is ready. A dropped TLP takes one beat per cycle from the skid
+buffer and sends nothing.
 
 Nullified TLPs
 ~~~~~~~~~~~~~~
 
 The reassembly unit raises ``nullify`` from the first beat read with an
 uncorrectable error to the end of the TLP. At the first such beat the egress
-ends the TLP or piece on the link at once, with ``eop`` and ``nullify`` on the
-next beat it sends, and discards the rest of the TLP. Pieces already sent are
-complete and correct. When the error arrives exactly between two pieces,
-nothing more of the TLP is sent.
+ends the TLP on the link at once, with ``eop`` and ``nullify`` on the next beat
+it sends, and discards the rest of the TLP.
 
 A unit that the egress drops or nullifies this way was counted as consumed, but
 the partner never counts it, so the partner keeps those credits until the link
@@ -203,7 +187,7 @@ Containment
 
 At containment of this port the reassembly unit sends ``clear`` once no cell is
 on its way, and the ledger drops every reservation and record. A TLP already in
-the skid buffer or being split is still sent. The link is disabled at that
+the skid buffer is still sent. The link is disabled at that
 time, so ``init_done`` falls and the ledger restarts from the partner's next
 InitFC. When another port p is contained, the reassembly unit drops its context
 of input p and purges input p's records here.
@@ -215,8 +199,11 @@ The egress is tested in the switch_out testbench together with the crossbar and
 the reassembly units (see the reassembly chapter for the test list). The
 checks that concern the egress are these.
 
-* Every piece is compared, header and payload, with the splitting model of the
-  testbench, for MPS 128, 256 and 512 and RCB 64 and 128.
+* Every TLP is compared, header and payload, with what the testbench queued.
+  The testbench queues TLPs no larger than the MPS of their output, as the
+  inputs cut them, and in ``mps_discard`` also TLPs above it, which must not
+  reach the link, must raise ERR_MALFORMED once each at their port, and must
+  leave the ledger at the partner's initial credits when idle.
 * The link partner model counts the credits of every piece it receives and
   fails the test if the egress ever sends beyond the advertised limit.
 * When the port is idle, ``reserved`` is 0 in every field and ``avail`` equals
@@ -228,18 +215,13 @@ checks that concern the egress are these.
   consumed, modulo the field width, after every cycle without a clear or link
   down, and that reserved never goes below zero.
 * ``wk_tl_egress_chk`` asserts output stability under back-pressure, framing,
-  that no piece exceeds its split size, and that a claim keeps its input while
-  it stands.
+  that no TLP with data above the port's MPS reaches the link, and that a claim
+  keeps its input while it stands.
 
 Limits
 ------
 
-* The inputs must reserve exactly the credits that the pieces take. A smaller
-  reservation would overrun the partner and a larger one would leave credits
-  unused until the link restarts. The switch_out testbench reserves by the rules
-  above. The completion boundary of the need is read by the inputs when a head
-  is selected, so a change of RCB with completions queued can make a
-  reservation one header credit off.
-* Splitting drops a TLP digest.
+* A TLP dropped by the MPS check is not counted as a discard, only logged as
+  ERR_MALFORMED, which contains the port unless its containment is disabled.
 * Nothing is nullified when the link goes down in the middle of a TLP. The data
   link layer discards what it cannot send.

@@ -531,8 +531,8 @@ all other TLPs.
      - Store pool, cells
    * - Posted (``ADV_PH``, ``ADV_PD``)
      - 64
-     - 512
-     - 208
+     - 320
+     - 205
      - 216 (``STORE_CELLS_P``)
    * - Non-posted (``ADV_NPH``, ``ADV_NPD``)
      - 64
@@ -541,26 +541,42 @@ all other TLPs.
      - 80 (``STORE_CELLS_NP``)
    * - Completion (``ADV_CPLH``, ``ADV_CPLD``)
      - 64
-     - 512
-     - 192
+     - 320
+     - 205
      - 216 (``STORE_CELLS_CPL``)
 
 The credits are sized so that any sequence of TLPs that the credits allow fits
-its pool of the 512-cell input store, taking the worst case in which each TLP
-sits in 64-byte cells of its own. A posted request or a non-posted request with
-c data credits has at most 20 + 16c bytes (a four-DW header and a digest) and
-takes ceil((20 + 16c) / 64) cells. A completion has at most 16 + 16c bytes. The
-worst case column is the largest cell count over all sequences within the
-header and data credits. For posted TLPs it is reached by 64 writes whose
-data credit counts are each one less than a multiple of four (for example 48
-writes of 48 bytes and 16 of 368 bytes), and for completions by 64 completions
-whose data credit counts are multiples of four. A non-posted request takes one
-cell,
-because legal non-posted payloads are at most 32 bytes. The non-posted pool
-keeps 16 cells over its worst case for a request still arriving and for UR
-completions formed before the rejected request's cells are freed.
+its pool of the 512-cell input store after the TLPs have been split (see
+`Splitting`_) and each piece rounded up to whole 64-byte cells. A piece has its
+own header of 12 or 16 bytes, so a split TLP takes more cells than it would
+whole. A TLP with c data credits and a payload of L bytes (16c - 12 <= L <= 16c)
+is taken at the worst of the following: whole with a digest,
+ceil((20 + L) / 64) cells for a write and ceil((16 + L) / 64) for a
+completion, or split at MPS 128, 256 or 512 from any DW-aligned start, the sum
+over its pieces of ceil((16 + piece) / 64) cells for a write and
+ceil((12 + piece) / 64) for a completion. For example, a 512-byte
+write with a four-DW header that starts 4 bytes past a 128-byte boundary
+becomes pieces of 124, 128, 128, 128 and 4 bytes and takes 13 cells for its 32
+data credits, and a 144-byte write that starts 4 bytes before a boundary
+becomes pieces of 4, 128 and 12 bytes and takes 5 cells for its 9 data credits.
 
-Credits are returned when a TLP's cells leave the store or are discarded. An
+The worst case column is the largest cell count over all sequences within the
+header and data credits. For posted TLPs at PH 64 and PD 320 it is reached by
+33 writes of 144 bytes cut into three pieces each (165 cells), 30 messages
+without data (30 cells) and one write of 368 bytes (10 cells). Completions reach
+the same count. PD is a multiple of 32, so that whole 512-byte writes use it
+up exactly. A split TLP holds all its credits until its last piece leaves
+the store, while the cells of its earlier pieces are freed as they leave, so
+the count also bounds a store in which some pieces have already left.
+
+A non-posted request takes one cell, because legal non-posted payloads are at
+most 32 bytes and are never split. The non-posted pool keeps 16 cells over its
+worst case for a request still arriving and for UR completions formed before
+the rejected request's cells are freed.
+
+Credits are returned when a TLP's cells leave the store or are discarded. The
+pieces of a split TLP return exactly what the TLP consumed at the ingress, one
+header credit and its data credits, together with the last piece. An
 UpdateFC of the class, carrying CREDITS_ALLOCATED modulo 2^8 for headers and
 2^12 for data with both scale fields zero, is sent no later than 256 cycles
 after a return, apart from the time taken by the packet in transmission and by
@@ -627,7 +643,9 @@ otherwise.
    * - Malformed: undefined Fmt and Type, a TLP prefix (Fmt 100b), payload size
        different from 4 x Length bytes (Length 0 meaning 1024 DW), a digest
        missing or extra against TD, payload above the port's MPS, a memory
-       request crossing a 4 KB boundary, TC other than 0
+       request crossing a 4 KB boundary, TC other than 0, a memory write or
+       completion with a digest (TD set) whose payload is above the MPS of the
+       root port it is routed to
      - Discarded. A malformed non-posted request gets no completion
      - ERR_MALFORMED
    * - Unsupported request: I/O request, locked memory read, AtomicOp,
@@ -727,29 +745,51 @@ swizzled, because each device below a root port is device 0 of its bus.
 Splitting
 ~~~~~~~~~
 
-A TLP larger than the MPS of the root port it leaves through is split at its
-VOQ head, before credits are reserved. Each piece reserves its own credits,
-crosses the switch and is released as a separate TLP. The pieces of one TLP
-leave in address order.
+A memory write or a completion with data whose payload is larger than the MPS
+of its egress root port is split as it is written into the input store. Each
+piece is a TLP of its own, with the original's header format, attributes,
+traffic class, poisoned bit, requester ID and tag, and with Length and the
+fields below rewritten. The pieces cross the switch and leave the egress in
+address order, and each reserves the credits of the link partner that it needs
+as a TLP (one header credit and its own data credits). A partner that
+advertises credits for one TLP of the MPS (PH 1 and PD 8 at MPS 128) therefore
+receives a 512-byte write as four or five pieces. The MPS that decides the
+split is the one the egress port has when the TLP's first beat reaches the
+store. TLPs toward the host port are never split.
 
-A memory write is cut at each address that is a multiple of the egress MPS.
+A memory write is cut at every address that is a multiple of the egress MPS.
 The first piece keeps the original First DW BE, the last piece the original
-Last DW BE, and the inner byte enables are Fh. A piece of one DW carries its
-byte enables in First DW BE with Last DW BE 0. Each piece keeps the header
-format, attributes, requester ID and tag of the original.
+Last DW BE, and all other byte enables are Fh. A piece of one DW carries its
+byte enables in First DW BE with Last DW BE 0. Each piece carries the address
+of its first DW.
 
-A completion is cut by the completion cutting rule. Let its remaining data
-start at byte address A, known from its Lower Address modulo 128, and let D be
-A rounded down to a DW. If the data from D to the end fits within the egress
-MPS, one completion carries it. Otherwise the completion ends at E, the largest
+A completion knows its start only modulo 128, from its Lower Address. Let D be
+the Lower Address rounded down to a DW. The first piece ends at the largest
 multiple of the egress port's RCB (Link Control bit 3) that is not above
-D + MPS, and the next piece starts at E with Lower Address E mod 128. Each
-piece carries the Byte Count remaining from its first byte. The host
-port's completions for DMA reads follow the same rule, with the MPS and RCB of
-the requester's root port.
+D + MPS, and every later piece is one MPS long except the last. Each piece
+carries the Byte Count remaining from its first byte, and each piece after the
+first has the Lower Address of its first byte, which is a multiple of the RCB.
+The first piece keeps the original Lower Address. For example, a completion of
+512 bytes with Lower Address 66h and Byte Count 2000 toward a port at MPS 128
+and RCB 64 becomes pieces of 92, 128, 128, 128 and 36 bytes with Lower
+Addresses 66h, 40h, 40h, 40h and 40h and Byte Counts 2000, 1910, 1782, 1654 and
+1526.
 
-A link partner must advertise data credits of at least MPS / 16 in each finite
-class, so that a piece of the largest size can be granted.
+A TLP with a digest is never split, because the ECRC would not hold for its
+pieces. The ingress treats one that its egress would have to split as
+malformed (see `Ingress checks`_).
+
+The pieces of a TLP return exactly the credits that the TLP consumed at the
+ingress, not the credits of the pieces as TLPs, when the last piece leaves the
+store or is discarded (see `Credits advertised by a root port`_).
+
+Software must quiesce a root port before it lowers the port's MPS, because a
+TLP already in the block keeps the size it was given when it was written. The
+egress checks every TLP against the port's current MPS. A memory write,
+completion or other TLP with data whose payload is above it is not sent. It
+is dropped whole, ERR_MALFORMED is raised against the egress port with the
+TLP's header, and the credits that the TLP had consumed are given back to the
+ledger of the link partner.
 
 Ordering
 ~~~~~~~~
@@ -1820,8 +1860,9 @@ Meetings on one resource
        response. A TLP decoded before that may use either value, and a
        decision once made is kept
    * - MPS change with TLPs queued toward the port
-     - A head TLP is sized with the MPS in force when it is selected. Each
-       piece still leaves no larger than the MPS that sized it
+     - A TLP keeps the pieces it was given when it was written. One above the
+       new MPS is dropped at the egress and raises ERR_MALFORMED. Software
+       must quiesce the port before lowering its MPS
    * - Error and a write to its ERR_MASK or CONTAIN_ENABLE bit in one cycle
      - The values before the write apply
    * - Status bit set by hardware and cleared by software in one cycle

@@ -373,9 +373,9 @@ at most one cell per input and output each timeslot when the broadcast credits
 and pool space allow it, and drives the cells three cycles after the grant. A
 link partner model per root port receives the TLPs, checks that its credits are
 never overrun and returns them with UpdateFC. A host bridge model takes output
-8 with random ``ready`` and ``host_ready``. The expected TLPs and pieces come
-from a model written from the Base Specification's splitting rules, not from
-the design. The checkers ``wk_reasm_chk``, ``wk_tl_egress_chk`` and
+8 with random ``ready`` and ``host_ready``. The testbench queues TLPs no
+larger than the MPS of their output, as the inputs cut them, and the expected
+TLPs are the ones it queued. The checkers ``wk_reasm_chk``, ``wk_tl_egress_chk`` and
 ``wk_tl_egress_field_chk`` are bound to the units.
 
 .. list-table::
@@ -390,9 +390,10 @@ the design. The checkers ``wk_reasm_chk``, ``wk_tl_egress_chk`` and
        back-pressure and host class stalls, order per input and output,
        contents, idle state
      - Passes
-   * - ``split``
-     - 1500 writes and completions at every MPS and RCB, pieces against the
-       model, MPS changed with TLPs queued
+   * - ``mps_discard``
+     - 600 writes and completions at MPS 128, 256 and 512, a quarter of them
+       above their port's MPS, which are dropped at the egress with
+       ERR_MALFORMED and their credits given back
      - Passes
    * - ``discard``
      - Flagged beats in 10% of the TLPs, every flagged unit dropped and counted

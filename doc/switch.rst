@@ -56,7 +56,8 @@ Ports
      - CLAIM_WAIT and STALL_LIMIT, in timeslots
    * - ``route[8]``
      - ``wk_port_cfg_if.route``
-     - Read completion boundary (``rcb_128``) of each root port
+     - Read completion boundary (``rcb_128``) of each root port, used to
+       split completions
    * - ``stall_event[8]``
      - out
      - One-cycle pulse per root port whose credits stalled a head for
@@ -85,19 +86,21 @@ registers per sub-queue. Every memory is a ``wk_ecc_ram`` with SECDED in
      - Next cell of a TLP of more than one cell (9 bits used)
    * - Descriptors
      - 512 x 128
-     - One unit descriptor (120 bits used)
+     - One unit descriptor (123 bits used)
    * - Free list
      - 128 x 64
      - A stack of free cells, four per word (36 bits used)
 
-A sub-queue holds units. A unit is either one TLP of five beats or more, in
-cells of its own (up to 9), or one cell of one to four whole TLPs of four beats
-or fewer. The unit descriptor holds its first and last cell and cell count,
-the beat pattern of its last cell (valid, start, end and byte count of each
-beat), its ordering fields (posted stamp, arrival, RO or relaxed completion,
-IDO and ID hash), its credit need at each split size, and what the ingress is
-to get back (class, TLPs, data credits). The posted stamp of a posted unit is
-replaced by the ID hashes of its TLPs.
+A sub-queue holds units. A unit is either one TLP of five beats or more, or
+one piece of a split TLP, in cells of its own (up to 9), or one cell of one to
+four whole TLPs of four beats or fewer. The unit descriptor holds its first and
+last cell and cell count, the beat pattern of its last cell (valid, start, end
+and byte count of each beat), its ordering fields (posted stamp, arrival, RO or
+relaxed completion, IDO and ID hash), its credit need, and what the ingress is
+to get back (class, header and data credits). The posted stamp of a posted unit
+is replaced by the ID hashes of its TLPs. The need is kept once for each MPS
+for the ordering engine, and the copies are equal, because no TLP in the store
+is larger than the MPS its egress had when it was written.
 
 Each sub-queue has registers for its head unit and its tail unit and a unit
 count. The descriptor of a unit is written only when the unit stops being the
@@ -114,6 +117,11 @@ loaded from the descriptor memory and misses one timeslot.
 
 Ingress write path
 ------------------
+
+At a root-port input the beats first pass a four-beat skid queue, because the
+ingress has no back-pressure and the write path stops for a few cycles after a
+split TLP (see `Splitting on entry`_). At the host input ``ready`` holds the
+host bridge back instead.
 
 The first four beats of every TLP go to a four-beat staging register. A TLP
 that ends within them is small and waits there for its verdict. A TLP whose
@@ -147,10 +155,55 @@ otherwise it takes a new cell. Bank words go through a two-entry write queue
 per bank.
 
 The host input admits at most one new TLP every two cycles, drops ``ready``
-for a cycle after a one-beat TLP, and admits a new TLP only while at least
-ten cells are free. Root-port inputs keep ``ready`` high and rely on the
-ingress credits. A TLP starts at least two cycles after the previous one at
-every input.
+for a cycle after a one-beat TLP, and admits a new TLP only while at least 14
+cells are free (the cells of the largest split TLP and one more). Root-port
+inputs keep ``ready`` high while the skid queue has room and rely on the
+ingress credits. The write path never starts a TLP in the cycle after another
+one started, even when the skid queue holds them back to back.
+
+Splitting on entry
+------------------
+
+``wk_voq_split`` sits in front of the write path. It reads the destination
+from the first beat's sideband and the MPS of that output from its credit
+interface. A memory write or completion with data, without a digest, whose
+payload is larger than that MPS is cut into pieces by the rules of the
+interface specification, and every other TLP passes with no added cycle. The
+splitter keeps the original header, an 8-DW ring for the payload, and the
+length, address, byte enables, byte count and Lower Address of the piece being
+sent. It sends each piece's rewritten header as a beat of its own (with the
+first payload DW in it when the header has three DWs) and then the piece's
+payload shifted to follow the header. It stops taking beats when the ring
+lacks room for a whole beat. The last beat of the last piece waits for the
+original's last beat, which carries the verdict.
+
+Every piece is written like a long TLP, in cells of its own from its first
+beat on, even a piece of one beat, so a piece never shares a cell. The write
+path keeps a record of each piece (cells, first and last cell, last-cell beat
+pattern, its own data credits) until the verdict. A good TLP then commits its
+pieces one per cycle, in order, as units of their own, and takes no beat until
+the last one has committed. The last piece carries the header credit and all
+the data credits that the ingress charged for the TLP, and the other pieces
+return nothing, so the ingress gets back exactly what it gave, and it gets it
+only when every cell of the TLP has left. A TLP that ends bad or is discarded
+keeps its cells for the next TLP, as any long TLP does, and returns its
+credits once. Each piece counts as one TLP for ordering, for discard counting
+and for the posted counts of its VOQ.
+
+The pieces of one TLP take at most 13 cells (a 512-byte write with a four-DW
+header that starts 4 bytes past a 128-byte boundary, cut at MPS 128), and the
+spare cell list holds 13 cells. The split adds at most one header beat and one
+commit cycle per piece. The worst is that same write, which arrives as 33 beats
+and leaves the splitter as 38 beats and four more commit cycles, 42 cycles of
+the write path. At Gen3 x4 the link delivers at most 10.26 bytes per cycle, so
+the 528 bytes of the TLP with 8 bytes of framing take at least 52 cycles to
+arrive. Its 13 cells put 13 words into bank 0 and 8 into bank 1 over those 52
+cycles, one cell per timeslot, within the write cycles of each bank. The
+highest rate comes from a shorter TLP. A 132-byte write with a four-DW header
+that starts 4 bytes before a boundary takes four cells and arrives in 15.2
+cycles, 0.26 cells per cycle. An unsplit 68-byte TLP already reaches the same
+rate (two cells in 7.4 cycles). Both are a few percent above one cell per
+timeslot and stay within the cycles that each bank has for writes.
 
 Packing
 -------
@@ -254,13 +307,15 @@ Crossbar timing
 The first cell of a long TLP has ``sop`` on beat 0 and its last cell carries
 the end of the TLP. ``uerr`` is set on the beats of a bank word read with a
 double-bit error, and on every beat of a unit whose descriptor or link read
-had one. ``split`` is the split size taken when the TLP's first cell was
-granted.
+had one. ``split`` carries the MPS that the ordering engine selected and has
+no user at the outputs.
 
 Credit return
 -------------
 
-A unit returns its credits when its last cell is granted. A discarded TLP
+A unit returns its credits when its last cell is granted. A packed unit returns
+one header credit per TLP, and a piece of a split TLP returns what its record
+carries (see `Splitting on entry`_). A discarded TLP
 returns its credits when it is discarded, and a converted request returns
 non-posted credits when its completion leaves. Returns collect per class and
 leave one class per cycle, in turn, with the header and data totals of that
@@ -363,15 +418,10 @@ registered selection and at once by ``pool_ok``, ``blocked`` of output j and
 Credit need
 ~~~~~~~~~~~
 
-The need of a head is computed at the egress's current MPS, and that size
-travels with the TLP on ``cell_out.split``. A memory write longer than the MPS
-is cut at multiples of the MPS. A completion longer than the MPS ends its first
-piece at the last multiple of the egress's completion boundary within one MPS
-of its start (from its Lower Address), and the later pieces are whole MPS.
-Every piece counts one header credit and rounds its data up to 16 bytes. The
-store keeps the need for each MPS and, for completions, whether a 64-byte
-boundary saves one piece. Other TLPs need one header credit and their data
-credits. A packed cell needs the sum of its TLPs.
+Every TLP in the store, whole or a piece, needs one header credit and its
+payload rounded up to 16-byte data credits, and a packed cell needs the sum of
+its TLPs. The need does not depend on the egress's current MPS or RCB, because
+the pieces were cut when the TLP was written.
 
 Claims and credit stalls
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -406,9 +456,16 @@ and the interface specification. It checks contents, loss and duplication,
 ordering against every earlier TLP still queued toward the output, packing,
 that each grant reserves exactly the need of the TLPs that start in its cell,
 the weight zeroing rules, discards by port and class, and the credits returned
-when idle. ``wk_voq_chk`` is bound to every ``wk_voq`` and checks that no cell
-is handed out or returned twice, queue counts, the write queues, link write
-order, TLP spacing, the host admission rate and cell alignment.
+when idle. The expected pieces of a split TLP come from the testbench's own
+model of the splitting rules of the interface specification (``split_tlp``),
+which rewrites Length, address, byte enables, Byte Count and Lower Address
+from the Base Specification's definitions. ``wk_voq_chk`` is bound to every
+``wk_voq`` and checks that no cell is handed out or returned twice, queue
+counts, the write queues, link write order, TLP spacing, the host admission
+rate and cell alignment. ``wk_voq_split_chk`` is bound to every
+``wk_voq_write`` and checks that the pieces of each TLP return one header
+credit and exactly the data credits given by the TLP's own Length, and that no
+TLP becomes more than five pieces.
 
 .. list-table::
    :header-rows: 1
@@ -443,8 +500,25 @@ order, TLP spacing, the host admission rate and cell alignment.
      - One stall report against the right port after STALL_LIMIT
      - Passes
    * - ``head_split``
-     - A 512-byte write toward a partner at MPS 128 with PH 1 and PD 8
-     - Fails, splitting at the VOQ head is not built
+     - A 512-byte write toward a partner at MPS 128 with PH 1 and PD 8 arrives
+       as four pieces
+     - Passes
+   * - ``split_write``
+     - 512-byte writes 4 bytes past a 128-byte boundary, three- and four-DW
+       headers, at MPS 128: five pieces each, PH 1 and PD 32 returned
+     - Passes
+   * - ``split_completion``
+     - The worked example of the interface specification, then completions
+       at MPS 128 and 256 with RCB 64 and 128, Byte Count and Lower Address
+       of every piece
+     - Passes
+   * - ``split_digest``
+     - A 512-byte write with a digest toward MPS 128 stays whole
+     - Passes
+   * - ``split_credit_burst``
+     - 40 split writes, then 64 one-cell writes held in the store, with the
+       credits returned equal to those consumed when idle
+     - Passes
    * - ``flush_ur``
      - Flush with each class queued, UR completion contents, arrivals for
        the blocked port
@@ -465,7 +539,7 @@ order, TLP spacing, the host admission rate and cell alignment.
      - Credits of committed, diverted and flushed TLPs all return
      - Passes
    * - ``mps_change``
-     - MPS changes with long TLPs queued, completions at a 64-byte boundary
+     - MPS raised with pieces queued, which keep the size they were cut to
      - Passes
    * - ``throughput``
      - 64 one-cell units leave in 257 cycles, one per timeslot
@@ -483,13 +557,10 @@ order, TLP spacing, the host admission rate and cell alignment.
 Limits
 ------
 
-* A TLP larger than the egress MPS is reserved whole at its first cell and
-  split by the egress. Splitting at the VOQ head, so that each piece reserves
-  its own credits, is not built, so a partner that advertises less than the
-  whole TLP's need never receives it (``head_split``).
-* The completion boundary is read from the egress port's configuration when
-  a head is selected and does not travel with the TLP, so a boundary change
-  with completions queued can leave the reservation one header credit off.
+* The skid queue of a root-port input holds four beats. It relies on the
+  link delivering beats no faster than Gen3 x4 allows, because the ingress
+  cannot be held back. A stream that arrives at one beat per cycle for longer
+  is not covered.
 * Cells of a unit whose link or descriptor read had a double-bit error are not
   returned at input 8, which is never reinitialized.
 * A host request that times out while still queued at input 8 is not removed

@@ -376,8 +376,23 @@ VOQ and ordering engine (voq)
      - A large head claims the class after CLAIM_WAIT and is served
      - Exists
    * - ``head_split``
-     - A TLP above the egress MPS is split at its head, each piece with its
-       own credits, also after an MPS change
+     - A TLP above the egress MPS is split as it enters the store, each piece
+       with its own credits
+     - Exists
+   * - ``split_write``
+     - A 512-byte write 4 bytes past a 128-byte boundary at MPS 128 becomes
+       five pieces and returns PH 1 and PD 32
+     - Exists
+   * - ``split_completion``
+     - Completions split at the RCB, Byte Count and Lower Address of every
+       piece
+     - Exists
+   * - ``split_digest``
+     - A write with a digest above the egress MPS is never split
+     - Exists
+   * - ``split_credit_burst``
+     - Split writes, then one-cell writes to the header credit limit, with
+       returned credits equal to those consumed
      - Exists
    * - ``credit_stall``
      - A head waiting STALL_LIMIT timeslots raises the stall event
@@ -406,7 +421,7 @@ VOQ and ordering engine (voq)
      - Mixed TLPs to all outputs
      - Exists
    * - ``mps_change``
-     - MPS changes with long TLPs queued, completions at a 64-byte boundary
+     - MPS raised with pieces queued, which keep their size
      - Exists
    * - ``throughput``
      - Sixty-four one-cell units leave one per timeslot
@@ -721,9 +736,9 @@ Crossbar, reassembly and egress (switch_out)
    * - ``reasm_order``
      - TLPs released whole in release order
      - Exists as ``random``
-   * - ``split_shapes``
-     - Write and completion splitting for each MPS and RCB
-     - Exists as ``split``
+   * - ``mps_check``
+     - TLPs above the current MPS dropped at the egress, logged and refunded
+     - Exists as ``mps_discard``
    * - ``uerr_discard``
      - A TLP with a flagged beat is discarded and counted
      - Exists as ``discard``
@@ -934,9 +949,8 @@ Known issues
 ------------
 
 Failing tests, missed targets and features not yet built are kept in the known
-issues of the README. Three tests of this plan wait for features that are not
+issues of the README. Two tests of this plan wait for features that are not
 built. Two-cell grants are missing, so ``link_util_mixed`` is expected to miss
 the 95% target, and its measured figure will be recorded here when it runs.
-Splitting at the VOQ head is missing, so ``head_split`` is a known failure of
-the voq bench. The forwarded-request table is missing, so
+The forwarded-request table is missing, so
 ``contain_peer_table`` cannot pass until it is built.

@@ -44,9 +44,10 @@ are decided inside the block. It runs on one 384 MHz clock.
 - The FSA-M scheduler with N = 9, four retention iterations and merging with
   the previous matching, pipelined over two timeslots with a new matching every
   timeslot, grant revalidation and credit reservation.
-- Reassembly with a 128-cell SECDED pool per output, store-and-forward
-  release, and MPS splitting at the egress with a credit ledger per link
-  partner.
+- Splitting of TLPs above the egress MPS as they enter the input store, each
+  piece with its own credit reservation, and reassembly with a 128-cell SECDED
+  pool per output, store-and-forward release, an MPS check at the egress and a
+  credit ledger per link partner.
 - An AXI4 host bridge with AXI ID mapping, a 16 KB read buffer and inbound
   read splitting into completions, and a completion tracker with 64 tags, a
   triplicated time base, triplicated expiry stamps and a voted sweeper.
@@ -109,7 +110,6 @@ Each line gives an open problem and its reason.
 - Two sets of link partner models exist: `wk_phy_model`, `wk_partner_dll` and `wk_endpoint_model` serve the data link and partner benches, and `wk_lp_phy`, `wk_lp_dll` and `wk_lp_endpoint` serve the top bench. One set should be retired.
 - The mutants table (30 one-line faults across the units) is committed, but its run did not finish before this landing, so `make mutants` is not yet part of the CI command.
 - The host bridge keeps output 8 busy while the CPU stalls R in the middle of a completion, and it returns write responses in AW order for all IDs.
-- A TLP longer than the egress MPS is reserved whole at its first cell and split by the egress, not split at its VOQ head, so a partner that never advertises a whole large TLP's credits (PH 1, PD 8 at MPS 128) never receives it (voq bench, test `head_split`).
 - The table of forwarded peer non-posted requests is not built, so containment does not answer peer requests already sent to the contained port.
 - Two-cell grants are not built, so alternating 76-byte and 16-byte TLPs are expected to hold a link near 87% busy. Link utilization has not been measured.
 - The data link layer writes every TLP whole into the replay buffer before sending it, which adds about 12 cycles to the idle-latency budget's 2 cycles of framing. The 48-cycle target may be missed.
