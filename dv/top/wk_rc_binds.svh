@@ -313,7 +313,7 @@
       .large_alloc(u_write.alloc),
       .unit_take(unit_cell_take),
       .link_pending(u_write.link_req),
-      .link_new(u_write.alloc && u_write.past_stage),
+      .link_new(u_write.link_new),
       .link_ack(link_ack),
       .fifo_in_valid(fifo_in_valid),
       .fifo_in_ready(fifo_in_ready),
