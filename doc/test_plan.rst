@@ -384,8 +384,23 @@ VOQ and ordering engine (voq)
      - A large head claims the class after CLAIM_WAIT and is served
      - Exists
    * - ``head_split``
-     - A TLP above the egress MPS is split at its head, each piece with its
-       own credits, also after an MPS change
+     - A TLP above the egress MPS is split as it enters the store, each piece
+       with its own credits
+     - Exists
+   * - ``split_write``
+     - A 512-byte write 4 bytes past a 128-byte boundary at MPS 128 becomes
+       five pieces and returns PH 1 and PD 32
+     - Exists
+   * - ``split_completion``
+     - Completions split at the RCB, Byte Count and Lower Address of every
+       piece
+     - Exists
+   * - ``split_digest``
+     - A write with a digest above the egress MPS is never split
+     - Exists
+   * - ``split_credit_burst``
+     - Split writes, then one-cell writes to the header credit limit, with
+       returned credits equal to those consumed
      - Exists
    * - ``credit_stall``
      - A head waiting STALL_LIMIT timeslots raises the stall event
@@ -414,7 +429,7 @@ VOQ and ordering engine (voq)
      - Mixed TLPs to all outputs
      - Exists
    * - ``mps_change``
-     - MPS changes with long TLPs queued, completions at a 64-byte boundary
+     - MPS raised with pieces queued, which keep their size
      - Exists
    * - ``throughput``
      - Sixty-four one-cell units leave one per timeslot
@@ -729,9 +744,9 @@ Crossbar, reassembly and egress (switch_out)
    * - ``reasm_order``
      - TLPs released whole in release order
      - Exists as ``random``
-   * - ``split_shapes``
-     - Write and completion splitting for each MPS and RCB
-     - Exists as ``split``
+   * - ``mps_check``
+     - TLPs above the current MPS dropped at the egress, logged and refunded
+     - Exists as ``mps_discard``
    * - ``uerr_discard``
      - A TLP with a flagged beat is discarded and counted
      - Exists as ``discard``
@@ -1083,8 +1098,7 @@ Failing tests, missed targets and features not yet built are kept in the known
 issues of the README. Several tests of this plan wait for features that are not
 built. Two-cell grants are missing, so ``link_util_mixed`` is expected to miss
 the 95% target, and its measured figure will be recorded here when it runs.
-Splitting at the VOQ head is missing, so ``head_split`` is a known failure of
-the voq bench and ``mps_split_credits`` of the top bench. The forwarded-request
+The forwarded-request
 table is missing, so the ``contain_peer_*``, ``contain_cpl_*`` and
 ``peer_table_full`` tests cannot pass until it is built. The departure check of
 the host input is missing, so ``timeout_cfg_credits`` and

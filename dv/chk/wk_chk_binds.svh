@@ -16,3 +16,4 @@
 `include "wk_tl_ingress_chk_bind.svh"
 `include "wk_tmr_reg_chk_bind.svh"
 `include "wk_voq_chk_bind.svh"
+`include "wk_voq_split_chk_bind.svh"

@@ -21,6 +21,7 @@ dv/chk/wk_tl_egress_field_chk.sv
 dv/chk/wk_tl_ingress_chk.sv
 dv/chk/wk_tmr_reg_chk.sv
 dv/chk/wk_voq_chk.sv
+dv/chk/wk_voq_split_chk.sv
 dv/model/wk_tb_pkg.sv
 dv/model/wk_ref_cfg_pkg.sv
 dv/model/wk_ref_pkg.sv

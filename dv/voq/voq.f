@@ -17,6 +17,7 @@ rtl/common/wk_credit_ret_if.sv
 rtl/common/wk_order_if.sv
 rtl/switch/wk_order.sv
 rtl/switch/wk_voq_free.sv
+rtl/switch/wk_voq_split.sv
 rtl/switch/wk_voq_write.sv
 rtl/switch/wk_voq_tail.sv
 rtl/switch/wk_voq_head.sv
@@ -24,6 +25,7 @@ rtl/switch/wk_voq_send.sv
 rtl/switch/wk_voq_flush.sv
 rtl/switch/wk_voq.sv
 dv/chk/wk_voq_chk.sv
+dv/chk/wk_voq_split_chk.sv
 dv/voq/wk_voq_model_pkg.sv
 dv/voq/wk_voq_harness.sv
 +incdir+dv/chk

@@ -1,27 +1,41 @@
-module wk_tl_egress_split
+module wk_voq_split
   import wk_pkg::*;
+  import wk_voq_pkg::*;
 (
     input logic clk,
     input logic rst_n,
-    input logic rcb_128,
+    input logic reinit,
 
+    // mps and completion boundary of every output
+    input wk_mps_e [NUM_PORTS-1:0] mps,
+    input logic    [NUM_PORTS-1:0] rcb_128,
+
+    // tlp stream from the ingress
     input  logic                        in_valid,
     output logic                        in_ready,
     input  logic         [  BEAT_W-1:0] in_data,
     input  logic                        in_sop,
     input  logic                        in_eop,
     input  logic         [NBYTES_W-1:0] in_nbytes,
-    input  logic                        in_nullify,
+    input  logic                        in_good,
     input  wk_tlp_meta_t                in_meta,
 
+    // stream of whole tlps and pieces toward the store
     output logic                        out_valid,
     input  logic                        out_ready,
     output logic         [  BEAT_W-1:0] out_data,
     output logic                        out_sop,
     output logic                        out_eop,
     output logic         [NBYTES_W-1:0] out_nbytes,
-    output logic                        out_nullify,
-    output wk_tlp_meta_t                out_meta
+    output logic                        out_good,
+    output wk_tlp_meta_t                out_meta,
+
+    // piece accounting, valid at the last beat of each piece
+    output logic                   out_piece,
+    output logic                   out_more,
+    output logic [NEED_DATA_W-1:0] out_need_data,
+    output logic                   out_ret_hdr,
+    output logic [NEED_DATA_W-1:0] out_ret_data
 );
 
   localparam int DW_W = 32;
@@ -35,38 +49,41 @@ module wk_tl_egress_split
   localparam int LA_DW_W = 5;
   localparam int BC_W = 13;
 
-  typedef enum logic [2:0] {
-    S_IDLE,
+  typedef enum logic [1:0] {
     S_PASS,
     S_PLAN,
-    S_PIECE,
-    S_FLUSH
+    S_PIECE
   } state_e;
 
   state_e state_q;
 
-  // sop decode
+  // first beat decode
   logic [2:0] fmt;
   logic [4:0] tlp_kind;
   logic [LEN_DW_W-1:0] len_dw;
   logic [LEN_DW_W-1:0] split_dw;
   logic is_mwr;
   logic is_cpl;
+  logic dest_ok;
   logic needs_split;
 
   assign fmt = tlp_fmt(in_data);
   assign tlp_kind = tlp_type(in_data);
   assign len_dw = (tlp_length(in_data) == '0) ? LEN_DW_W'(1024) : LEN_DW_W'(tlp_length(in_data));
-  assign split_dw = LEN_DW_W'(32) << in_meta.split;
+  assign dest_ok = in_meta.dest < PORT_W'(NUM_PORTS);
+  assign split_dw = dest_ok ? (LEN_DW_W'(32) << mps[in_meta.dest]) : LEN_DW_W'(1024);
   assign is_mwr = fmt[1] && !fmt[2] && tlp_kind == TYPE_MEM;
   assign is_cpl = fmt[1] && !fmt[2] && (tlp_kind == TYPE_CPL || tlp_kind == TYPE_CPL_LOCKED);
-  assign needs_split = (is_mwr || is_cpl) && len_dw > split_dw;
 
-  // captured header of a tlp being split
+  // a tlp with a digest is never split, because its ecrc would no longer hold
+  assign needs_split = (is_mwr || is_cpl) && !tlp_td(in_data) && len_dw > split_dw;
+
+  // captured header
   logic         [      BEAT_W-1:0]           hdr_q;
   wk_tlp_meta_t                              meta_q;
   logic                                      hdr4_q;
   logic                                      cpl_q;
+  logic                                      rcb_q;
   logic         [     PIECE_W-1:0]           split_dw_q;
   logic         [    LEN_DW_W-1:0]           len_q;
 
@@ -83,6 +100,7 @@ module wk_tl_egress_split
   // input side
   logic         [    LEN_DW_W-1:0]           pay_left_q;
   logic                                      input_done_q;
+  logic                                      good_q;
   logic                                      bad_q;
 
   // payload ring
@@ -91,31 +109,32 @@ module wk_tl_egress_split
   logic         [  RING_PTR_W-1:0]           write_ptr_q;
   logic         [RING_COUNT_W-1:0]           count_q;
 
-  logic                                      out_take;
-  assign out_take = !out_valid || out_ready;
+  logic         [     BEAT_DW-1:0][DW_W-1:0] head_dw;
 
-  // payload dwords at the ring head
-  logic [BEAT_DW-1:0][DW_W-1:0] head_dw;
   always_comb begin
     for (int k = 0; k < BEAT_DW; k++) head_dw[k] = ring_q[read_ptr_q+RING_PTR_W'(k)];
   end
 
-  // plan of the first piece
+  // first piece
   logic [ADDR_DW_W-1:0] start_addr_dw;
   logic [6:0] start_la;
   logic [PIECE_W-1:0] offset_dw;
   logic [PIECE_W-1:0] first_dw;
 
+  // Memory writes are cut at multiples of the mps. A completion knows only
+  // its address modulo 128, so its first piece ends at the last completion
+  // boundary within one mps of its start.
   assign start_addr_dw = hdr4_q ? {hdr_q[115:112], hdr_q[127:122]} : {hdr_q[83:80], hdr_q[95:90]};
   assign start_la = cpl_lower_address(hdr_q);
   assign offset_dw = cpl_q ?
-      PIECE_W'(start_la[6:2]) & (rcb_128 ? PIECE_W'(31) : PIECE_W'(15)) :
+      PIECE_W'(start_la[6:2]) & (rcb_q ? PIECE_W'(31) : PIECE_W'(15)) :
       PIECE_W'(start_addr_dw) & (split_dw_q - 1'b1);
   assign first_dw = split_dw_q - offset_dw;
 
   // next piece
   logic [PIECE_W-1:0] next_dw;
   logic last_piece;
+
   assign next_dw = (rem_dw_q > LEN_DW_W'(split_dw_q)) ? split_dw_q : PIECE_W'(rem_dw_q);
   assign last_piece = rem_dw_q == '0;
 
@@ -140,7 +159,6 @@ module wk_tl_egress_split
     end
 
     piece_hdr = hdr_q;
-    piece_hdr[23] = 1'b0;
     {piece_hdr[17:16], piece_hdr[31:24]} = LEN_W'(piece_dw_q);
     if (cpl_q) begin
       {piece_hdr[51:48], piece_hdr[63:56]} = bc_q[BYTE_COUNT_W-1:0];
@@ -159,26 +177,22 @@ module wk_tl_egress_split
   logic [LEN_DW_W-1:0] push_count;
   logic split_input;
   logic capture;
-  logic pass_beat;
+  logic take;
 
   assign beat_dw = in_eop ? 3'((in_nbytes + 5'd3) >> 2) : 3'(BEAT_DW);
   assign push_count = (pay_left_q < LEN_DW_W'(beat_dw)) ? pay_left_q : LEN_DW_W'(beat_dw);
   assign split_input = (state_q == S_PLAN || state_q == S_PIECE) && !input_done_q &&
       (pay_left_q == '0 || count_q <= RING_COUNT_W'(RING - BEAT_DW));
+  assign capture = state_q == S_PASS && in_valid && in_sop && needs_split && out_ready;
 
   always_comb begin
     unique case (state_q)
-      S_IDLE: in_ready = (in_sop && needs_split) || !in_sop || out_take;
-      S_PASS: in_ready = out_take;
-      S_PLAN, S_PIECE: in_ready = split_input;
-      S_FLUSH: in_ready = 1'b1;
-      default: in_ready = 1'b0;
+      S_PASS:  in_ready = out_ready;
+      default: in_ready = split_input;
     endcase
   end
 
-  assign capture = state_q == S_IDLE && in_valid && in_sop && needs_split;
-  assign pass_beat = in_valid && in_ready &&
-      ((state_q == S_IDLE && in_sop && !needs_split) || state_q == S_PASS);
+  assign take = in_valid && in_ready;
 
   // output beat of a piece
   logic emit;
@@ -195,38 +209,26 @@ module wk_tl_egress_split
     else need_dw = RING_COUNT_W'(BEAT_DW);
   end
 
-  assign emit_abort = state_q == S_PIECE && out_take && bad_q && !hdr_pending_q;
-  assign emit = state_q == S_PIECE && out_take && !bad_q && count_q >= need_dw;
-  assign emit_eop = emit && (hdr_pending_q ? (!hdr4_q && piece_dw_q == PIECE_W'(1)) :
-                                             piece_left_q <= PIECE_W'(BEAT_DW));
-  assign pop_count = emit ? 3'(need_dw) : 3'd0;
-  assign finish = (state_q == S_PIECE && out_take && bad_q) || (emit_eop && last_piece);
-
-  logic input_done_next;
-  assign input_done_next = input_done_q || (in_valid && in_ready && in_eop);
+  // The last beat of the last piece waits for the verdict on the tlp. A tlp
+  // that ends short closes the piece it is in, or a piece of its own.
+  assign emit_eop = hdr_pending_q ? (!hdr4_q && piece_dw_q == PIECE_W'(1)) :
+      piece_left_q <= PIECE_W'(BEAT_DW);
+  assign emit_abort = state_q == S_PIECE && bad_q;
+  assign emit = state_q == S_PIECE && !bad_q && count_q >= need_dw &&
+      !(emit_eop && last_piece && !input_done_q);
+  assign pop_count = (emit && out_ready) ? 3'(need_dw) : 3'd0;
+  assign finish = out_ready && (emit_abort || (emit && emit_eop && last_piece));
 
   // state
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      state_q <= S_IDLE;
+    if (!rst_n || reinit) begin
+      state_q <= S_PASS;
     end else begin
       unique case (state_q)
-        S_IDLE: begin
-          if (capture) state_q <= S_PLAN;
-          else if (pass_beat && !in_eop) state_q <= in_nullify ? S_FLUSH : S_PASS;
-        end
-        S_PASS: begin
-          if (pass_beat && in_eop) state_q <= S_IDLE;
-          else if (pass_beat && in_nullify) state_q <= S_FLUSH;
-        end
+        S_PASS:  if (capture) state_q <= S_PLAN;
         S_PLAN:  state_q <= S_PIECE;
-        S_PIECE: begin
-          if (finish) state_q <= input_done_next ? S_IDLE : S_FLUSH;
-        end
-        S_FLUSH: begin
-          if (in_valid && in_eop) state_q <= S_IDLE;
-        end
-        default: state_q <= S_IDLE;
+        S_PIECE: if (finish) state_q <= S_PASS;
+        default: state_q <= S_PASS;
       endcase
     end
   end
@@ -238,6 +240,7 @@ module wk_tl_egress_split
       meta_q     <= in_meta;
       hdr4_q     <= fmt[0];
       cpl_q      <= is_cpl;
+      rcb_q      <= rcb_128[in_meta.dest];
       split_dw_q <= PIECE_W'(split_dw);
       len_q      <= len_dw;
     end
@@ -261,7 +264,7 @@ module wk_tl_egress_split
       addr_dw_q     <= start_addr_dw;
       la_dw_q       <= start_la[6:2];
       bc_q          <= (cpl_byte_count(hdr_q) == '0) ? BC_W'(4096) : BC_W'(cpl_byte_count(hdr_q));
-    end else if (emit) begin
+    end else if (emit && out_ready) begin
       if (hdr_pending_q) begin
         hdr_pending_q <= 1'b0;
         piece_left_q  <= piece_dw_q - PIECE_W'(need_dw);
@@ -282,21 +285,22 @@ module wk_tl_egress_split
 
   // input bookkeeping
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || reinit) begin
       pay_left_q   <= '0;
       input_done_q <= 1'b0;
+      good_q       <= 1'b0;
       bad_q        <= 1'b0;
     end else if (capture) begin
       pay_left_q   <= len_dw - (fmt[0] ? '0 : LEN_DW_W'(1));
       input_done_q <= in_eop;
-      bad_q        <= in_nullify;
-    end else if (state_q == S_PLAN || state_q == S_PIECE) begin
-      if (in_valid && in_ready) begin
-        pay_left_q <= pay_left_q - push_count;
-        if (in_eop) input_done_q <= 1'b1;
-
-        // a tlp that ends short can only be dropped
-        if (in_nullify || (in_eop && pay_left_q > push_count)) bad_q <= 1'b1;
+      good_q       <= in_good;
+      bad_q        <= in_eop;
+    end else if ((state_q == S_PLAN || state_q == S_PIECE) && take) begin
+      pay_left_q <= pay_left_q - push_count;
+      if (in_eop) begin
+        input_done_q <= 1'b1;
+        good_q       <= in_good;
+        if (pay_left_q > push_count) bad_q <= 1'b1;
       end
     end
   end
@@ -311,7 +315,7 @@ module wk_tl_egress_split
     if (capture) begin
       push_dw = fmt[0] ? '0 : RING_COUNT_W'(1);
       push_src[0] = in_data[127:96];
-    end else if ((state_q == S_PLAN || state_q == S_PIECE) && in_valid && in_ready) begin
+    end else if ((state_q == S_PLAN || state_q == S_PIECE) && take) begin
       push_dw = RING_COUNT_W'(push_count);
     end
   end
@@ -323,7 +327,7 @@ module wk_tl_egress_split
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n || (finish && state_q == S_PIECE)) begin
+    if (!rst_n || reinit || finish) begin
       read_ptr_q  <= '0;
       write_ptr_q <= '0;
       count_q     <= '0;
@@ -334,33 +338,31 @@ module wk_tl_egress_split
     end
   end
 
-  // output register
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      out_valid   <= 1'b0;
-      out_sop     <= 1'b0;
-      out_eop     <= 1'b0;
-      out_nullify <= 1'b0;
-    end else if (out_take) begin
-      out_valid   <= pass_beat || emit || emit_abort;
-      out_sop     <= pass_beat ? in_sop : emit && hdr_pending_q;
-      out_eop     <= pass_beat ? (in_eop || in_nullify) : (emit_eop || emit_abort);
-      out_nullify <= pass_beat ? in_nullify : emit_abort;
-    end
-  end
+  // output
+  always_comb begin
+    out_piece = state_q != S_PASS;
+    out_more = !last_piece && !emit_abort;
+    out_need_data = NEED_DATA_W'((piece_dw_q + PIECE_W'(3)) >> 2);
+    out_ret_hdr = last_piece || emit_abort;
+    out_ret_data = last_piece ? NEED_DATA_W'((len_q + LEN_DW_W'(3)) >> 2) : '0;
 
-  always_ff @(posedge clk) begin
-    if (out_take) begin
-      if (pass_beat) begin
-        out_data   <= in_data;
-        out_nbytes <= in_nbytes;
-        if (in_sop) out_meta <= in_meta;
-      end else if (emit || emit_abort) begin
-        out_data <= (emit && hdr_pending_q) ? piece_hdr : head_dw;
-        out_nbytes <= (emit && !hdr_pending_q && need_dw != RING_COUNT_W'(BEAT_DW)) ?
-            NBYTES_W'({need_dw, 2'b00}) : NBYTES_W'(BEAT_BYTES);
-        out_meta <= meta_q;
-      end
+    if (state_q == S_PASS) begin
+      out_valid  = in_valid && !(in_sop && needs_split);
+      out_data   = in_data;
+      out_sop    = in_sop;
+      out_eop    = in_eop;
+      out_nbytes = in_nbytes;
+      out_good   = in_good;
+      out_meta   = in_meta;
+    end else begin
+      out_valid = emit || emit_abort;
+      out_data = hdr_pending_q ? piece_hdr : head_dw;
+      out_sop = hdr_pending_q;
+      out_eop = emit_abort || emit_eop;
+      out_nbytes = (!hdr_pending_q && need_dw != RING_COUNT_W'(BEAT_DW)) ?
+          NBYTES_W'({need_dw, 2'b00}) : NBYTES_W'(BEAT_BYTES);
+      out_good = good_q && !emit_abort;
+      out_meta = meta_q;
     end
   end
 
