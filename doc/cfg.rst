@@ -174,9 +174,11 @@ the values that ``wk_blk_stat_if`` presents in each cycle.
      - SCHED_REVOKED, the matched pairs that revalidation dropped
    * - ``claims``
      - SCHED_CLAIMS, the claims raised in the cycle
-   * - ``host_discard``, ``host_timeout``, ``host_write_error``,
-       ``host_uncorr``
-     - HOST_DISCARDS, HOST_TIMEOUTS, HOST_WRITE_ERRORS and HOST_UNCORRECTABLE.
+   * - ``host_discard``
+     - HOST_DISCARDS, the host requests dropped in the cycle by the bridge and
+       the root port outputs (up to 9)
+   * - ``host_timeout``, ``host_write_error``, ``host_uncorr``
+     - HOST_TIMEOUTS, HOST_WRITE_ERRORS and HOST_UNCORRECTABLE.
        ``host_write_error`` also sets HOST_WRITE_ERROR of INT_STATUS
 
 Every counter is a ``wk_reg_counter``, which saturates at FFFF_FFFFh and

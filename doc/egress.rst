@@ -90,6 +90,8 @@ it by one addition, which keeps one adder level per cycle.
      - Its need moves from reserved to consumed. avail does not change
    * - Unit dropped, or purged
      - reserved falls by the need and avail rises by it
+   * - Killed request dropped by the reader (``refund_valid``)
+     - consumed falls by the refund and avail rises by it, in the next cycle
    * - InitFC or UpdateFC (``lim_valid``)
      - limit takes the value and avail rises by the difference, at most 3
        cycles later

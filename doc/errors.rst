@@ -325,7 +325,8 @@ ingress checks of the interface specification) and are not counted here.
      - DISCARD_UNCORRECTABLE of port p
    * - Message dropped quietly at port p
      - MSG_DROPPED of port p
-   * - Host request discarded in the host input after its timeout
+   * - Host request not carried out because its tag ended before it left the
+       host input
      - HOST_DISCARDS
    * - Discarded because of a double-bit error in a memory of the host port
      - HOST_UNCORRECTABLE

@@ -984,11 +984,19 @@ later than T + CPL_PRESCALE + 97 cycles after the tag was taken, a margin that
 is called one sweep. The bound holds while R or B is ready and no older
 transaction of the same ID is still returning its response. A change of
 CPL_PRESCALE changes the tick length for requests already outstanding. A change
-of CPL_TIMEOUT applies to requests that take their tag after the write. A
-request that times out while still queued in the host input is discarded there
-and counted in HOST_DISCARDS, so a configuration write that was reported as
-failed is never carried out. A completion that arrives after its request timed out carries a
-stale generation and is an unexpected completion.
+of CPL_TIMEOUT applies to requests that take their tag after the write.
+
+A request whose tag is ended by a timeout or by containment before the
+request has left the host input is never carried out, so a configuration write
+that was reported as failed never reaches its device. The decision is taken
+when the request's cell crosses the crossbar, in the same pipeline stage as
+the tag's end. A request that crosses in the cycle its tag ends is not carried
+out, and one that crosses a cycle earlier is carried out and then ends as an
+ordinary timeout. A request that is not carried out is dropped at its root
+port's output without any effect on the link, its credits and buffer space are
+returned, and it is counted once in HOST_DISCARDS. A completion that arrives
+after its request timed out carries a stale generation and is an unexpected
+completion.
 
 Response summary
 ~~~~~~~~~~~~~~~~
@@ -1656,7 +1664,8 @@ are 32 bits wide. Counters (CNT) follow the access type table above.
      - HOST_DISCARDS
      - CNT
      - 0
-     - Host requests discarded in the host input after their timeout
+     - Host requests discarded because their tag ended before they left the
+       host input
    * - 094h
      - HOST_TIMEOUTS
      - CNT

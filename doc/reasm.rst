@@ -298,6 +298,25 @@ and the reassembly tells it what became of each unit.
    * - ``left_valid``, ``left_cls``
      - out
      - A released unit of class ``left_cls`` has left the pool
+   * - ``refund_valid``, ``refund_cls``, ``refund_hdr``, ``refund_data``
+     - out
+     - A killed request of a kept unit was dropped. Its credits go back from
+       consumed to available
+
+Killed host requests
+--------------------
+
+A host request whose tag ended while it was queued in input 8 crosses with
+``kill`` set on its first beat (see the switch chapter). The bit is stored in
+the beat sideband of the pool cell, and the unit is completed and released
+like any other, so the other TLPs of a packed cell are kept. When the request
+reaches the head of the output FIFO, the reader drops it whole without
+offering a beat, frees its beats with the rest of the cell, and asserts
+``refund_valid`` with one header credit of its class and the data credits of
+its payload (one for a configuration write). The discard is reported on
+``discard`` against port 8 with DISCARD_NONPOSTED. No error is raised. A
+killed request that also has a flagged first beat is treated as a double-bit
+error. Output 8 never receives host requests, so it never kills.
 
 Containment
 -----------
@@ -360,6 +379,9 @@ cycle, with the port and the counter of the errors and containment chapter.
    * - Dropped or nullified for a double-bit error in the pool
      - This output (8 at the host port)
      - DISCARD_UNCORR
+   * - Killed host request
+     - 8
+     - DISCARD_NONPOSTED
 
 ``contain.discard_pulse[OUTPUT]`` repeats ``discard.valid``.
 

@@ -35,6 +35,10 @@ Ports
    * - ``cell_out``
      - ``wk_cell_if.src``
      - Granted cells toward the crossbar
+   * - ``depart``
+     - ``wk_depart_if.voq``
+     - Departure check of host requests toward the completion tracker (input
+       8 only)
    * - ``credit_ret``
      - ``wk_credit_ret_if.voq``
      - Credits of TLPs that left or were discarded, toward the ingress
@@ -256,6 +260,13 @@ the end of the TLP. ``uerr`` is set on the beats of a bank word read with a
 double-bit error, and on every beat of a unit whose descriptor or link read
 had one. ``split`` is the split size taken when the TLP's first cell was
 granted.
+
+At input 8, every first beat of a non-posted request without ``uerr`` is
+checked against the completion tracker in the cycle it is on ``cell_out``.
+``depart.check`` and ``depart.tag`` carry the header's tag, and ``kill`` is
+set on that beat when ``depart.live`` is 0. A request whose tag ended while
+it was queued is therefore never carried out. The output drops it and counts
+it in HOST_DISCARDS. The other inputs never raise ``check`` or ``kill``.
 
 Credit return
 -------------

@@ -399,6 +399,10 @@ VOQ and ordering engine (voq)
    * - ``host_admit_rate``
      - The host input admits at most one TLP every two cycles
      - Exists
+   * - ``depart_kill``
+     - Every first beat of a host request leaving input 8 is checked against
+       the tracker and carries the kill flag exactly when its tag has ended
+     - Exists
    * - ``credit_return_idle``
      - Returned credits total the consumed credits when idle
      - Exists
@@ -571,7 +575,16 @@ Completion tracker (tracker)
      - Exists
    * - ``random``
      - Random traffic over twelve configurations with a containment in each,
-       every kind of outcome seen
+       random departure checks, every kind of outcome seen
+     - Exists
+   * - ``depart_expiry_same_cycle``
+     - A departure check in the cycle of the expiry finds the tag ended, one
+       a cycle earlier crosses and the request still times out on time
+     - Exists
+   * - ``depart_then_timeout``
+     - A departed request times out as usual, departs only once, and neither
+       an ended tag, a stale generation nor a tag whose final completion
+       commits in the same cycle departs
      - Exists
 
 Configuration (cfg)
@@ -748,6 +761,10 @@ Crossbar, reassembly and egress (switch_out)
      - Exists
    * - ``reset``
      - Reset in mid-traffic and a grant in the first cycle after it
+     - Exists
+   * - ``kill``
+     - Killed host requests, alone and packed with live TLPs, are dropped,
+       counted against port 8, and return their credits and pool cells
      - Exists
 
 Link partner models (partner)

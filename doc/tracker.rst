@@ -34,6 +34,10 @@ Ports
      - ``wk_tag_if.tracker``
      - Allocation, lookup, result and end event handshakes with the host
        bridge (see `Host port <host.rst>`_)
+   * - ``depart``
+     - ``wk_depart_if.tracker``
+     - Departure check of a host request leaving input 8 (``check``,
+       ``tag``, ``live``)
    * - ``blk``
      - ``wk_blk_cfg_if.unit``
      - ``prescale`` and ``cpl_timeout`` (CPL_PRESCALE and CPL_TIMEOUT)
@@ -67,6 +71,10 @@ the generation in bits 7:6 and the index in bits 5:0.
      - Triplicated. Reset to free with generation 0. The generation advances
        when the tag is ended by a timeout or by containment, and stays when a
        final completion ends it
+   * - Departed
+     - 1
+     - Triplicated. Set when the request leaves input 8, cleared at
+       allocation
    * - Expiry stamp
      - 25
      - Triplicated. Tick count at which the request times out
@@ -145,6 +153,26 @@ lookup, ``lookup_ready`` is low, so it commits within four cycles once
 ``end_ready`` is high. A candidate whose tag is no longer in use with its
 generation when it reaches the commit stage is dropped.
 
+Departure check
+~~~~~~~~~~~~~~~
+
+Input 8 raises ``depart.check`` with the tag of a host request in the cycle
+the request's first beat is on the crossbar, and takes ``depart.live`` in the
+same cycle. The check is evaluated in the commit stage against the voted tag
+state. ``live`` is 1 when all of the following hold, and the request then
+crosses and the tag is marked departed:
+
+* the tag index is in use with the generation of the request's tag,
+* the tag has not departed since its allocation,
+* no end event and no final completion of the tag commits in this cycle.
+
+Otherwise ``live`` is 0, and the request crosses with the kill flag and is
+dropped at its output. A tag is therefore either departed or ended while its
+request is queued, never both. A departed request that gets no final
+completion times out like any other, and the check does not change when or
+how a tag ends. ``live`` depends only on the voted state and the commit stage,
+so any number of checks can be made in a cycle.
+
 Meetings
 ~~~~~~~~
 
@@ -167,6 +195,13 @@ Meetings
        free
    * - Expiry and containment of one tag in the same visit
      - One end event, reported as a timeout
+   * - Departure check and end event of one tag in the same cycle
+     - The end event stands and ``live`` is 0, so the request is killed
+   * - Departure check one cycle before the end event
+     - ``live`` is 1 and the request crosses. The end event follows as an
+       ordinary timeout or containment end
+   * - Departure check and final completion of one tag in the same cycle
+     - The completion commits and ``live`` is 0
 
 Matching
 --------
@@ -321,6 +356,9 @@ injects upsets.
    * - ``u_store.g_tag[i].u_state``
      - 3
      - UPSET_TAG_STATE
+   * - ``u_store.g_tag[i].u_departed``
+     - 1
+     - UPSET_TAG_STATE
    * - ``u_pick``
      - 9
      - UPSET_TAG_STATE. The offered tag
@@ -342,7 +380,7 @@ see the header.
 Reset
 -----
 
-Reset frees every tag, sets every generation to 0, clears the time base and
-stops the sweeper and any containment pass. Lookups in flight get no result
-and candidates no end event. Completions of requests sent before the reset
-find free tags and do not match.
+Reset frees every tag, clears every departed bit, sets every generation to
+0, clears the time base and stops the sweeper and any containment pass.
+Lookups in flight get no result and candidates no end event. Completions of
+requests sent before the reset find free tags and do not match.

@@ -22,6 +22,7 @@ rtl/common/wk_xbar_cfg_if.sv
 rtl/common/wk_scrub_stat_if.sv
 rtl/common/wk_order_if.sv
 rtl/common/wk_tag_if.sv
+rtl/common/wk_depart_if.sv
 rtl/common/wk_discard_if.sv
 rtl/common/wk_contain_stat_if.sv
 rtl/common/wk_blk_stat_if.sv

@@ -24,6 +24,10 @@ module wk_cpl_tracker_chk
     input logic [TAG_W-1:0] end_tag,
     input logic             end_timeout,
 
+    input logic             depart_check,
+    input logic [TAG_W-1:0] depart_tag,
+    input logic             depart_live,
+
     input logic        tags_valid,
     input logic        tags_done,
     input logic [15:0] prescale,
@@ -45,6 +49,9 @@ module wk_cpl_tracker_chk
   logic [   TAG_INDEX_W-1:0]                end_index;
   logic [   TAG_INDEX_W-1:0]                result_index;
   logic                                     result_ends;
+  logic [      NUM_TAGS-1:0]                departed;
+  logic [   TAG_INDEX_W-1:0]                depart_index;
+  logic                                     depart_go;
 
   assign alloc_go     = alloc_valid && alloc_ready;
   assign lookup_go    = lookup_valid && lookup_ready;
@@ -53,17 +60,22 @@ module wk_cpl_tracker_chk
   assign end_index    = end_tag[TAG_INDEX_W-1:0];
   assign result_index = result_tag[TAG_INDEX_W-1:0];
   assign result_ends  = result_valid && result_match && result_final;
+  assign depart_index = depart_tag[TAG_INDEX_W-1:0];
+  assign depart_go    = depart_check && depart_live;
 
   // tags granted and not yet ended, as seen on the interface
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       busy        <= '0;
+      departed    <= '0;
       lookup_pipe <= '0;
     end else begin
       lookup_pipe <= {lookup_pipe[LOOKUP_LATENCY-2:0], lookup_go};
       if (result_ends) busy[result_index] <= 1'b0;
       if (end_valid) busy[end_index] <= 1'b0;
       if (alloc_go) busy[alloc_index] <= 1'b1;
+      if (depart_go) departed[depart_index] <= 1'b1;
+      if (alloc_go) departed[alloc_index] <= 1'b0;
     end
   end
 
@@ -163,6 +175,23 @@ module wk_cpl_tracker_chk
   a_not_early :
   assert property (@(posedge clk) disable iff (!rst_n) !early)
   else $error("wk_cpl_tracker: tag %0h timed out early", end_tag);
+
+  // departures from input 8
+  a_depart_in_use :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      depart_go |-> busy[depart_index] &&
+      busy_gen[depart_index] == depart_tag[TAG_W-1:TAG_INDEX_W])
+  else $error("wk_cpl_tracker: tag %0h departed while not in use", depart_tag);
+
+  a_depart_once :
+  assert property (@(posedge clk) disable iff (!rst_n) depart_go |-> !departed[depart_index])
+  else $error("wk_cpl_tracker: tag %0h departed twice", depart_tag);
+
+  a_depart_or_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      depart_go |-> !(end_valid && end_index == depart_index) &&
+      !(result_ends && result_index == depart_index))
+  else $error("wk_cpl_tracker: tag %0h departed in the cycle it ended", depart_tag);
 
   // containment step
   a_done_while_valid :

@@ -311,6 +311,7 @@ package wk_switch_out_pkg;
     bit                       sop       [CELL_BEATS];
     bit                       eop       [CELL_BEATS];
     bit                       uerr      [CELL_BEATS];
+    bit                       kill      [CELL_BEATS];
     logic      [NBYTES_W-1:0] nbytes    [CELL_BEATS];
     int                       used;
     bit                       first;
@@ -337,6 +338,7 @@ package wk_switch_out_pkg;
         sop[beat] = 0;
         eop[beat] = 0;
         uerr[beat] = 0;
+        kill[beat] = 0;
         nbytes[beat] = '0;
       end
     endfunction

@@ -71,6 +71,7 @@ module wk_switch_out_tb;
     logic [NBYTES_W-1:0] nbytes;
     wk_mps_e             split;
     logic                uerr;
+    logic                kill;
   } drive_t;
 
   drive_t [NUM_PORTS-1:0] drive;
@@ -114,6 +115,7 @@ module wk_switch_out_tb;
     assign xin[port].nbytes = drive[port].nbytes;
     assign xin[port].split = drive[port].split;
     assign xin[port].uerr = drive[port].uerr;
+    assign xin[port].kill = drive[port].kill;
     assign xin[port].src_port = PORT_W'(port);
 
     assign credit[port].rsv_valid = rsv_valid[port];
@@ -316,6 +318,7 @@ module wk_switch_out_tb;
   cell_c next_cell      [NUM_PORTS];
   bit    next_valid     [NUM_PORTS];
   int    uerr_percent;
+  int    kill_percent;
   int    discard_seen   [NUM_PORTS];
   int    discard_counted[NUM_PORTS] [NUM_DISCARD_KINDS];
   int    err_seen       [NUM_PORTS] [          NUM_ERR];
@@ -423,7 +426,8 @@ module wk_switch_out_tb;
             eop: entry.eop[beat],
             nbytes: entry.nbytes[beat],
             split: entry.split,
-            uerr: entry.uerr[beat]
+            uerr: entry.uerr[beat],
+            kill: entry.kill[beat]
         };
         if (beat == CELL_BEATS - 1) begin
           void'(in_flight[src].pop_front());
@@ -484,6 +488,7 @@ module wk_switch_out_tb;
     sb = new();
     grant_percent = 100;
     uerr_percent = 0;
+    kill_percent = 0;
     host_stall = '0;
     host_percent = 90;
     claim_req = '0;
@@ -593,6 +598,20 @@ module wk_switch_out_tb;
     foreach (entry.tlps[k]) mark(entry.tlps[k], 1, src, DISCARD_UNCORR);
   endfunction
 
+  // a host request whose tag ended while it was queued crosses with the kill flag on its start
+  // beat, is dropped at the output and counted against the host port
+  function automatic void kill_tail(input int src, input int dst);
+    cell_c entry;
+    entry = voq[src][dst][$];
+    for (int beat = entry.used - 1; beat >= 0; beat--) begin
+      if (entry.sop[beat]) begin
+        entry.kill[beat] = 1'b1;
+        break;
+      end
+    end
+    mark(entry.tlps[$], 1, HOST_PORT, DISCARD_NONPOSTED);
+  endfunction
+
   function automatic tlp_c random_tlp(input int src, input int dst);
     kind_e kind;
     int pick;
@@ -628,6 +647,12 @@ module wk_switch_out_tb;
       );
     end
     if (uerr_percent > 0 && urand(1, 100) <= uerr_percent) flag_tail(src, dst);
+    else if (kill_percent > 0 && src == HOST_PORT && dst < NUM_ROOT_PORTS && t.cls == CLS_NP &&
+             urand(
+            1, 100
+        ) <= kill_percent) begin
+      kill_tail(src, dst);
+    end
     return t;
   endfunction
 
@@ -973,6 +998,23 @@ module wk_switch_out_tb;
     check_idle();
     check_discards();
     if (sb.lost.sum() == 0) sb.fail("no tlp was discarded");
+    no_errors();
+  endtask
+
+  // killed host requests, alone and packed with live ones, give back their credits and cells
+  task automatic test_kill();
+    kill_percent = 40;
+    for (int port = 0; port < NUM_ROOT_PORTS; port++) ready_percent[port] = urand(50, 100);
+    reset_dut();
+    traffic(2500, '1, 9'h0ff);
+    for (int round = 0; round < 400; round++) begin
+      while (queued_cells() > 300) wait_cycles(4);
+      void'(random_tlp(HOST_PORT, urand(0, NUM_ROOT_PORTS - 1)));
+    end
+    drain();
+    check_idle();
+    check_discards();
+    if (sb.counted[HOST_PORT][DISCARD_NONPOSTED] == 0) sb.fail("no host request was killed");
     no_errors();
   endtask
 
@@ -1502,6 +1544,7 @@ module wk_switch_out_tb;
       "split": test_split();
       "discard": test_discard();
       "pool_dbe": test_pool_dbe();
+      "kill": test_kill();
       "ledger": test_ledger();
       "contain": test_contain();
       "contain_traffic": test_contain_traffic();

@@ -1,5 +1,6 @@
 rtl/common/wk_pkg.sv
 rtl/common/wk_tag_if.sv
+rtl/common/wk_depart_if.sv
 rtl/common/wk_blk_cfg_if.sv
 rtl/common/wk_contain_if.sv
 rtl/common/wk_err_if.sv

@@ -34,6 +34,7 @@ package wk_tracker_model_pkg;
     longint stall_at;
     bit     timed;
     bit     late_reported;
+    bit     departed;
   } tag_t;
 
   function automatic int byte_count_value(int byte_count);
@@ -51,6 +52,8 @@ package wk_tracker_model_pkg;
     int     contained;
     int     finals;
     int     unexpected;
+    int     departures;
+    int     kills;
 
     function new();
       reset();
@@ -65,6 +68,8 @@ package wk_tracker_model_pkg;
       contained = 0;
       finals = 0;
       unexpected = 0;
+      departures = 0;
+      kills = 0;
     endfunction
 
     function int outstanding();
@@ -100,6 +105,24 @@ package wk_tracker_model_pkg;
       tags[index].stall_at = stalls;
       tags[index].timed = 1'b1;
       tags[index].late_reported = 1'b0;
+      tags[index].departed = 1'b0;
+      return "";
+    endfunction
+
+    // a request may leave input 8 once, while its tag is held and not ending in the same cycle
+    function string depart(int tag, bit live, bit ending);
+      int index = tag % NUM_TAGS;
+      int gen = tag / NUM_TAGS;
+      bit want = tags[index].busy && tags[index].gen == gen && !tags[index].departed && !ending;
+      if (live !== want) begin
+        return $sformatf("departure of tag %0h: live %0b, expected %0b", tag, live, want);
+      end
+      if (want) begin
+        tags[index].departed = 1'b1;
+        departures++;
+      end else begin
+        kills++;
+      end
       return "";
     endfunction
 

@@ -11,6 +11,7 @@ module wk_tracker_tb;
   string  test_name;
 
   wk_tag_if tag_bus ();
+  wk_depart_if depart ();
   wk_blk_cfg_if blk ();
   wk_contain_if contain ();
   wk_err_if err[NUM_ROOT_PORTS] ();
@@ -28,6 +29,7 @@ module wk_tracker_tb;
       .clk    (clk),
       .rst_n  (rst_n),
       .tag    (tag_bus),
+      .depart (depart),
       .blk    (blk),
       .contain(contain),
       .err    (err),
@@ -50,6 +52,9 @@ module wk_tracker_tb;
       .end_ready   (tag.end_ready),
       .end_tag     (tag.end_tag),
       .end_timeout (tag.end_timeout),
+      .depart_check(depart.check),
+      .depart_tag  (depart.tag),
+      .depart_live (depart.live),
       .tags_valid  (contain.tags_valid),
       .tags_done   (contain.tags_done),
       .prescale    (blk.prescale),
@@ -101,8 +106,14 @@ module wk_tracker_tb;
     cpl_t   cpl;
   } lookup_req_t;
 
+  typedef struct {
+    longint at;
+    int     tag;
+  } depart_req_t;
+
   alloc_req_t               alloc_queue       [$];
   lookup_req_t              lookup_queue      [$];
+  depart_req_t              depart_queue      [$];
   int                       end_ready_percent;
   logic                     tags_valid;
   logic        [PORT_W-1:0] tags_port;
@@ -139,7 +150,14 @@ module wk_tracker_tb;
     #1;
     tag_bus.alloc_valid  = 1'b0;
     tag_bus.lookup_valid = 1'b0;
-    tag_bus.end_ready    = ($urandom_range(99) < end_ready_percent);
+    depart.check         = 1'b0;
+    if (rst_n && depart_queue.size() > 0 && depart_queue[0].at <= cycle) begin
+      depart_req_t request;
+      request      = depart_queue.pop_front();
+      depart.check = 1'b1;
+      depart.tag   = TAG_W'(request.tag);
+    end
+    tag_bus.end_ready = ($urandom_range(99) < end_ready_percent);
     if (rst_n && alloc_queue.size() > 0 && alloc_queue[0].at <= cycle && tag_bus.alloc_ready) begin
       alloc_req_t request;
       request                  = alloc_queue.pop_front();
@@ -195,6 +213,8 @@ module wk_tracker_tb;
   longint                                     end_at_ctx       [int];
   bit                                         end_timeout_ctx  [int];
   longint                                     final_at_ctx     [int];
+  longint                                     depart_at_tag    [int];
+  bit                                         depart_live_tag  [int];
   int                                         results_seen;
   int                                         ends_seen;
   int                                         grants_seen;
@@ -234,6 +254,21 @@ module wk_tracker_tb;
       want_upset = expected_upset.exists(cycle) ? expected_upset[cycle] : '0;
       if (upset.disagree !== want_upset) begin
         fail($sformatf("disagreement %b, expected %b", upset.disagree, want_upset));
+      end
+
+      if (depart.check) begin
+        int index;
+        bit ending;
+        index  = int'(depart.tag) % NUM_TAGS;
+        ending = tag_bus.end_valid && int'(tag_bus.end_tag) % NUM_TAGS == index;
+        if (tag_bus.result_valid && tag_bus.result_match && tag_bus.result_final &&
+            in_flight.size() > 0 && in_flight[0].cpl.tag % NUM_TAGS == index) begin
+          ending = 1'b1;
+        end
+        message = model.depart(int'(depart.tag), depart.live, ending);
+        if (message != "") fail(message);
+        depart_at_tag[int'(depart.tag)]   = cycle;
+        depart_live_tag[int'(depart.tag)] = depart.live;
       end
 
       if (blk.prescale != prescale_q) model.prescale_changed();
@@ -524,6 +559,7 @@ module wk_tracker_tb;
     rst_n = 1'b0;
     alloc_queue.delete();
     lookup_queue.delete();
+    depart_queue.delete();
     tags_valid = 1'b0;
     repeat (cycles) @(negedge clk);
     rst_n = 1'b1;
@@ -539,7 +575,19 @@ module wk_tracker_tb;
   endtask
 
   task automatic wait_queues();
-    while (alloc_queue.size() > 0 || lookup_queue.size() > 0) @(negedge clk);
+    while (alloc_queue.size() > 0 || lookup_queue.size() > 0 || depart_queue.size() > 0) begin
+      @(negedge clk);
+    end
+  endtask
+
+  task automatic queue_depart(longint at, int tag);
+    depart_req_t request;
+    int position;
+    request.at  = at;
+    request.tag = tag;
+    position    = depart_queue.size();
+    while (position > 0 && depart_queue[position-1].at > at) position--;
+    depart_queue.insert(position, request);
   endtask
 
   // one request granted at once, returning its tag
@@ -596,6 +644,7 @@ module wk_tracker_tb;
     longint end_offset;
     bit     completed;
     longint final_offset;
+    bit     departed;
   } outcome_t;
 
   typedef struct packed {
@@ -619,6 +668,9 @@ module wk_tracker_tb;
 
   // completions of every filler on consecutive cycles, from this cycle after the target grant
   int stream_offset = NONE;
+
+  // departure of the target from input 8, at this offset after its grant
+  int depart_offset = NONE;
 
   // one request of the target shape after some fillers, replayed from reset with an optional
   // completion and an optional upset at fixed cycles after its grant
@@ -652,6 +704,10 @@ module wk_tracker_tb;
       queue_lookup(outcome.grant + longint'(lookup_offset), completion(tag, TARGET_PORT, 64, 0, 16
                    ));
     end
+    if (depart_offset != NONE) begin
+      depart_at_tag.delete(tag);
+      queue_depart(outcome.grant + longint'(depart_offset), tag);
+    end
     if (stream_offset != NONE) begin
       for (int filler = 0; filler < setup.fillers; filler++) begin
         queue_lookup(outcome.grant + longint'(stream_offset), completion(
@@ -669,6 +725,7 @@ module wk_tracker_tb;
       outcome.end_offset = end_at_ctx[TARGET_CTX] - outcome.grant;
       outcome.timeout = end_timeout_ctx[TARGET_CTX];
     end
+    outcome.departed  = depart_at_tag.exists(tag) && depart_live_tag[tag];
     outcome.completed = final_at_ctx.exists(TARGET_CTX);
     if (outcome.completed) outcome.final_offset = final_at_ctx[TARGET_CTX] - outcome.grant;
     if (outcome.ended && outcome.completed) fail("request answered twice");
@@ -757,6 +814,92 @@ module wk_tracker_tb;
     end
     expiry_behind_stream(MEETING_SETUPS[2]);
     expiry_behind_stream(MEETING_SETUPS[3]);
+  endtask
+
+  // a departure in the cycle the expiry commits finds the tag ended, one a cycle earlier leaves
+  // an ordinary timeout
+  task automatic test_depart_expiry_same_cycle();
+    foreach (MEETING_SETUPS[index]) begin
+      outcome_t quiet;
+      outcome_t met;
+      calibrate(MEETING_SETUPS[index], quiet);
+      for (int delta = -1; delta <= 1; delta++) begin
+        depart_offset = int'(quiet.end_offset) + delta;
+        target_run(MEETING_SETUPS[index], NONE, UPSET_AT_TICKS, NONE, 0, 0, 0, met);
+        depart_offset = NONE;
+        if (met.departed != (delta < 0) || !met.ended || !met.timeout ||
+            met.end_offset != quiet.end_offset) begin
+          fail($sformatf(
+               "departure at %0d: departed %0b, ended %0b at %0d, expiry was at %0d",
+               delta,
+               met.departed,
+               met.ended,
+               met.end_offset,
+               quiet.end_offset
+               ));
+        end
+      end
+    end
+  endtask
+
+  // a departed request times out as usual, departs once, and a stale or reused tag never departs
+  task automatic test_depart_then_timeout();
+    int tag;
+    int next_tag;
+    outcome_t quiet;
+    outcome_t met;
+    calibrate(MEETING_SETUPS[1], quiet);
+    depart_offset = 5;
+    target_run(MEETING_SETUPS[1], NONE, UPSET_AT_TICKS, NONE, 0, 0, 0, met);
+    depart_offset = NONE;
+    if (!met.departed || !met.timeout || met.end_offset != quiet.end_offset) begin
+      fail($sformatf(
+           "departed request: departed %0b, timeout %0b at %0d, expected at %0d",
+           met.departed,
+           met.timeout,
+           met.end_offset,
+           quiet.end_offset
+           ));
+    end
+
+    // second departure, then the ended tag and its next user
+    configure(0, 400);
+    grant_now(1'b1, 1'b1, 3, 4, 0, 20, tag);
+    queue_depart(cycle + 2, tag);
+    wait_queues();
+    wait_cycles(1);
+    if (!depart_live_tag[tag]) fail("first departure refused");
+    queue_depart(cycle + 2, tag);
+    wait_queues();
+    wait_cycles(1);
+    if (depart_live_tag[tag]) fail("second departure accepted");
+    while (!end_at_ctx.exists(20)) @(negedge clk);
+    if (!end_timeout_ctx[20]) fail("departed request not ended by a timeout");
+    queue_depart(cycle, tag);
+    wait_queues();
+    wait_cycles(1);
+    if (depart_live_tag[tag]) fail("departure after the timeout accepted");
+    grant_now(1'b1, 1'b0, 3, 4, 0, 21, next_tag);
+    if (next_tag % NUM_TAGS != tag % NUM_TAGS) fail("tag not reused");
+    queue_depart(cycle, tag);
+    wait_queues();
+    wait_cycles(1);
+    if (depart_live_tag[tag]) fail("stale generation departed");
+    queue_depart(cycle, next_tag);
+    wait_queues();
+    wait_cycles(1);
+    if (!depart_live_tag[next_tag]) fail("next user of the tag refused");
+
+    // a final completion committing in the departure cycle ends the tag first
+    configure(0, 5000);
+    grant_now(1'b1, 1'b0, 4, 4, 0, 22, tag);
+    queue_lookup(cycle + 2, completion(tag, 4, 4, 0, 1));
+    queue_depart(cycle + 2 + RESULT_LATENCY, tag);
+    wait_queues();
+    wait_cycles(2);
+    if (!final_at_ctx.exists(22)) fail("completion not committed");
+    if (depart_live_tag[tag]) fail("departure accepted in the cycle of the final completion");
+    drain();
   endtask
 
   // every single upset must leave the outcome exactly as without it
@@ -1412,6 +1555,11 @@ module wk_tracker_tb;
                     kind < 7 ? $urandom_range(127) : 0, next_ctx);
         next_ctx = (next_ctx + 1) % 200;
       end
+      if ($urandom_range(99) < 8) begin
+        automatic int index = $urandom_range(NUM_TAGS - 1);
+        automatic int gen = ($urandom_range(9) == 0) ? $urandom_range(3) : model.tags[index].gen;
+        queue_depart(cycle, gen * NUM_TAGS + index);
+      end
       while (grant_log.size() > 0) respond(grant_log.pop_front());
     end else begin
       grant_log.delete();
@@ -1489,7 +1637,8 @@ module wk_tracker_tb;
       join
       drain();
     end
-    if (model.timeouts == 0 || model.finals == 0 || model.unexpected == 0 || model.contained == 0) begin
+    if (model.timeouts == 0 || model.finals == 0 || model.unexpected == 0 || model.contained == 0 ||
+        model.departures == 0 || model.kills == 0) begin
       fail("random traffic missed a kind of outcome");
     end
   endtask
@@ -1522,6 +1671,8 @@ module wk_tracker_tb;
       "random": test_random();
       "sweep_idle": test_sweep_idle();
       "alloc_back_to_back": test_alloc_back_to_back();
+      "depart_expiry_same_cycle": test_depart_expiry_same_cycle();
+      "depart_then_timeout": test_depart_then_timeout();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 

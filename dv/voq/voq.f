@@ -5,6 +5,7 @@ rtl/common/wk_reg_pkg.sv
 rtl/switch/wk_voq_pkg.sv
 rtl/common/wk_tlp_if.sv
 rtl/common/wk_cell_if.sv
+rtl/common/wk_depart_if.sv
 rtl/common/wk_sched_if.sv
 rtl/common/wk_credit_if.sv
 rtl/common/wk_err_if.sv

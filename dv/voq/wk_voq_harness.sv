@@ -12,6 +12,7 @@ module wk_voq_harness
   wk_sched_if sched ();
   wk_credit_if credit[NUM_PORTS] ();
   wk_cell_if cell_out ();
+  wk_depart_if depart ();
   wk_credit_ret_if credit_ret ();
   wk_contain_if contain ();
   wk_scrub_if scrub[5] ();
@@ -30,6 +31,7 @@ module wk_voq_harness
       .sched      (sched),
       .credit     (credit),
       .cell_out   (cell_out),
+      .depart     (depart),
       .credit_ret (credit_ret),
       .contain    (contain),
       .discard    (discard),
@@ -39,6 +41,13 @@ module wk_voq_harness
       .route      (route),
       .stall_event(stall_event)
   );
+
+  // completion tracker stand-in, the tags whose requests have ended
+  logic [2**TAG_W-1:0] ended_tags = '0;
+  int kills = 0;
+  int departures = 0;
+
+  assign depart.live = !ended_tags[depart.tag];
 
   // checks and counts
   int errors = 0;
@@ -667,8 +676,25 @@ module wk_voq_harness
         if (cell_out.uerr) rx_uerr[j] = 1;
         if (cell_out.sop) begin
           voq_tlp found;
+          bit request;
+          bit [7:0] tag;
           found = find_pending(j, serial_of(rx_bytes[j]));
           if (found != null) cell_starts.push_back(found);
+
+          // a host request asks the tracker for its tag and crosses killed once the tag has ended
+          request = INPUT == HOST_PORT && found != null && found.cls == CLS_NP && !cell_out.uerr;
+          tag = rx_bytes[j][6];
+          if (depart.check !== request || (request && depart.tag !== tag)) begin
+            fail($sformatf(
+                 "departure check %0b of tag %h, expected %0b", depart.check, depart.tag, request));
+          end
+          if (cell_out.kill !== (request && ended_tags[tag])) begin
+            fail($sformatf("kill %0b for serial %0d", cell_out.kill, serial_of(rx_bytes[j])));
+          end
+          if (request) departures++;
+          if (cell_out.kill) kills++;
+        end else if (cell_out.kill || depart.check) begin
+          fail("kill or departure check outside a start beat");
         end
         if (cell_out.eop) begin
           rx_busy[j] = 0;

@@ -609,6 +609,36 @@ module wk_voq_tb;
     hh.check_discards();
   endtask
 
+  // host requests whose tags end while they wait cross with the kill flag, other tlps never do
+  task automatic t_depart_kill();
+    hh.grant_enable = 0;
+    for (int n = 0; n < 240; n++) begin
+      voq_tlp t;
+      int s = hh.next_serial();
+      case ($urandom % 5)
+        0: t = make_mwr(s, addr_of(s), 1 + $urandom % 16);
+        1: t = make_cpl(s, 1 + $urandom % 8, 7'($urandom), 32);
+        2: t = make_cfg(s, 1'($urandom % 2), 8'(1 + $urandom % 8));
+        default: t = make_mrd(s, addr_of(s), 1 + $urandom % 32);
+      endcase
+      t.dest = $urandom % NUM_ROOT_PORTS;
+      hh.send(t);
+      if (n % 16 == 15) begin
+        for (int k = 0; k < 32; k++) hh.ended_tags[$urandom%256] = 1'b1;
+      end
+    end
+    hh.grant_enable = 1;
+    for (int wait_cycle = 0; wait_cycle < 3000 && hh.pending_total() != 0; wait_cycle++) begin
+      @(posedge clk);
+      if ($urandom % 4 == 0) hh.ended_tags[$urandom%256] = 1'b1;
+    end
+    hh.wait_drained();
+    if (hh.kills == 0 || hh.kills == hh.departures) begin
+      hh.fail($sformatf("%0d of %0d host requests killed", hh.kills, hh.departures));
+    end
+    hh.check_returns();
+  endtask
+
   // a voq with a deep queue of one-cell units sends a cell every timeslot
   task automatic t_throughput();
     int first;
@@ -760,6 +790,7 @@ module wk_voq_tb;
       "dbe_uerr": t_dbe();
       "mps_change": t_mps_change();
       "host_admit_rate": t_host();
+      "depart_kill": t_depart_kill();
       "random": t_random();
       "throughput": t_throughput();
       "scrub": t_scrub();

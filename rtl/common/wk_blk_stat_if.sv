@@ -8,8 +8,8 @@ interface wk_blk_stat_if;
   logic [     SCHED_GRANT_W-1:0] revoked;
   logic [     SCHED_CLAIM_W-1:0] claims;
 
-  // host port, one-cycle pulses
-  logic                          host_discard;
+  // host port, one-cycle pulses, and discards added in the cycle they are presented
+  logic [    HOST_DISCARD_W-1:0] host_discard;
   logic                          host_timeout;
   logic                          host_write_error;
   logic                          host_uncorr;

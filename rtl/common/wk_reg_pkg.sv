@@ -41,4 +41,7 @@ package wk_reg_pkg;
   localparam int SCHED_WEIGHT_SUM_W = WEIGHT_W + PORT_W;
   localparam int SCHED_CLAIM_W = 5;
 
+  // host discards in one cycle, the bridge and every root port output
+  localparam int HOST_DISCARD_W = 4;
+
 endpackage

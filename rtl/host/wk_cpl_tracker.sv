@@ -5,15 +5,17 @@ module wk_cpl_tracker
     input logic clk,
     input logic rst_n,
 
-    wk_tag_if.tracker  tag,
-    wk_blk_cfg_if.unit blk,
-    wk_contain_if.unit contain,
-    wk_err_if.src      err    [NUM_ROOT_PORTS],
-    wk_upset_if.src    upset
+    wk_tag_if.tracker    tag,
+    wk_depart_if.tracker depart,
+    wk_blk_cfg_if.unit   blk,
+    wk_contain_if.unit   contain,
+    wk_err_if.src        err    [NUM_ROOT_PORTS],
+    wk_upset_if.src      upset
 );
 
   // tag store
   wk_tag_state_t    [NUM_TAGS-1:0]             state;
+  logic             [NUM_TAGS-1:0]             departed;
   logic             [NUM_TAGS-1:0][TICK_W-1:0] stamp;
   wk_tag_req_t      [NUM_TAGS-1:0]             req;
   wk_tag_progress_t [NUM_TAGS-1:0]             progress;
@@ -27,6 +29,8 @@ module wk_cpl_tracker
   logic             [  TICK_W-1:0]             alloc_stamp;
 
   logic                                        state_we;
+  logic                                        depart_go;
+  wk_tag_index_t                               depart_index;
   wk_tag_index_t                               state_index;
   wk_tag_state_t                               state_d;
   logic                                        progress_we;
@@ -46,7 +50,10 @@ module wk_cpl_tracker
       .progress_we   (progress_we),
       .progress_index(state_index),
       .progress_d    (progress_d),
+      .depart_we     (depart_go),
+      .depart_index  (depart_index),
       .state         (state),
+      .departed      (departed),
       .stamp         (stamp),
       .req           (req),
       .progress      (progress),
@@ -256,6 +263,22 @@ module wk_cpl_tracker
       state_d     = '{valid: 1'b0, gen: candidate_gen + wk_tag_gen_t'(1)};
     end
   end
+
+  // departure from input 8, in the commit stage
+  wk_tag_gen_t   depart_gen;
+  wk_tag_state_t depart_state;
+  logic          depart_ended;
+
+  assign depart_index = depart.tag[TAG_INDEX_W-1:0];
+  assign depart_gen = depart.tag[TAG_W-1:TAG_INDEX_W];
+  assign depart_state = state[depart_index];
+
+  // an end or a final completion committing in this cycle wins, so the request is killed
+  assign depart_ended = (end_go && candidate_index == depart_index) ||
+      (commit_match && commit_used.final_cpl && commit_index == depart_index);
+  assign depart.live = depart_state.valid && !departed[depart_index] &&
+      depart_state.gen == depart_gen && !depart_ended;
+  assign depart_go = depart.check && depart.live;
 
   // an end kept waiting by lookups stops new ones until it has gone
   always_ff @(posedge clk) begin

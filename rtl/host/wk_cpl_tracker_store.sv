@@ -20,8 +20,13 @@ module wk_cpl_tracker_store
     input wk_tag_index_t    progress_index,
     input wk_tag_progress_t progress_d,
 
+    // departure of the request from input 8
+    input logic          depart_we,
+    input wk_tag_index_t depart_index,
+
     // voted contents
     output wk_tag_state_t    [NUM_TAGS-1:0]             state,
+    output logic             [NUM_TAGS-1:0]             departed,
     output logic             [NUM_TAGS-1:0][TICK_W-1:0] stamp,
     output wk_tag_req_t      [NUM_TAGS-1:0]             req,
     output wk_tag_progress_t [NUM_TAGS-1:0]             progress,
@@ -31,6 +36,7 @@ module wk_cpl_tracker_store
 );
 
   logic [NUM_TAGS-1:0] state_mismatch;
+  logic [NUM_TAGS-1:0] departed_mismatch;
   logic [NUM_TAGS-1:0] stamp_mismatch;
 
   for (genvar tag = 0; tag < NUM_TAGS; tag++) begin : g_tag
@@ -52,6 +58,18 @@ module wk_cpl_tracker_store
         .d       (state_next),
         .q       (state[tag]),
         .disagree(state_mismatch[tag])
+    );
+
+    // set when the request leaves input 8, cleared when the tag is granted again
+    wk_tmr_reg #(
+        .WIDTH(1)
+    ) u_departed (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .we      (alloc_hit || (depart_we && depart_index == wk_tag_index_t'(tag))),
+        .d       (!alloc_hit),
+        .q       (departed[tag]),
+        .disagree(departed_mismatch[tag])
     );
 
     // expiry stamp in ticks
@@ -77,7 +95,7 @@ module wk_cpl_tracker_store
     end
   end
 
-  assign state_disagree = |state_mismatch;
+  assign state_disagree = |{state_mismatch, departed_mismatch};
   assign stamp_disagree = |stamp_mismatch;
 
 endmodule

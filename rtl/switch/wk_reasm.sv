@@ -65,6 +65,7 @@ module wk_reasm
   logic    [NBYTES_W-1:0] beat_nbytes_q;
   wk_mps_e                beat_split_q;
   logic                   beat_uerr_q;
+  logic                   beat_kill_q;
   logic    [  PORT_W-1:0] beat_src_q;
 
   assign cell_start = cell_in.cell_valid;
@@ -86,6 +87,7 @@ module wk_reasm
     beat_nbytes_q <= cell_in.nbytes;
     beat_split_q  <= cell_in.split;
     beat_uerr_q   <= cell_in.uerr;
+    beat_kill_q   <= cell_in.kill;
     beat_src_q    <= cell_in.src_port;
   end
 
@@ -101,7 +103,7 @@ module wk_reasm
   logic                        side_write;
   logic      [POOL_CELL_W-1:0] side_cell;
   logic      [            1:0] side_beat;
-  logic      [            6:0] side_value;
+  logic      [            7:0] side_value;
   wk_mps_e                     side_split;
   logic                        class_write;
   logic      [POOL_CELL_W-1:0] class_cell;
@@ -149,6 +151,7 @@ module wk_reasm
       .beat_nbytes   (beat_nbytes_q),
       .beat_split    (beat_split_q),
       .beat_uerr     (beat_uerr_q),
+      .beat_kill     (beat_kill_q),
       .beat_src      (beat_src_q),
       .alloc         (alloc),
       .free_head     (free_head),
@@ -259,6 +262,7 @@ module wk_reasm
   logic                        tlp_gone;
   wk_class_e                   gone_cls;
   logic                        error_valid;
+  logic                        kill_valid;
   logic                        error_hdr_valid;
   logic      [     BEAT_W-1:0] error_hdr;
 
@@ -306,6 +310,11 @@ module wk_reasm
       .tlp_gone       (tlp_gone),
       .gone_cls       (gone_cls),
       .error_valid    (error_valid),
+      .kill_valid     (kill_valid),
+      .refund_valid   (ledger.refund_valid),
+      .refund_cls     (ledger.refund_cls),
+      .refund_hdr     (ledger.refund_hdr),
+      .refund_data    (ledger.refund_data),
       .error_hdr_valid(error_hdr_valid),
       .error_hdr      (error_hdr)
   );
@@ -358,8 +367,8 @@ module wk_reasm
       .scrub_dbe (scrub[1].dbe)
   );
 
-  assign scrub[0].addr   = SCRUB_ADDR_W'(scrub_addr0);
-  assign scrub[1].addr   = SCRUB_ADDR_W'(scrub_addr1);
+  assign scrub[0].addr = SCRUB_ADDR_W'(scrub_addr0);
+  assign scrub[1].addr = SCRUB_ADDR_W'(scrub_addr1);
   assign scrub[0].rd_sbe = sbe0;
   assign scrub[0].rd_dbe = dbe0;
   assign scrub[1].rd_sbe = sbe1;
@@ -453,6 +462,8 @@ module wk_reasm
   logic                                     pending;
   logic                                     send_record;
   logic                                     send_uncorr;
+  logic    [  BACKLOG_W-1:0]                killed_q;
+  logic                                     send_killed;
   logic    [NUM_CLASSES-1:0]                send_dropped;
 
   // verilator lint_off UNUSEDSIGNAL
@@ -492,27 +503,30 @@ module wk_reasm
 
   assign send_record = record_valid;
   assign send_uncorr = !send_record && uncorr_q != '0;
+  assign send_killed = !send_record && !send_uncorr && killed_q != '0;
   always_comb begin
     send_dropped = '0;
     for (int cls = 0; cls < NUM_CLASSES; cls++) begin
-      send_dropped[cls] = !send_record && !send_uncorr && dropped_q[cls] != '0 &&
+      send_dropped[cls] = !send_record && !send_uncorr && !send_killed && dropped_q[cls] != '0 &&
           (send_dropped == '0);
     end
   end
 
   assign record_take = send_record && record_sent_q + 1'b1 >= record.count;
-  assign pending = record_valid || uncorr_q != '0 || dropped_q != '0;
+  assign pending = record_valid || uncorr_q != '0 || killed_q != '0 || dropped_q != '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       record_sent_q <= '0;
       uncorr_q      <= '0;
+      killed_q      <= '0;
       dropped_q     <= '0;
     end else begin
       if (record_take) record_sent_q <= '0;
       else if (send_record) record_sent_q <= record_sent_q + 1'b1;
 
       uncorr_q <= uncorr_q + BACKLOG_W'(error_valid) - BACKLOG_W'(send_uncorr);
+      killed_q <= killed_q + BACKLOG_W'(kill_valid) - BACKLOG_W'(send_killed);
 
       for (int cls = 0; cls < NUM_CLASSES; cls++) begin
         logic [BACKLOG_W-1:0] busy_count;
@@ -528,12 +542,16 @@ module wk_reasm
   end
 
   always_comb begin
-    discard.valid = send_record || send_uncorr || |send_dropped;
+    discard.valid = send_record || send_uncorr || send_killed || |send_dropped;
     discard.port  = PORT_W'(OUTPUT);
     discard.kind  = DISCARD_UNCORR;
     if (send_record) begin
       discard.port = record.port;
       discard.kind = record.kind;
+    end else if (send_killed) begin
+      // a killed host request counts against the host port
+      discard.port = PORT_W'(HOST_PORT);
+      discard.kind = DISCARD_NONPOSTED;
     end else begin
       for (int cls = 0; cls < NUM_CLASSES; cls++) begin
         if (send_dropped[cls]) discard.kind = wk_discard_e'(cls);

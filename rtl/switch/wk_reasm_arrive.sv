@@ -16,6 +16,7 @@ module wk_reasm_arrive
     input logic    [NBYTES_W-1:0] beat_nbytes,
     input wk_mps_e                beat_split,
     input logic                   beat_uerr,
+    input logic                   beat_kill,
     input logic    [  PORT_W-1:0] beat_src,
 
     // free list
@@ -33,7 +34,7 @@ module wk_reasm_arrive
     output logic                      side_write,
     output logic    [POOL_CELL_W-1:0] side_cell,
     output logic    [            1:0] side_beat,
-    output logic    [            6:0] side_value,
+    output logic    [            7:0] side_value,
     output wk_mps_e                   side_split,
 
     // class of the unit each finished cell belongs to
@@ -137,14 +138,20 @@ module wk_reasm_arrive
 
   assign bank0_write = arrive_q && phase == 2'd2;
   assign bank1_write = arrive_q && phase == 2'd0;
-  assign write_cell  = cell_q;
-  assign write_data  = (phase == 2'd2) ? {beat_data, beat0_q} : {beat_data, beat2_q};
+  assign write_cell = cell_q;
+  assign write_data = (phase == 2'd2) ? {beat_data, beat0_q} : {beat_data, beat2_q};
 
-  assign side_write  = arrive_q;
-  assign side_cell   = cell_q;
-  assign side_beat   = phase - 2'd1;
-  assign side_value  = {beat_ok, beat_ok && beat_sop, beat_ok && beat_eop, 4'(beat_nbytes - 1'b1)};
-  assign side_split  = beat_split;
+  assign side_write = arrive_q;
+  assign side_cell = cell_q;
+  assign side_beat = phase - 2'd1;
+  assign side_value = {
+    beat_ok,
+    beat_ok && beat_sop,
+    beat_ok && beat_eop,
+    beat_ok && beat_sop && beat_kill,
+    4'(beat_nbytes - 1'b1)
+  };
+  assign side_split = beat_split;
 
   // the finished cell, with its last beat folded in
   logic       cell_done;

@@ -13,7 +13,7 @@ module wk_reasm_read
     input logic                        side_write,
     input logic      [POOL_CELL_W-1:0] side_cell,
     input logic      [            1:0] side_beat,
-    input logic      [            6:0] side_value,
+    input logic      [            7:0] side_value,
     input wk_mps_e                     side_split,
     input logic                        class_write,
     input logic      [POOL_CELL_W-1:0] class_cell,
@@ -61,12 +61,20 @@ module wk_reasm_read
     output logic idle,
     output logic abort_busy,
 
-    output logic                   overflow,
-    output logic                   tlp_gone,
-    output wk_class_e              gone_cls,
-    output logic                   error_valid,
-    output logic                   error_hdr_valid,
-    output logic      [BEAT_W-1:0] error_hdr
+    output logic      overflow,
+    output logic      tlp_gone,
+    output wk_class_e gone_cls,
+    output logic      error_valid,
+
+    // a killed host request dropped whole, and the credits it had consumed
+    output logic                          kill_valid,
+    output logic                          refund_valid,
+    output wk_class_e                     refund_cls,
+    output logic      [ HDR_CREDIT_W-1:0] refund_hdr,
+    output logic      [DATA_CREDIT_W-1:0] refund_data,
+
+    output logic              error_hdr_valid,
+    output logic [BEAT_W-1:0] error_hdr
 );
 
   localparam int FIFO_DEPTH = 12;
@@ -77,6 +85,7 @@ module wk_reasm_read
     logic       valid;
     logic       sop;
     logic       eop;
+    logic       kill;
     logic [3:0] nbytes;
   } side_t;
 
@@ -86,6 +95,7 @@ module wk_reasm_read
     logic                eop;
     logic [NBYTES_W-1:0] nbytes;
     logic                bad;
+    logic                kill;
     wk_mps_e             split;
     logic                unit_end;
     wk_class_e           cls;
@@ -387,6 +397,7 @@ module wk_reasm_read
         eop: push_side.eop,
         nbytes: push_side.eop ? NBYTES_W'(push_side.nbytes) + 1'b1 : NBYTES_W'(BEAT_BYTES),
         bad: push_bad,
+        kill: push_side.kill,
         split: rvalid0 ? read_split_q : beats_split_q,
         unit_end:
         (
@@ -416,7 +427,7 @@ module wk_reasm_read
   logic                      sent;
 
   assign abort_busy = abort_q;
-  assign drop_start = !abort_q && head_valid && head.sop && head.bad && !drop_q;
+  assign drop_start = !abort_q && head_valid && head.sop && (head.bad || head.kill) && !drop_q;
   assign dropping   = drop_q || drop_start;
 
   always_comb begin
@@ -490,13 +501,25 @@ module wk_reasm_read
   assign overflow = push && !fifo_ready;
   // a tlp leaves the held count at its clean end, or at its first bad beat, where
   // it is counted as an uncorrectable discard instead
-  assign tlp_gone = error_valid || (head_valid && head_ready && head.eop && !abort_q &&
+  assign tlp_gone = error_valid || kill_valid || (head_valid && head_ready && head.eop && !abort_q &&
                                     !(dropping || bad_q || head.bad));
   assign gone_cls = head.cls;
   assign idle = !read_valid_q && !beats_active_q && pending_q == '0;
 
   // first bad beat of a tlp
-  assign error_valid = drop_start || (sent && !abort_q && head.bad && !bad_q);
+  assign error_valid = (drop_start && head.bad) || (sent && !abort_q && head.bad && !bad_q);
+
+  // a killed request was kept with its unit, so the credits it consumed go back to the ledger
+  logic [LEN_W:0] kill_dwords;
+  logic           kill_data;
+
+  assign kill_valid = drop_start && !head.bad;
+  assign kill_dwords = {tlp_length(head.data) == '0, tlp_length(head.data)};
+  assign refund_valid = kill_valid;
+  assign refund_cls = meta_of(head.data, head.split).cls;
+  assign refund_hdr = HDR_CREDIT_W'(1);
+  assign kill_data = tlp_fmt(head.data) == FMT_3DW_DATA || tlp_fmt(head.data) == FMT_4DW_DATA;
+  assign refund_data = kill_data ? DATA_CREDIT_W'((kill_dwords + (LEN_W + 1)'(3)) >> 2) : '0;
   assign error_hdr_valid = !drop_start && !head.sop;
   assign error_hdr = hdr_q;
 

@@ -11,6 +11,7 @@ module wk_voq
            wk_sched_if.voq                              sched,
            wk_credit_if.input_side                      credit     [     NUM_PORTS],
            wk_cell_if.src                               cell_out,
+           wk_depart_if.voq                             depart,
            wk_credit_ret_if.voq                         credit_ret,
            wk_contain_if.unit                           contain,
            wk_discard_if.src                            discard,
@@ -368,7 +369,8 @@ module wk_voq
       .read_dbe     (bank_dbe),
       .free_valid   (send_free),
       .free_cell    (send_free_cell),
-      .cell_out     (cell_out)
+      .cell_out     (cell_out),
+      .depart       (depart)
   );
 
   // containment flush and reinitialization
@@ -493,7 +495,7 @@ module wk_voq
         .scrub_dbe (scrub[b].dbe)
     );
 
-    assign scrub[b].addr   = scrub_addr;
+    assign scrub[b].addr = scrub_addr;
     assign scrub[b].rd_sbe = bank_rvalid[b] && bank_sbe[b];
     assign scrub[b].rd_dbe = bank_rvalid[b] && bank_dbe[b];
   end

@@ -32,7 +32,8 @@ module wk_voq_send
     output logic                  free_valid,
     output logic [VOQ_CELL_W-1:0] free_cell,
 
-    wk_cell_if.src cell_out
+    wk_cell_if.src   cell_out,
+    wk_depart_if.voq depart
 );
 
   typedef struct packed {
@@ -122,26 +123,63 @@ module wk_voq_send
     endcase
   end
 
+  // beat on the crossbar
+  logic              beat_valid;
+  logic              beat_sop;
+  logic              beat_uerr;
+  logic [BEAT_W-1:0] beat_data;
+
+  assign beat_valid = out_q.valid && out_q.beat_valid[beat];
+  assign beat_sop   = beat_valid && out_q.beat_sop[beat];
+  assign beat_uerr  = out_q.valid && (uerr || out_q.corrupt);
+
+  always_comb begin
+    unique case (beat)
+      2'd0: beat_data = read_data[0][BEAT_W-1:0];
+      2'd1: beat_data = high0_q;
+      2'd2: beat_data = read_data[1][BEAT_W-1:0];
+      default: beat_data = high1_q;
+    endcase
+    if (!out_q.valid) beat_data = '0;
+  end
+
+  // departure check of host requests at input 8, a corrupted header is left to the uerr discard
+  logic kill;
+
+  if (INPUT == HOST_PORT) begin : g_depart
+    logic       request;
+    logic [2:0] format;
+    logic [4:0] kind;
+
+    assign format = tlp_fmt(beat_data);
+    assign kind = tlp_type(beat_data);
+    assign request = beat_sop && !beat_uerr && kind[4:3] != TYPE_MSG_HI &&
+        !((format == FMT_3DW_DATA || format == FMT_4DW_DATA) && kind == TYPE_MEM) &&
+        kind != TYPE_CPL && kind != TYPE_CPL_LOCKED;
+    assign depart.check = request;
+    assign depart.tag = tlp_tag(beat_data);
+    assign kill = request && !depart.live;
+  end else begin : g_no_depart
+    assign depart.check = 1'b0;
+    assign depart.tag   = '0;
+    assign kill         = 1'b0;
+  end
+
   always_comb begin
     cell_out.cell_valid = out_q.valid;
-    cell_out.valid = out_q.valid && out_q.beat_valid[beat];
-    cell_out.sop = cell_out.valid && out_q.beat_sop[beat];
-    cell_out.eop = cell_out.valid && out_q.beat_eop[beat];
+    cell_out.valid = beat_valid;
+    cell_out.sop = beat_sop;
+    cell_out.eop = beat_valid && out_q.beat_eop[beat];
     cell_out.nbytes = '0;
-    if (cell_out.valid) begin
+    if (beat_valid) begin
       cell_out.nbytes = (out_q.beat_eop[beat] && out_q.beat_bytes[beat] != '0) ?
           NBYTES_W'(out_q.beat_bytes[beat]) : NBYTES_W'(BEAT_BYTES);
     end
     cell_out.split = out_q.split;
-    cell_out.uerr = out_q.valid && (uerr || out_q.corrupt);
+    cell_out.uerr = beat_uerr;
+    cell_out.kill = kill;
     cell_out.src_port = PORT_W'(INPUT);
-    unique case (beat)
-      2'd0: cell_out.data = read_data[0][BEAT_W-1:0];
-      2'd1: cell_out.data = high0_q;
-      2'd2: cell_out.data = read_data[1][BEAT_W-1:0];
-      default: cell_out.data = high1_q;
-    endcase
-    if (!out_q.valid) cell_out.data = '0;
+    cell_out.data = beat_data;
   end
 
 endmodule

@@ -17,6 +17,7 @@ module wk_xbar
     logic [NBYTES_W-1:0] nbytes;
     wk_mps_e             split;
     logic                uerr;
+    logic                kill;
     logic [PORT_W-1:0]   src_port;
   } side_t;
 
@@ -36,6 +37,7 @@ module wk_xbar
             nbytes: in[port].nbytes,
             split: in[port].split,
             uerr: in[port].uerr,
+            kill: in[port].kill,
             src_port: in[port].src_port
         };
     assign in_data[port] = in[port].data;
@@ -47,6 +49,7 @@ module wk_xbar
     assign out[port].nbytes = out_side_q[port].nbytes;
     assign out[port].split = out_side_q[port].split;
     assign out[port].uerr = out_side_q[port].uerr;
+    assign out[port].kill = out_side_q[port].kill;
     assign out[port].src_port = out_side_q[port].src_port;
     assign out[port].data = out_data_q[port];
   end

@@ -80,49 +80,55 @@ module wk_tl_egress
   for (genvar cls = 0; cls < NUM_CLASSES; cls++) begin : g_class
     logic rsv_hit;
     logic ret_hit;
+    logic refund_hit;
 
     assign rsv_hit = credit.rsv_valid && !credit.rsv_need.cont &&
         credit.rsv_need.cls == wk_class_e'(cls);
     assign ret_hit = ret_valid && ret_cls == wk_class_e'(cls);
+    assign refund_hit = ledger.refund_valid && ledger.refund_cls == wk_class_e'(cls);
 
     wk_tl_egress_field #(
         .WIDTH(HDR_CREDIT_W)
     ) u_hdr (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .link_down (link_down),
-        .clear     (ledger.clear),
-        .lim_valid (fc.lim_valid[cls]),
-        .lim_value (fc.lim_hdr[cls]),
-        .lim_inf   (fc.lim_hdr_inf[cls]),
-        .rsv_valid (rsv_hit),
-        .rsv_amount(credit.rsv_need.hdr),
-        .ret_valid (ret_hit),
-        .ret_keep  (ret_keep),
-        .ret_amount(ret_hdr),
-        .infinite  (hdr_inf[cls]),
-        .avail     (hdr_avail[cls]),
-        .fc_error  (hdr_error[cls])
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .link_down    (link_down),
+        .clear        (ledger.clear),
+        .lim_valid    (fc.lim_valid[cls]),
+        .lim_value    (fc.lim_hdr[cls]),
+        .lim_inf      (fc.lim_hdr_inf[cls]),
+        .rsv_valid    (rsv_hit),
+        .rsv_amount   (credit.rsv_need.hdr),
+        .ret_valid    (ret_hit),
+        .ret_keep     (ret_keep),
+        .ret_amount   (ret_hdr),
+        .refund_valid (refund_hit),
+        .refund_amount(ledger.refund_hdr),
+        .infinite     (hdr_inf[cls]),
+        .avail        (hdr_avail[cls]),
+        .fc_error     (hdr_error[cls])
     );
 
     wk_tl_egress_field #(
         .WIDTH(DATA_CREDIT_W)
     ) u_data (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .link_down (link_down),
-        .clear     (ledger.clear),
-        .lim_valid (fc.lim_valid[cls]),
-        .lim_value (fc.lim_data[cls]),
-        .lim_inf   (fc.lim_data_inf[cls]),
-        .rsv_valid (rsv_hit),
-        .rsv_amount(credit.rsv_need.data),
-        .ret_valid (ret_hit),
-        .ret_keep  (ret_keep),
-        .ret_amount(ret_data),
-        .infinite  (data_inf[cls]),
-        .avail     (data_avail[cls]),
-        .fc_error  (data_error[cls])
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .link_down    (link_down),
+        .clear        (ledger.clear),
+        .lim_valid    (fc.lim_valid[cls]),
+        .lim_value    (fc.lim_data[cls]),
+        .lim_inf      (fc.lim_data_inf[cls]),
+        .rsv_valid    (rsv_hit),
+        .rsv_amount   (credit.rsv_need.data),
+        .ret_valid    (ret_hit),
+        .ret_keep     (ret_keep),
+        .ret_amount   (ret_data),
+        .refund_valid (refund_hit),
+        .refund_amount(ledger.refund_data),
+        .infinite     (data_inf[cls]),
+        .avail        (data_avail[cls]),
+        .fc_error     (data_error[cls])
     );
 
     // nothing is offered before the link is active

@@ -18,6 +18,9 @@ module wk_tl_egress_field #(
     input logic             ret_keep,
     input logic [WIDTH-1:0] ret_amount,
 
+    input logic             refund_valid,
+    input logic [WIDTH-1:0] refund_amount,
+
     output logic             infinite,
     output logic [WIDTH-1:0] avail,
     output logic             fc_error
@@ -48,6 +51,7 @@ module wk_tl_egress_field #(
   logic        [  WIDTH:0] ret_term;
   logic        [  WIDTH:0] gain_term;
   logic        [  WIDTH:0] increase_term;
+  logic        [  WIDTH:0] refund_term;
 
   // an update that would leave more than half the counter range outstanding is a
   // flow control protocol error and is ignored
@@ -61,6 +65,7 @@ module wk_tl_egress_field #(
   assign apply_increase = increase_valid_q && !(ret_valid && !ret_keep);
   assign increase_term = apply_increase ? {1'b0, increase_q} : '0;
   assign gain_term = (ret_valid && !ret_keep) ? {1'b0, ret_amount} : increase_term;
+  assign refund_term = refund_valid ? {1'b0, refund_amount} : '0;
 
   assign avail = (avail_q < 0) ? '0 : avail_q[WIDTH-1:0];
 
@@ -106,12 +111,14 @@ module wk_tl_egress_field #(
       reserved_q <= reserved_q + rsv_term - ret_term;
       avail_q    <= $signed(ret_term) - $signed(reserved_q) - $signed(rsv_term);
     end else if (clear) begin
+      consumed_q <= consumed_q - refund_term[WIDTH-1:0];
       reserved_q <= '0;
-      avail_q    <= avail_q + $signed(reserved_q) + $signed(increase_term);
+      avail_q    <= avail_q + $signed(reserved_q) + $signed(increase_term) + $signed(refund_term);
     end else begin
       reserved_q <= reserved_q + rsv_term - ret_term;
-      avail_q    <= avail_q - $signed(rsv_term) + $signed(gain_term);
-      if (ret_valid && ret_keep) consumed_q <= consumed_q + ret_amount;
+      avail_q <= avail_q - $signed(rsv_term) + $signed(gain_term) + $signed(refund_term);
+      consumed_q <= consumed_q + ((ret_valid && ret_keep) ? ret_amount : '0) -
+          refund_term[WIDTH-1:0];
     end
   end
 

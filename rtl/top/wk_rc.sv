@@ -154,6 +154,7 @@ module wk_rc
   wk_blk_cfg_if blk ();
   wk_mmio_if mmio ();
   wk_tag_if tag ();
+  wk_depart_if depart[NUM_PORTS] ();
   wk_tlp_if msi ();
   wk_contain_if contain ();
   wk_contain_if voq_contain[NUM_PORTS] ();
@@ -294,6 +295,7 @@ module wk_rc
         .sched      (sched[i]),
         .credit     (credit),
         .cell_out   (cell_in[i]),
+        .depart     (depart[i]),
         .credit_ret (credit_ret[i]),
         .contain    (voq_contain[i]),
         .discard    (discard[2*NUM_ROOT_PORTS+i]),
@@ -303,6 +305,11 @@ module wk_rc
         .route      (port_cfg),
         .stall_event(stall_event[i])
     );
+  end
+
+  // only input 8 carries host requests, so only it asks the tracker
+  for (genvar i = 0; i < NUM_ROOT_PORTS; i++) begin : g_no_depart
+    assign depart[i].live = 1'b1;
   end
 
   wk_sched u_sched (
@@ -431,6 +438,7 @@ module wk_rc
       .clk    (clk),
       .rst_n  (rst_n),
       .tag    (tag),
+      .depart (depart[HOST_PORT]),
       .blk    (blk),
       .contain(tracker_contain),
       .err    (tracker_err),
@@ -519,12 +527,26 @@ module wk_rc
     end
   end
 
+  // requests dropped by the bridge, and killed requests dropped at the root port outputs
+  logic [HOST_DISCARD_W-1:0] host_discards;
+  logic [NUM_ROOT_PORTS-1:0] killed;
+
+  for (genvar j = 0; j < NUM_ROOT_PORTS; j++) begin : g_killed
+    assign killed[j] = discard[2*NUM_ROOT_PORTS+NUM_PORTS+j].valid &&
+        discard[2*NUM_ROOT_PORTS+NUM_PORTS+j].port == PORT_W'(HOST_PORT);
+  end
+
+  always_comb begin
+    host_discards = HOST_DISCARD_W'(host_contain.discard_pulse[HOST_PORT]);
+    for (int j = 0; j < NUM_ROOT_PORTS; j++) host_discards += HOST_DISCARD_W'(killed[j]);
+  end
+
   assign blk_stat.timeslot = sched[0].phase == PHASE_W'(CELL_BEATS - 1);
   assign blk_stat.grants = SCHED_GRANT_W'(grant_count);
   assign blk_stat.weight_sum = slot_weight;
   assign blk_stat.revoked = SCHED_GRANT_W'(match_count - grant_count);
   assign blk_stat.claims = claims;
-  assign blk_stat.host_discard = host_contain.discard_pulse[HOST_PORT];
+  assign blk_stat.host_discard = host_discards;
   assign blk_stat.host_timeout = tag.end_valid && tag.end_ready && tag.end_timeout;
   assign blk_stat.host_write_error = m_axi_bvalid && m_axi_bready && m_axi_bresp != 2'b00;
   assign blk_stat.host_uncorr = port_err[HOST_PORT].event_pulse[ERR_UNCORR_INTERNAL];
