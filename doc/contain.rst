@@ -335,10 +335,10 @@ and 128 words that follow the scrub port protocol of `Primitives
    * - ``same_ram_events``
      - A scrub ack with a corrected word and a functional read error of the
        same memory in one cycle
-     - Known failure
+     - Passes
    * - ``functional_address``
      - ECC_LAST of a functional read holds its word address
-     - Known failure
+     - Passes
 
 Timing
 ------

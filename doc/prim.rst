@@ -224,6 +224,10 @@ data bits as 24. Lane k occupies stored bits 72k and up.
      - 1
      - out
      - With ``rvalid``, some lane of the word had an uncorrectable error
+   * - ``rd_addr``
+     - ADDR_W
+     - out
+     - With ``rvalid``, the address of the word read
    * - ``scrub_req``
      - 1
      - in

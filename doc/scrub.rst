@@ -46,8 +46,8 @@ sit on a memory's timing path.
      - Adds every event of the cycle
    * - ECC_LAST
      - The lowest-numbered memory with an event in the cycle
-     - Overwritten by each new event. The address field is valid only for an
-       event found by scrub
+     - Overwritten by each new event, with the word address of the scrubbed or
+       functionally read word
    * - UPSET_STATUS
      - Every TMR group of every source
      - One sticky bit per group, cleared by writing one

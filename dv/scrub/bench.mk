@@ -4,8 +4,6 @@ scrub_F := dv/scrub/scrub.f
 scrub_TESTS := pacing pass_count ecc_count ecc_last upset_log reset_mid same_ram_events \
   functional_address
 scrub_SEED := 1
-# wk_scrub_if carries no address for functional reads, so ECC_LAST cannot name the word read
-scrub_KNOWN_FAIL := functional_address
 # UNUSEDSIGNAL, UNUSEDPARAM: the bench reads a few fields of the shared packages and interfaces
 # BLKSEQ: the stand-in memories and the monitor use blocking assignments at the clock edge
 # WIDTHEXPAND, WIDTHTRUNC: the check helpers take fields of any width as 64-bit values

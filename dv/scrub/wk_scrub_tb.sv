@@ -87,21 +87,23 @@ module wk_scrub_tb;
   end
 
   // stand-in memories
-  int                  busy_percent;
-  logic [NUM_RAMS-1:0] busy;
-  logic [NUM_RAMS-1:0] read_sbe;
-  logic [NUM_RAMS-1:0] read_dbe;
+  int                       busy_percent;
+  logic [NUM_RAMS-1:0]      busy;
+  logic [NUM_RAMS-1:0]      read_sbe;
+  logic [NUM_RAMS-1:0]      read_dbe;
+  logic [NUM_RAMS-1:0][8:0] read_addr;
 
   for (genvar r = 0; r < NUM_RAMS; r++) begin : g_ram
     wk_scrub_tb_ram #(
         .WORDS(RAM_WORDS[r])
     ) u_ram (
-        .clk     (clk),
-        .rst_n   (rst_n),
-        .port    (ram[r]),
-        .busy    (busy[r]),
-        .read_sbe(read_sbe[r]),
-        .read_dbe(read_dbe[r])
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .port     (ram[r]),
+        .busy     (busy[r]),
+        .read_sbe (read_sbe[r]),
+        .read_dbe (read_dbe[r]),
+        .read_addr(read_addr[r])
     );
   end
 
@@ -224,6 +226,7 @@ module wk_scrub_tb;
     busy_percent = 0;
     read_sbe = '0;
     read_dbe = '0;
+    read_addr = '0;
     blk.scrub_enable = 1'b1;
     blk.prescale = '0;
     blk.cpl_timeout = '0;

@@ -7,9 +7,10 @@ module wk_scrub_tb_ram #(
     wk_scrub_if.ram port,
 
     // functional traffic and its error reports, driven by the testbench
-    input logic busy,
-    input logic read_sbe,
-    input logic read_dbe
+    input logic       busy,
+    input logic       read_sbe,
+    input logic       read_dbe,
+    input logic [8:0] read_addr
 );
 
   typedef enum {
@@ -74,11 +75,13 @@ module wk_scrub_tb_ram #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      port.rd_sbe <= 1'b0;
-      port.rd_dbe <= 1'b0;
+      port.rd_sbe  <= 1'b0;
+      port.rd_dbe  <= 1'b0;
+      port.rd_addr <= '0;
     end else begin
-      port.rd_sbe <= read_sbe;
-      port.rd_dbe <= read_dbe;
+      port.rd_sbe  <= read_sbe;
+      port.rd_dbe  <= read_dbe;
+      port.rd_addr <= read_addr;
     end
   end
 

@@ -330,6 +330,7 @@ task automatic test_functional_address();
   for (int round = 0; round < 4; round++) begin
     int r = round % NUM_RAMS;
     int address = $urandom_range(1, RAM_WORDS[r] - 1);
+    read_addr[r] = 9'(address);
     pulse_reads(NUM_RAMS'(1) << r, '0);
     wait_cycles(2);
     last_events.delete();

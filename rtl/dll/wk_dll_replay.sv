@@ -321,6 +321,7 @@ module wk_dll_replay
   logic                   ram_rvalid;
   logic [     WORD_W-1:0] ram_rdata;
   logic                   ram_sbe;
+  logic [WORD_ADDR_W-1:0] ram_read_addr;
   logic                   ram_dbe;
 
   assign wr_ready = init_done && !issue && !link_reset;
@@ -358,6 +359,7 @@ module wk_dll_replay
       .rdata     (ram_rdata),
       .rd_sbe    (ram_sbe),
       .rd_dbe    (ram_dbe),
+      .rd_addr   (ram_read_addr),
       .scrub_req (scrub.req),
       .scrub_ack (scrub.ack),
       .scrub_addr(scrub.addr[WORD_ADDR_W-1:0]),
@@ -368,6 +370,7 @@ module wk_dll_replay
   assign scrub.addr[scrub.ADDR_W-1:WORD_ADDR_W] = '0;
   assign scrub.rd_sbe = ram_sbe;
   assign scrub.rd_dbe = ram_dbe;
+  assign scrub.rd_addr = scrub.ADDR_W'(ram_read_addr);
 
   // read pipe alongside the ram latency
   always_ff @(posedge clk) begin

@@ -173,6 +173,7 @@ module wk_host_rdbuf
       .rdata     (ram_rdata),
       .rd_sbe    (ram_sbe),
       .rd_dbe    (ram_dbe),
+      .rd_addr   (scrub.rd_addr),
       .scrub_req (scrub.req && !init_q),
       .scrub_ack (scrub.ack),
       .scrub_addr(scrub.addr),

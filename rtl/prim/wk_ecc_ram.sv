@@ -17,6 +17,7 @@ module wk_ecc_ram
     output logic [DATA_W-1:0] rdata,
     output logic              rd_sbe,
     output logic              rd_dbe,
+    output logic [ADDR_W-1:0] rd_addr,
 
     // scrub port
     input  logic              scrub_req,
@@ -64,6 +65,7 @@ module wk_ecc_ram
   logic            [       LANES-1:0] lane_sbe;
   logic            [       LANES-1:0] lane_dbe;
   logic            [READ_LATENCY-1:0] read_pipe_q;
+  logic            [      ADDR_W-1:0] read_addr_q;
 
   // port arbitration
   assign ram_en     = rst_n && (req || scrub_read || scrub_write);
@@ -128,6 +130,12 @@ module wk_ecc_ram
 
   always_ff @(posedge clk) begin
     if (read_pipe_q[0]) rdata <= read_data;
+  end
+
+  // address of the word whose flags are presented, for the error log
+  always_ff @(posedge clk) begin
+    if (req && !we) read_addr_q <= addr;
+    if (read_pipe_q[0]) rd_addr <= read_addr_q;
   end
 
   assign rvalid      = read_pipe_q[READ_LATENCY-1];

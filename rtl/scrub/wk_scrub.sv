@@ -50,6 +50,7 @@ module wk_scrub
   logic [        NUM_RAMS-1:0]                    read_dbe_q;
   logic [        NUM_RAMS-1:0]                    scrub_found_q;
   logic [        NUM_RAMS-1:0][       ADDR_W-1:0] addr_q;
+  logic [        NUM_RAMS-1:0][       ADDR_W-1:0] read_addr_q;
   logic [      NUM_GROUPS-1:0][GROUP_COUNT_W-1:0] sbe_group_q;
   logic [      NUM_GROUPS-1:0][GROUP_COUNT_W-1:0] dbe_group_q;
   logic [      NUM_GROUPS-1:0][GROUP_COUNT_W-1:0] sbe_group;
@@ -93,12 +94,14 @@ module wk_scrub
         read_sbe_q[r] <= 1'b0;
         read_dbe_q[r] <= 1'b0;
         addr_q[r] <= '0;
+        read_addr_q[r] <= '0;
       end else begin
         scrub_sbe_q[r] <= ram[r].ack && ram[r].sbe;
         scrub_dbe_q[r] <= ram[r].ack && ram[r].dbe;
         read_sbe_q[r] <= ram[r].rd_sbe;
         read_dbe_q[r] <= ram[r].rd_dbe;
         addr_q[r] <= ack_addr[r];
+        read_addr_q[r] <= ram[r].rd_addr;
       end
     end
   end
@@ -191,7 +194,8 @@ module wk_scrub
     end else begin
       ecc_record_valid_q <= ecc_hit;
       ecc_record_q <= '0;
-      ecc_record_q[ADDR_W-1:0] <= scrub_found_q[ecc_index] ? addr_q[ecc_index] : '0;
+      ecc_record_q[ADDR_W-1:0] <= scrub_found_q[ecc_index] ? addr_q[ecc_index] :
+          read_addr_q[ecc_index];
       ecc_record_q[15:12] <= RAM_MEM[ecc_index];
       ecc_record_q[19:16] <= RAM_PORT[ecc_index];
       ecc_record_q[LAST_UNCORRECTABLE] <= scrub_found_q[ecc_index] ? scrub_dbe_q[ecc_index] :

@@ -251,6 +251,8 @@ module wk_reasm
   logic      [   2*BEAT_W-1:0] rdata0;
   logic      [   2*BEAT_W-1:0] rdata1;
   logic                        sbe0;
+  logic      [POOL_CELL_W-1:0] read_addr0;
+  logic      [POOL_CELL_W-1:0] read_addr1;
   logic                        sbe1;
   logic                        dbe0;
   logic                        dbe1;
@@ -339,6 +341,7 @@ module wk_reasm
       .rdata     (rdata0),
       .rd_sbe    (sbe0),
       .rd_dbe    (dbe0),
+      .rd_addr   (read_addr0),
       .scrub_req (scrub[0].req),
       .scrub_ack (scrub[0].ack),
       .scrub_addr(scrub_addr0),
@@ -360,6 +363,7 @@ module wk_reasm
       .rdata     (rdata1),
       .rd_sbe    (sbe1),
       .rd_dbe    (dbe1),
+      .rd_addr   (read_addr1),
       .scrub_req (scrub[1].req),
       .scrub_ack (scrub[1].ack),
       .scrub_addr(scrub_addr1),
@@ -373,6 +377,8 @@ module wk_reasm
   assign scrub[0].rd_dbe = dbe0;
   assign scrub[1].rd_sbe = sbe1;
   assign scrub[1].rd_dbe = dbe1;
+  assign scrub[0].rd_addr = SCRUB_ADDR_W'(read_addr0);
+  assign scrub[1].rd_addr = SCRUB_ADDR_W'(read_addr1);
 
   // pool space, one cell taken by every grant and given back as cells are freed
   logic [CELLS_W-1:0] available_q;

@@ -473,6 +473,7 @@ module wk_voq
     assign flush_read_back[b] = bank_rvalid[b] && walker_pipe_q[b][1];
 
     logic [VOQ_CELL_W-1:0] scrub_addr;
+    logic [VOQ_CELL_W-1:0] bank_read_addr;
 
     wk_ecc_ram #(
         .WORDS (VOQ_CELLS),
@@ -488,6 +489,7 @@ module wk_voq
         .rdata     (bank_rdata[b]),
         .rd_sbe    (bank_sbe[b]),
         .rd_dbe    (bank_dbe[b]),
+        .rd_addr   (bank_read_addr),
         .scrub_req (scrub[b].req),
         .scrub_ack (scrub[b].ack),
         .scrub_addr(scrub_addr),
@@ -498,6 +500,7 @@ module wk_voq
     assign scrub[b].addr = scrub_addr;
     assign scrub[b].rd_sbe = bank_rvalid[b] && bank_sbe[b];
     assign scrub[b].rd_dbe = bank_rvalid[b] && bank_dbe[b];
+    assign scrub[b].rd_addr = bank_read_addr;
   end
 
   // completion boundary of each egress, 128 bytes at output 8 where nothing is cut

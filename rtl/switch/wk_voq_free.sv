@@ -51,6 +51,7 @@ module wk_voq_free
   logic                                   ram_rvalid;
   logic [FREE_WORD_W-1:0]                 ram_rdata;
   logic                                   ram_rd_sbe;
+  logic [WORD_ADDR_W-1:0]                 ram_rd_addr;
   logic                                   ram_rd_dbe;
   logic [WORD_ADDR_W-1:0]                 scrub_addr;
 
@@ -141,6 +142,7 @@ module wk_voq_free
       .rdata     (ram_rdata),
       .rd_sbe    (ram_rd_sbe),
       .rd_dbe    (ram_rd_dbe),
+      .rd_addr   (ram_rd_addr),
       .scrub_req (scrub.req),
       .scrub_ack (scrub.ack),
       .scrub_addr(scrub_addr),
@@ -148,8 +150,9 @@ module wk_voq_free
       .scrub_dbe (scrub.dbe)
   );
 
-  assign scrub.addr   = VOQ_CELL_W'(scrub_addr);
+  assign scrub.addr = VOQ_CELL_W'(scrub_addr);
   assign scrub.rd_sbe = ram_rvalid && ram_rd_sbe;
   assign scrub.rd_dbe = ram_rvalid && ram_rd_dbe;
+  assign scrub.rd_addr = VOQ_CELL_W'(ram_rd_addr);
 
 endmodule

@@ -125,6 +125,8 @@ module wk_voq_head
   logic                                       desc_ram_sbe;
   logic                                       desc_ram_dbe;
   logic      [VOQ_CELL_W-1:0]                 link_scrub_addr;
+  logic      [VOQ_CELL_W-1:0]                 link_read_word;
+  logic      [VOQ_CELL_W-1:0]                 desc_read_word;
   logic      [VOQ_CELL_W-1:0]                 desc_scrub_addr;
 
   // arbitration results
@@ -410,6 +412,7 @@ module wk_voq_head
       .rdata     (link_ram_rdata),
       .rd_sbe    (link_ram_sbe),
       .rd_dbe    (link_ram_dbe),
+      .rd_addr   (link_read_word),
       .scrub_req (scrub_link.req),
       .scrub_ack (scrub_link.ack),
       .scrub_addr(link_scrub_addr),
@@ -417,9 +420,10 @@ module wk_voq_head
       .scrub_dbe (scrub_link.dbe)
   );
 
-  assign scrub_link.addr   = link_scrub_addr;
+  assign scrub_link.addr = link_scrub_addr;
   assign scrub_link.rd_sbe = link_ram_rvalid && link_ram_sbe;
   assign scrub_link.rd_dbe = link_ram_rvalid && link_ram_dbe;
+  assign scrub_link.rd_addr = link_read_word;
 
   wk_ecc_ram #(
       .WORDS (VOQ_CELLS),
@@ -435,6 +439,7 @@ module wk_voq_head
       .rdata     (desc_ram_rdata),
       .rd_sbe    (desc_ram_sbe),
       .rd_dbe    (desc_ram_dbe),
+      .rd_addr   (desc_read_word),
       .scrub_req (scrub_desc.req),
       .scrub_ack (scrub_desc.ack),
       .scrub_addr(desc_scrub_addr),
@@ -442,8 +447,9 @@ module wk_voq_head
       .scrub_dbe (scrub_desc.dbe)
   );
 
-  assign scrub_desc.addr   = desc_scrub_addr;
+  assign scrub_desc.addr = desc_scrub_addr;
   assign scrub_desc.rd_sbe = desc_ram_rvalid && desc_ram_sbe;
   assign scrub_desc.rd_dbe = desc_ram_rvalid && desc_ram_dbe;
+  assign scrub_desc.rd_addr = desc_read_word;
 
 endmodule
