@@ -222,6 +222,91 @@ added, so a report takes three cycles to reach the register. Counters
 saturate at FFFF_FFFFh. ``wk_contain_if.discard_pulse`` carries neither the
 port nor the class of a discard, so the unit does not use it.
 
+Peer request table
+------------------
+
+``wk_peer_table`` keeps the non-posted requests that root-port inputs have
+forwarded to one root port, so that containment can answer those already sent
+on the link. It has 32 entries in flops. An entry holds the unsupported request
+completion of its request, built when the request arrives with the rules of
+the flush conversion (status UR, completer ID of root port p, TC and
+attributes, requester ID, tag, byte count and lower address), the input the
+request came from and the tick count at its arrival. Host requests are never
+entered, because the completion tracker answers them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - Port
+     - Direction
+     - Use
+   * - ``enter_valid``, ``enter_hdr``, ``enter_src``
+     - in
+     - First beat of a peer request arriving at output p and its input. The
+       entry is valid from the next cycle
+   * - ``leave_valid``, ``leave_hdr``
+     - in
+     - First beat of a completion leaving input p across the crossbar
+   * - ``rsv_valid``, ``rsv_count``, ``ret_valid``, ``ret_count``,
+       ``rsv_clear``
+     - in
+     - Entries reserved at revalidation with the header credits of the
+       requests of a unit, returned when the unit completes or is dropped, and
+       all returned at once
+   * - ``free``
+     - out
+     - 32 less the entries in use and the entries reserved, at least 0,
+       registered
+   * - ``tick``, ``age_limit``
+     - in
+     - Ticks of the completion tracker's time base, and the age limit in ticks
+       (0 turns ageing off)
+   * - ``aged_valid``, ``aged_requester``, ``aged_tag``
+     - out
+     - An entry freed by ageing, one cycle after it was freed
+   * - ``answer``, ``answer_done``
+     - in, out
+     - Answer every entry while ``answer`` is held. ``answer_done`` rises when
+       the last entry has been offered and falls with ``answer``
+   * - ``cpl_out``
+     - ``wk_tlp_if.src``
+     - One-beat UR completions of 12 bytes, with ``meta.dest`` set to the
+       input the request came from and class CPL
+   * - ``overflow``
+     - out
+     - A request arrived with every entry in use, which reservation prevents
+
+A completion frees the entry with its requester ID and tag when it is final:
+its status is not SC, it carries no data, or its payload bytes (length in
+dwords times 4, less bits 1:0 of its lower address) reach its byte count. The
+completion is registered and matched against every entry in the next cycle, so
+the entry is free two cycles after the completion leaves. A completion that
+matches no entry changes nothing.
+
+A sweep visits one entry per cycle. An entry whose age in ticks has reached
+``age_limit`` is freed when visited and reported on ``aged_*``, unless a
+completion frees it in the same cycle. An entry is therefore freed within 32
+cycles of reaching its limit. Ageing stops while ``answer`` is held. The limit
+must be set above the requesters' completion timeout.
+
+While ``answer`` is held the table offers its entries in index order on
+``cpl_out``, one per accepted beat, and frees each one as it is taken. An
+entry that a completion frees before it is offered is skipped.
+
+An entry reserved and then written is counted twice until its unit completes,
+which only lowers ``free``. Because every request from a root-port input is
+reserved before it crosses, ``free`` never lets the entries in use exceed 32.
+
+The block does not yet instantiate the table. The connections it is built
+for are: entries from the first beats of non-posted requests from inputs 0 to
+7 at the arrival stage of output p, leaves from the completion start beats at
+input p's crossbar send, reservations and returns from the egress credit
+ledger for inputs 0 to 7, the non-posted header credit offered by output p
+taken as the smaller of the partner's and ``free``, and the answers entering
+input p after its reinitialization as a step of the containment and port
+reset sequences.
+
 Reset
 -----
 
@@ -294,6 +379,41 @@ contained and flushing ports blocked, and the state after reset.
 ``make test-contain`` runs these tests. Saturation of the discard counters is
 not reached in this bench. It uses the same counter as the block registers,
 whose saturation the ``cfg`` bench checks.
+
+Peer table bench
+~~~~~~~~~~~~~~~~
+
+The testbench in ``dv/peer_table`` drives the table as revalidation,
+reassembly and the send side of input p would: it reserves entries for a unit
+of one to four requests when ``free`` allows, enters the requests and returns
+the reservation. A model written from this section
+(``dv/peer_table/wk_peer_table_model_pkg.sv``) keeps the entries and the
+reservations, predicts ``free`` every cycle, checks each aged entry against its
+age and the sweep bound, and builds the expected UR completion of each request
+from the PCI Express Base Specification independently of the RTL. The bound
+checker ``wk_peer_table_chk`` asserts that the table never overflows and that
+answers appear only while asked for.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Checks
+   * - ``fill``
+     - Eight reserved units of four fill the table to 32 with ``free`` at 0,
+       then final completions free every entry
+   * - ``age``
+     - Entries older than the limit leave without a completion within one
+       sweep, none earlier, and a limit of 0 keeps them
+   * - ``answer``
+     - Every entry answered once with its UR completion and input, with
+       back-pressure and completions freeing entries before the answers
+   * - ``random``
+     - 300 units with completions of every kind, non-final completions,
+       completions for no entry, ageing and reservation clears
+   * - ``reset``
+     - Reset with entries held, then a request in the first cycle after it
 
 Scrubber bench
 ~~~~~~~~~~~~~~

@@ -70,6 +70,11 @@ Benches
      - ``wk_cpl_tracker``
      - Tag and timeout model
      - Exists
+   * - peer_table
+     - ``wk_peer_table``
+     - Entry and reservation model, UR completions from the Base
+       Specification
+     - Exists
    * - cfg
      - ``wk_cfg``
      - Register tables of the specification
@@ -955,5 +960,6 @@ issues of the README. Three tests of this plan wait for features that are not
 built. Two-cell grants are missing, so ``link_util_mixed`` is expected to miss
 the 95% target, and its measured figure will be recorded here when it runs.
 Splitting at the VOQ head is missing, so ``head_split`` is a known failure of
-the voq bench. The forwarded-request table is missing, so
-``contain_peer_table`` cannot pass until it is built.
+the voq bench. The forwarded-request table is built and has a bench of its
+own, but the block does not instantiate it yet, so ``contain_peer_table``
+cannot pass.

@@ -1,0 +1,11 @@
+BENCHES += peer_table
+peer_table_TOP := wk_peer_table_tb
+peer_table_F := dv/peer_table/peer_table.f
+peer_table_TESTS := fill age answer random reset
+peer_table_SEED := 1
+# UNUSEDSIGNAL, UNUSEDPARAM: the bench reads a few fields of the shared packages and interfaces
+# BLKSEQ: the drivers and the model use blocking assignments at the clock edge
+# WIDTHEXPAND, WIDTHTRUNC: the model works in ints
+# DECLFILENAME: the model class lives in its package file
+peer_table_VFLAGS := -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM -Wno-BLKSEQ -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC \
+  -Wno-DECLFILENAME

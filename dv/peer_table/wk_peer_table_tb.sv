@@ -1,0 +1,484 @@
+module wk_peer_table_tb;
+  import wk_pkg::*;
+  import wk_peer_table_model_pkg::*;
+
+  localparam int PORT = 5;
+  localparam int COUNT_W = $clog2(ENTRIES + 1);
+  localparam longint WATCHDOG_CYCLES = 2_000_000;
+
+  // an aged entry is found by the sweep within one pass of the table
+  localparam int AGE_SLACK = ENTRIES + 2;
+
+  logic                 clk;
+  logic                 rst_n;
+  longint               cycle;
+  longint               ticks;
+  int                   errors;
+  string                test_name;
+
+  logic                 enter_valid;
+  logic   [ BEAT_W-1:0] enter_hdr;
+  logic   [ PORT_W-1:0] enter_src;
+  logic                 leave_valid;
+  logic   [ BEAT_W-1:0] leave_hdr;
+  logic                 rsv_valid;
+  logic   [COUNT_W-1:0] rsv_count;
+  logic                 ret_valid;
+  logic   [COUNT_W-1:0] ret_count;
+  logic                 rsv_clear;
+  logic   [COUNT_W-1:0] free;
+  logic                 tick;
+  logic   [       23:0] age_limit;
+  logic                 aged_valid;
+  logic   [       15:0] aged_requester;
+  logic   [        7:0] aged_tag;
+  logic                 answer;
+  logic                 answer_done;
+  logic                 overflow;
+  int                   ready_percent;
+
+  wk_tlp_if cpl_out ();
+
+  wk_peer_table #(
+      .PORT(PORT)
+  ) dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .enter_valid   (enter_valid),
+      .enter_hdr     (enter_hdr),
+      .enter_src     (enter_src),
+      .leave_valid   (leave_valid),
+      .leave_hdr     (leave_hdr),
+      .rsv_valid     (rsv_valid),
+      .rsv_count     (rsv_count),
+      .ret_valid     (ret_valid),
+      .ret_count     (ret_count),
+      .rsv_clear     (rsv_clear),
+      .free          (free),
+      .tick          (tick),
+      .age_limit     (age_limit),
+      .aged_valid    (aged_valid),
+      .aged_requester(aged_requester),
+      .aged_tag      (aged_tag),
+      .answer        (answer),
+      .answer_done   (answer_done),
+      .cpl_out       (cpl_out),
+      .overflow      (overflow)
+  );
+
+  bind wk_peer_table wk_peer_table_chk #(
+      .ENTRIES(ENTRIES)
+  ) u_chk (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .enter_valid(enter_valid),
+      .overflow   (overflow),
+      .free       (free),
+      .answer     (answer),
+      .answer_done(answer_done),
+      .cpl_valid  (cpl_out.valid),
+      .cpl_ready  (cpl_out.ready)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #2 clk = !clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog expired in %s", test_name);
+  end
+
+  task automatic fail(string message);
+    errors++;
+    $display("ERROR %0d: %s", cycle, message);
+    if (errors > 20) $fatal(1, "too many errors");
+  endtask
+
+  peer_model model;
+  request_t enter_request;
+
+  // stimulus queued for the next falling edge, one of each kind per cycle
+  request_t enter_queue[$];
+  logic [BEAT_W-1:0] leave_queue[$];
+  int rsv_queue[$];
+  int ret_queue[$];
+  int tick_every;
+
+  always @(negedge clk) begin
+    #1;
+    enter_valid = 1'b0;
+    leave_valid = 1'b0;
+    rsv_valid = 1'b0;
+    ret_valid = 1'b0;
+    tick = tick_every > 0 && cycle % tick_every == 0;
+    cpl_out.ready = $urandom_range(99) < ready_percent;
+    if (rst_n && enter_queue.size() > 0) begin
+      automatic request_t request = enter_queue.pop_front();
+      enter_request = request;
+      enter_valid = 1'b1;
+      enter_hdr = request_beat(request);
+      enter_src = PORT_W'(request.src);
+    end
+    if (rst_n && leave_queue.size() > 0) begin
+      leave_valid = 1'b1;
+      leave_hdr   = leave_queue.pop_front();
+    end
+    if (rst_n && rsv_queue.size() > 0) begin
+      rsv_valid = 1'b1;
+      rsv_count = COUNT_W'(rsv_queue.pop_front());
+    end
+    if (rst_n && ret_queue.size() > 0) begin
+      ret_valid = 1'b1;
+      ret_count = COUNT_W'(ret_queue.pop_front());
+    end
+  end
+
+  // model, updated at the edge in the order the specification gives
+  typedef struct {
+    longint at;
+    int     requester;
+    int     tag;
+  } pending_leave_t;
+
+  pending_leave_t leaving[$];
+  int used_due[longint];
+  int reserved_due[longint];
+  longint ticks_prev;
+
+  function automatic bit final_completion(logic [BEAT_W-1:0] beat);
+    int status = int'(beat[55:53]);
+    int dwords = int'({beat[17:16], beat[31:24]});
+    int count = int'({beat[51:48], beat[63:56]});
+    int lower = int'(beat[94:88]);
+    if (count == 0) count = 4096;
+    if (beat[7:5] != FMT_3DW_DATA || status != int'(CPL_SC)) return 1;
+    if (dwords == 0) dwords = 1024;
+    return 4 * dwords - lower % 4 >= count;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      model = new();
+      leaving.delete();
+      used_due.delete();
+      reserved_due.delete();
+      ticks = 0;
+      ticks_prev = 0;
+    end else begin
+      // a completion takes its entry in the cycle after it leaves
+      while (leaving.size() > 0 && leaving[0].at + 1 <= cycle) begin
+        int index;
+        automatic pending_leave_t done = leaving.pop_front();
+        index = model.find(done.requester, done.tag);
+        if (index >= 0) begin
+          model.entries.delete(index);
+          model.finals++;
+        end
+      end
+
+      if (overflow) fail("request entered with the table full");
+
+      // an aged entry left the table in the cycle expected_answers its report
+      if (aged_valid) begin
+        automatic int index = model.find(int'(aged_requester), int'(aged_tag));
+        if (index < 0) begin
+          fail($sformatf("aged entry %h/%h not in the table", aged_requester, aged_tag));
+        end else begin
+          if (ticks_prev - model.entries[index].stamp < longint'(age_limit)) begin
+            fail($sformatf(
+                 "entry %h/%h aged after %0d ticks, limit %0d",
+                 aged_requester,
+                 aged_tag,
+                 ticks_prev - model.entries[index].stamp,
+                 age_limit
+                 ));
+          end
+          model.entries.delete(index);
+          model.aged++;
+          if (used_due.exists(cycle)) used_due[cycle]--;
+        end
+      end
+      if (age_limit != 0 && !answer) begin
+        foreach (model.entries[k]) begin
+          if (ticks - model.entries[k].stamp >= longint'(age_limit)) begin
+            if (model.entries[k].due == 0) model.entries[k].due = cycle;
+            if (cycle - model.entries[k].due > AGE_SLACK) begin
+              fail($sformatf(
+                   "entry %h/%h not aged %0d cycles after its limit",
+                   model.entries[k].request.requester,
+                   model.entries[k].request.tag,
+                   cycle - model.entries[k].due
+                   ));
+              model.entries[k].due = cycle;
+            end
+          end
+        end
+      end
+
+      // free shows the counts of the cycle expected_answers
+      if (used_due.exists(cycle)) begin
+        automatic int left = ENTRIES - used_due[cycle] - reserved_due[cycle];
+        if (left < 0) left = 0;
+        if (int'(free) != left) begin
+          fail($sformatf(
+               "free %0d, expected %0d (%0d used, %0d reserved)",
+               free,
+               left,
+               used_due[cycle],
+               reserved_due[cycle]
+               ));
+        end
+        used_due.delete(cycle);
+        reserved_due.delete(cycle);
+      end
+
+      if (cpl_out.valid && cpl_out.ready) begin
+        automatic logic [BEAT_W-1:0] beat = cpl_out.data;
+        automatic int index = model.find(int'({beat[71:64], beat[79:72]}), int'(beat[87:80]));
+        if (!cpl_out.sop || !cpl_out.eop || cpl_out.nbytes != NBYTES_W'(12) ||
+            cpl_out.meta.cls != CLS_CPL) begin
+          fail("answer is not a one-beat completion of 12 bytes");
+        end
+        if (index < 0) begin
+          fail($sformatf("answer for %h/%h, which has no entry", beat[79:64], beat[87:80]));
+        end else begin
+          automatic logic [BEAT_W-1:0] want = ur_beat(model.entries[index].request, PORT);
+          if (beat[95:0] !== want[95:0]) begin
+            fail($sformatf("answer %h, expected %h", beat[95:0], want[95:0]));
+          end
+          if (int'(cpl_out.meta.dest) != model.entries[index].request.src) begin
+            fail($sformatf(
+                 "answer routed to %0d, requester behind %0d",
+                 cpl_out.meta.dest,
+                 model.entries[index].request.src
+                 ));
+          end
+          model.entries.delete(index);
+          model.answered++;
+        end
+      end
+
+      if (leave_valid && final_completion(leave_hdr)) begin
+        leaving.push_back('{cycle, int'({leave_hdr[71:64], leave_hdr[79:72]}),
+                          int'(leave_hdr[87:80])});
+      end
+      if (enter_valid) begin
+        if (model.used() >= ENTRIES) fail("bench entered more requests than entries");
+        model.entries.push_back('{request: enter_request, stamp: ticks, entered: cycle, due: 0
+                                });
+      end
+      if (rsv_valid) model.reserved += int'(rsv_count);
+      if (ret_valid) model.reserved -= int'(ret_count);
+      if (rsv_clear) model.reserved = 0;
+      ticks_prev = ticks;
+      if (tick) ticks++;
+      used_due[cycle+1] = model.used();
+      reserved_due[cycle+1] = model.reserved;
+    end
+  end
+
+  int next_tag;
+
+  function automatic request_t random_request(int src);
+    request_t r;
+    int kind = $urandom_range(2);
+    r.mem_read = kind == 0;
+    r.write = kind == 2;
+    r.four_dw = r.mem_read && $urandom_range(3) == 0;
+    r.length = r.mem_read ? $urandom_range(0, 1023) : 1;
+    r.first_be = $urandom_range(15);
+    r.last_be = (r.length == 1) ? 0 : $urandom_range(1, 15);
+    r.address = {$urandom, $urandom};
+    if (!r.four_dw) r.address = r.address & 64'hFFFF_FFFF;
+    r.tc   = $urandom_range(7);
+    r.attr = $urandom_range(7);
+    r.src  = src;
+    do begin
+      r.requester = $urandom_range(16'hFFFF);
+      r.tag = $urandom_range(255);
+    end while (model.has_key(
+        r.requester, r.tag
+    ) || pending_key(
+        r.requester, r.tag
+    ));
+    return r;
+  endfunction
+
+  // requests queued but not yet entered
+  request_t queued[$];
+
+  function automatic bit pending_key(int requester, int tag);
+    foreach (queued[k]) if (queued[k].requester == requester && queued[k].tag == tag) return 1;
+    return 0;
+  endfunction
+
+  // a unit of up to four requests: reserve, enter and return, as revalidation and reassembly do
+  task automatic send_unit(int count);
+    request_t batch[$];
+    while (int'(free) < count) @(negedge clk);
+    rsv_queue.push_back(count);
+    @(negedge clk);
+    for (int k = 0; k < count; k++) begin
+      request_t r = random_request($urandom_range(NUM_ROOT_PORTS - 1));
+      queued.push_back(r);
+      batch.push_back(r);
+    end
+    foreach (batch[k]) begin
+      enter_queue.push_back(batch[k]);
+      @(negedge clk);
+      void'(queued.pop_front());
+    end
+    ret_queue.push_back(count);
+    @(negedge clk);
+  endtask
+
+  task automatic complete_some(int percent);
+    foreach (model.entries[k]) begin
+      request_t r = model.entries[k].request;
+      if ($urandom_range(99) < percent) begin
+        case ($urandom_range(
+            3
+        ))
+          0: leave_queue.push_back(cpl_beat(r.requester, r.tag, int'(CPL_UR), 0, 4, 0));
+          1: leave_queue.push_back(cpl_beat(r.requester, r.tag, int'(CPL_SC), 0, 4, 0));
+          // the last bytes of a read
+          2: leave_queue.push_back(cpl_beat(r.requester, r.tag, int'(CPL_SC), 4, 16, 0));
+          // a completion that leaves bytes to come frees nothing
+          default: leave_queue.push_back(cpl_beat(r.requester, r.tag, int'(CPL_SC), 2, 64, 0));
+        endcase
+      end
+    end
+    // a completion for no entry
+    leave_queue.push_back(cpl_beat(16'hBEEF, 7, int'(CPL_SC), 0, 4, 0));
+  endtask
+
+  task automatic reset_dut();
+    @(negedge clk);
+    rst_n = 1'b0;
+    enter_queue.delete();
+    leave_queue.delete();
+    rsv_queue.delete();
+    ret_queue.delete();
+    queued.delete();
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  task automatic drain_answers();
+    int expected_answers = model.used();
+    answer = 1'b1;
+    while (!answer_done) @(negedge clk);
+    @(negedge clk);
+    answer = 1'b0;
+    @(negedge clk);
+    if (model.used() != 0) fail($sformatf("%0d entries left after the answers", model.used()));
+    $display("%0d entries answered", expected_answers);
+  endtask
+
+  // the table fills to 32 entries through reservations, never overflows, and frees by completion
+  task automatic test_fill();
+    for (int k = 0; k < 8; k++) send_unit(4);
+    repeat (4) @(negedge clk);
+    if (free != 0 || model.used() != ENTRIES) fail($sformatf("full table shows %0d free", free));
+    complete_some(60);
+    repeat (40) @(negedge clk);
+    if (model.finals == 0) fail("no entry freed by its final completion");
+    while (model.used() > 0) begin
+      complete_some(100);
+      repeat (40) @(negedge clk);
+    end
+    if (free != ENTRIES) fail($sformatf("empty table shows %0d free", free));
+  endtask
+
+  // entries older than the limit leave without a completion, younger ones stay
+  task automatic test_age();
+    tick_every = 3;
+    age_limit  = 24'd40;
+    for (int round = 0; round < 30; round++) begin
+      send_unit($urandom_range(1, 4));
+      repeat ($urandom_range(1, 30)) @(negedge clk);
+    end
+    repeat (400) @(negedge clk);
+    if (model.aged == 0 || model.used() != 0) fail("entries not aged out");
+    age_limit = '0;
+    send_unit(3);
+    repeat (1000) @(negedge clk);
+    if (model.used() != 3) fail("ageing not off with a limit of zero");
+    drain_answers();
+  endtask
+
+  // containment answers every entry with an unsupported request completion
+  task automatic test_answer();
+    ready_percent = 40;
+    for (int k = 0; k < 7; k++) send_unit($urandom_range(1, 4));
+    complete_some(30);
+    repeat (10) @(negedge clk);
+    drain_answers();
+    if (free != ENTRIES) fail("table not empty after the answers");
+    for (int k = 0; k < 3; k++) send_unit(2);
+    drain_answers();
+  endtask
+
+  // random mix of reservations, entries, completions and ticks, with a clear
+  task automatic test_random();
+    tick_every = 5;
+    age_limit = 24'd300;
+    ready_percent = 70;
+    for (int round = 0; round < 300; round++) begin
+      send_unit($urandom_range(1, 4));
+      if ($urandom_range(3) == 0) complete_some(40);
+      if ($urandom_range(20) == 0) begin
+        rsv_queue.push_back(2);
+        repeat (3) @(negedge clk);
+        rsv_clear = 1'b1;
+        @(negedge clk);
+        rsv_clear = 1'b0;
+      end
+      repeat ($urandom_range(0, 6)) @(negedge clk);
+    end
+    drain_answers();
+    if (model.finals == 0 || model.aged == 0) fail("random run missed an outcome");
+  endtask
+
+  // reset in mid-traffic, then a request in the first cycle after it
+  task automatic test_reset();
+    for (int k = 0; k < 5; k++) send_unit(3);
+    reset_dut();
+    if (free != ENTRIES) fail("free not reset");
+    send_unit(1);
+    repeat (4) @(negedge clk);
+    if (model.used() != 1 || free != ENTRIES - 1) fail("entry after reset not kept");
+    drain_answers();
+  endtask
+
+  initial begin
+    errors = 0;
+    cycle = 0;
+    rst_n = 1'b0;
+    answer = 1'b0;
+    rsv_clear = 1'b0;
+    tick_every = 0;
+    age_limit = '0;
+    ready_percent = 100;
+    model = new();
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    reset_dut();
+    case (test_name)
+      "fill": test_fill();
+      "age": test_age();
+      "answer": test_answer();
+      "random": test_random();
+      "reset": test_reset();
+      default: $fatal(1, "unknown test %s", test_name);
+    endcase
+    repeat (8) @(negedge clk);
+    $display("%s: %0d finals, %0d aged, %0d answered", test_name, model.finals, model.aged,
+             model.answered);
+    if (errors == 0) $display("TEST PASSED");
+    else $fatal(1, "%s failed with %0d errors", test_name, errors);
+    $finish;
+  end
+
+endmodule

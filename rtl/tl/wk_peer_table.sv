@@ -1,0 +1,241 @@
+module wk_peer_table
+  import wk_pkg::*;
+  import wk_voq_pkg::*;
+#(
+    parameter  int PORT    = 0,
+    parameter  int ENTRIES = 32,
+    parameter  int AGE_W   = 24,
+    localparam int INDEX_W = $clog2(ENTRIES),
+    localparam int COUNT_W = $clog2(ENTRIES + 1)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // first beat of a peer request arriving at output p, and the input it came from
+    input logic              enter_valid,
+    input logic [BEAT_W-1:0] enter_hdr,
+    input logic [PORT_W-1:0] enter_src,
+
+    // first beat of a completion leaving input p across the crossbar
+    input logic              leave_valid,
+    input logic [BEAT_W-1:0] leave_hdr,
+
+    // entries reserved at revalidation and returned when their unit completes
+    input logic               rsv_valid,
+    input logic [COUNT_W-1:0] rsv_count,
+    input logic               ret_valid,
+    input logic [COUNT_W-1:0] ret_count,
+    input logic               rsv_clear,
+
+    // entries neither used nor reserved
+    output logic [COUNT_W-1:0] free,
+
+    // ageing on the completion tracker's ticks
+    input  logic             tick,
+    input  logic [AGE_W-1:0] age_limit,
+    output logic             aged_valid,
+    output logic [     15:0] aged_requester,
+    output logic [      7:0] aged_tag,
+
+    // unsupported request completions for every entry, while answer is held
+    input  logic         answer,
+    output logic         answer_done,
+           wk_tlp_if.src cpl_out,
+
+    output logic overflow
+);
+
+  typedef struct packed {
+    logic [BEAT_W-1:0] cpl;
+    logic [PORT_W-1:0] src;
+    logic [AGE_W-1:0]  stamp;
+  } entry_t;
+
+  logic   [ENTRIES-1:0] valid_q;
+  entry_t [ENTRIES-1:0] entry_q;
+  logic   [COUNT_W-1:0] used_q;
+  logic   [COUNT_W-1:0] reserved_q;
+  logic   [  AGE_W-1:0] now_q;
+
+  // free slot for an arriving request
+  logic                 slot_found;
+  logic   [INDEX_W-1:0] slot;
+
+  always_comb begin
+    slot_found = 1'b0;
+    slot = '0;
+    for (int index = ENTRIES - 1; index >= 0; index--) begin
+      if (!valid_q[index]) begin
+        slot_found = 1'b1;
+        slot = INDEX_W'(index);
+      end
+    end
+  end
+
+  logic enter_go;
+
+  assign enter_go = enter_valid && slot_found;
+  assign overflow = enter_valid && !slot_found;
+
+  // a completion that ends its request, registered before the match
+  logic        leave_q;
+  logic [23:0] leave_key_q;
+  logic        leave_final;
+  logic [ 2:0] leave_format;
+  logic [12:0] leave_count;
+  logic [12:0] leave_bytes;
+  logic [10:0] leave_dwords;
+
+  assign leave_count = {cpl_byte_count(leave_hdr) == '0, cpl_byte_count(leave_hdr)};
+  assign leave_dwords = {tlp_length(leave_hdr) == '0, tlp_length(leave_hdr)};
+  assign leave_bytes = {leave_dwords, 2'b00} - 13'(cpl_lower_address(leave_hdr) & 7'h03);
+  assign leave_format = tlp_fmt(leave_hdr);
+  assign leave_final = cpl_status(
+      leave_hdr
+  ) != CPL_SC || leave_format != FMT_3DW_DATA || leave_bytes >= leave_count;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) leave_q <= 1'b0;
+    else leave_q <= leave_valid && leave_final;
+    leave_key_q <= {cpl_requester_id(leave_hdr), cpl_tag(leave_hdr)};
+  end
+
+  logic [ENTRIES-1:0] leave_hit;
+
+  for (genvar index = 0; index < ENTRIES; index++) begin : g_match
+    assign leave_hit[index] = leave_q && valid_q[index] &&
+        {entry_q[index].cpl[71:64], entry_q[index].cpl[79:72], entry_q[index].cpl[87:80]} ==
+        leave_key_q;
+  end
+
+  // ageing sweep, one entry a cycle
+  logic [INDEX_W-1:0] sweep_q;
+  logic [  AGE_W-1:0] age;
+  logic               aged;
+
+  // a limit of zero turns ageing off, and an entry that its completion frees is not logged
+  assign age = now_q - entry_q[sweep_q].stamp;
+  assign aged = valid_q[sweep_q] && age_limit != '0 && age >= age_limit && !answer &&
+      !leave_hit[sweep_q];
+
+  // answers, visiting the entries in order
+  typedef enum logic [1:0] {
+    ANSWER_IDLE,
+    ANSWER_SCAN,
+    ANSWER_DONE
+  } answer_e;
+
+  answer_e               answer_q;
+  logic    [INDEX_W-1:0] answer_index_q;
+  logic                  answer_take;
+  logic                  answer_last;
+
+  assign answer_last = answer_index_q == INDEX_W'(ENTRIES - 1);
+  assign answer_take = answer_q == ANSWER_SCAN && valid_q[answer_index_q] && cpl_out.ready;
+  assign answer_done = answer_q == ANSWER_DONE && answer;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      answer_q       <= ANSWER_IDLE;
+      answer_index_q <= '0;
+    end else begin
+      unique case (answer_q)
+        ANSWER_IDLE: begin
+          answer_index_q <= '0;
+          if (answer) answer_q <= ANSWER_SCAN;
+        end
+        ANSWER_SCAN: begin
+          if (!answer) begin
+            answer_q <= ANSWER_IDLE;
+          end else if (!valid_q[answer_index_q] || answer_take) begin
+            answer_index_q <= answer_index_q + 1'b1;
+            if (answer_last) answer_q <= ANSWER_DONE;
+          end
+        end
+        ANSWER_DONE: if (!answer) answer_q <= ANSWER_IDLE;
+        default: answer_q <= ANSWER_IDLE;
+      endcase
+    end
+  end
+
+  always_comb begin
+    cpl_out.valid = answer_q == ANSWER_SCAN && valid_q[answer_index_q];
+    cpl_out.data = entry_q[answer_index_q].cpl;
+    cpl_out.sop = 1'b1;
+    cpl_out.eop = 1'b1;
+    cpl_out.nbytes = NBYTES_W'(UR_BYTES);
+    cpl_out.good = 1'b1;
+    cpl_out.nullify = 1'b0;
+    cpl_out.meta = '0;
+    cpl_out.meta.dest = entry_q[answer_index_q].src;
+    cpl_out.meta.cls = CLS_CPL;
+    cpl_out.meta.order_id = port_id(PORT);
+    cpl_out.meta.split = MPS_128;
+  end
+
+  // entries
+  logic [ENTRIES-1:0] cleared;
+
+  always_comb begin
+    cleared = leave_hit;
+    if (aged) cleared[sweep_q] = 1'b1;
+    if (answer_take) cleared[answer_index_q] = 1'b1;
+    cleared &= valid_q;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= valid_q & ~cleared;
+      if (enter_go) valid_q[slot] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (enter_go) begin
+      entry_q[slot].cpl   <= ur_completion(enter_hdr, PORT_W'(PORT));
+      entry_q[slot].src   <= enter_src;
+      entry_q[slot].stamp <= now_q;
+    end
+  end
+
+  // counts, with entries written but not yet returned counted twice
+  logic [COUNT_W-1:0] freed;
+  logic [COUNT_W-1:0] used_next;
+  logic [COUNT_W-1:0] reserved_next;
+
+  always_comb begin
+    freed = '0;
+    for (int index = 0; index < ENTRIES; index++) freed += COUNT_W'(cleared[index]);
+    used_next = used_q + COUNT_W'(enter_go) - freed;
+    reserved_next = rsv_clear ? '0 : reserved_q + (rsv_valid ? rsv_count : '0) -
+        (ret_valid ? ret_count : '0);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      used_q     <= '0;
+      reserved_q <= '0;
+      free       <= COUNT_W'(ENTRIES);
+      now_q      <= '0;
+      sweep_q    <= '0;
+    end else begin
+      used_q <= used_next;
+      reserved_q <= reserved_next;
+      free <= ({1'b0, used_next} + {1'b0, reserved_next} > (COUNT_W + 1)'(ENTRIES)) ? '0 :
+          COUNT_W'(ENTRIES) - used_next - reserved_next;
+      if (tick) now_q <= now_q + 1'b1;
+      sweep_q <= sweep_q + 1'b1;
+    end
+  end
+
+  // aged entry, for the log
+  always_ff @(posedge clk) begin
+    if (!rst_n) aged_valid <= 1'b0;
+    else aged_valid <= aged;
+    aged_requester <= {entry_q[sweep_q].cpl[71:64], entry_q[sweep_q].cpl[79:72]};
+    aged_tag       <= entry_q[sweep_q].cpl[87:80];
+  end
+
+endmodule
