@@ -622,12 +622,14 @@ module wk_voq_tb;
         default: t = make_mrd(s, addr_of(s), 1 + $urandom % 32);
       endcase
       t.dest = $urandom % NUM_ROOT_PORTS;
+
+      // the first requests wait in the store while their tags end, the rest cross as they come
+      if (n == 40) hh.grant_enable = 1;
       hh.send(t);
       if (n % 16 == 15) begin
         for (int k = 0; k < 32; k++) hh.ended_tags[$urandom%256] = 1'b1;
       end
     end
-    hh.grant_enable = 1;
     for (int wait_cycle = 0; wait_cycle < 3000 && hh.pending_total() != 0; wait_cycle++) begin
       @(posedge clk);
       if ($urandom % 4 == 0) hh.ended_tags[$urandom%256] = 1'b1;
