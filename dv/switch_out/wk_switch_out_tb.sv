@@ -599,7 +599,8 @@ module wk_switch_out_tb;
   endfunction
 
   // a host request whose tag ended while it was queued crosses with the kill flag on its start
-  // beat, is dropped at the output and counted against the host port
+  // beat, is dropped at the output and counted against the host port. Host requests fit one
+  // cell, so the request is the last one to start in the tail cell.
   function automatic void kill_tail(input int src, input int dst);
     cell_c entry;
     entry = voq[src][dst][$];
@@ -648,6 +649,7 @@ module wk_switch_out_tb;
     end
     if (uerr_percent > 0 && urand(1, 100) <= uerr_percent) flag_tail(src, dst);
     else if (kill_percent > 0 && src == HOST_PORT && dst < NUM_ROOT_PORTS && t.cls == CLS_NP &&
+             t.nbeats() <= CELL_BEATS &&
              urand(
             1, 100
         ) <= kill_percent) begin
