@@ -70,6 +70,11 @@ Benches
      - ``wk_cpl_tracker``
      - Tag and timeout model
      - Exists
+   * - peer_table
+     - ``wk_peer_table``
+     - Entry and reservation model, UR completions from the Base
+       Specification
+     - Exists
    * - cfg
      - ``wk_cfg``
      - Register tables of the specification
@@ -422,6 +427,10 @@ VOQ and ordering engine (voq)
    * - ``host_admit_rate``
      - The host input admits at most one TLP every two cycles
      - Exists
+   * - ``depart_kill``
+     - Every first beat of a host request leaving input 8 is checked against
+       the tracker and carries the kill flag exactly when its tag has ended
+     - Exists
    * - ``credit_return_idle``
      - Returned credits total the consumed credits when idle
      - Exists
@@ -594,7 +603,16 @@ Completion tracker (tracker)
      - Exists
    * - ``random``
      - Random traffic over twelve configurations with a containment in each,
-       every kind of outcome seen
+       random departure checks, every kind of outcome seen
+     - Exists
+   * - ``depart_expiry_same_cycle``
+     - A departure check in the cycle of the expiry finds the tag ended, one
+       a cycle earlier crosses and the request still times out on time
+     - Exists
+   * - ``depart_then_timeout``
+     - A departed request times out as usual, departs only once, and neither
+       an ended tag, a stale generation nor a tag whose final completion
+       commits in the same cycle departs
      - Exists
 
 Configuration (cfg)
@@ -771,6 +789,10 @@ Crossbar, reassembly and egress (switch_out)
      - Exists
    * - ``reset``
      - Reset in mid-traffic and a grant in the first cycle after it
+     - Exists
+   * - ``kill``
+     - Killed host requests, alone and packed with live TLPs, are dropped,
+       counted against port 8, and return their credits and pool cells
      - Exists
 
 Link partner models (partner)
@@ -1098,10 +1120,8 @@ Failing tests, missed targets and features not yet built are kept in the known
 issues of the README. Several tests of this plan wait for features that are not
 built. Two-cell grants are missing, so ``link_util_mixed`` is expected to miss
 the 95% target, and its measured figure will be recorded here when it runs.
-The forwarded-request
-table is missing, so the ``contain_peer_*``, ``contain_cpl_*`` and
-``peer_table_full`` tests cannot pass until it is built. The departure check of
-the host input is missing, so ``timeout_cfg_credits`` and
-``timeout_departure`` wait for it. A device that never answers a peer read
-holds its table entry until the entry's age limit, and the test of that limit
-waits for the limit's register.
+The forwarded-request table is built and has a bench of its own, but the block
+does not instantiate it yet, so the ``contain_peer_*``, ``contain_cpl_*`` and
+``peer_table_full`` tests cannot pass until it is connected. A device that
+never answers a peer read holds its table entry until the entry's age limit,
+and the test of that limit waits for the limit's register.

@@ -17,6 +17,7 @@ module wk_ecc_ram
     output logic [DATA_W-1:0] rdata,
     output logic              rd_sbe,
     output logic              rd_dbe,
+    output logic [ADDR_W-1:0] rd_addr,
 
     // scrub port
     input  logic              scrub_req,
@@ -69,6 +70,7 @@ module wk_ecc_ram
   logic                               init_q;
   logic            [      ADDR_W-1:0] init_addr_q;
   logic                               access;
+  logic            [      ADDR_W-1:0] read_addr_q;
 
   // initialization writes every word once with valid check bits
   always_ff @(posedge clk) begin
@@ -147,6 +149,12 @@ module wk_ecc_ram
 
   always_ff @(posedge clk) begin
     if (read_pipe_q[0]) rdata <= read_data;
+  end
+
+  // address of the word whose flags are presented, for the error log
+  always_ff @(posedge clk) begin
+    if (access && !we) read_addr_q <= addr;
+    if (read_pipe_q[0]) rd_addr <= read_addr_q;
   end
 
   assign rvalid      = read_pipe_q[READ_LATENCY-1];

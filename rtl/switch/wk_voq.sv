@@ -11,6 +11,7 @@ module wk_voq
            wk_sched_if.voq                              sched,
            wk_credit_if.input_side                      credit     [     NUM_PORTS],
            wk_cell_if.src                               cell_out,
+           wk_depart_if.voq                             depart,
            wk_credit_ret_if.voq                         credit_ret,
            wk_contain_if.unit                           contain,
            wk_discard_if.src                            discard,
@@ -377,7 +378,8 @@ module wk_voq
       .read_dbe     (bank_dbe),
       .free_valid   (send_free),
       .free_cell    (send_free_cell),
-      .cell_out     (cell_out)
+      .cell_out     (cell_out),
+      .depart       (depart)
   );
 
   // containment flush and reinitialization
@@ -480,6 +482,7 @@ module wk_voq
     assign flush_read_back[b] = bank_rvalid[b] && walker_pipe_q[b][1];
 
     logic [VOQ_CELL_W-1:0] scrub_addr;
+    logic [VOQ_CELL_W-1:0] bank_read_addr;
 
     wk_ecc_ram #(
         .WORDS (VOQ_CELLS),
@@ -495,6 +498,7 @@ module wk_voq
         .rdata     (bank_rdata[b]),
         .rd_sbe    (bank_sbe[b]),
         .rd_dbe    (bank_dbe[b]),
+        .rd_addr   (bank_read_addr),
         .scrub_req (scrub[b].req),
         .scrub_ack (scrub[b].ack),
         .scrub_addr(scrub_addr),
@@ -503,9 +507,10 @@ module wk_voq
         .init_done (scrub[b].init_done)
     );
 
-    assign scrub[b].addr   = scrub_addr;
+    assign scrub[b].addr = scrub_addr;
     assign scrub[b].rd_sbe = bank_rvalid[b] && bank_sbe[b];
     assign scrub[b].rd_dbe = bank_rvalid[b] && bank_dbe[b];
+    assign scrub[b].rd_addr = bank_read_addr;
   end
 
   // completion boundary of each egress, 128 bytes at output 8 where nothing is cut

@@ -86,13 +86,18 @@ module wk_tl_egress
   for (genvar cls = 0; cls < NUM_CLASSES; cls++) begin : g_class
     logic rsv_hit;
     logic ret_hit;
-
+    logic reject_hit;
+    logic kill_hit;
     logic refund_hit;
 
     assign rsv_hit = credit.rsv_valid && !credit.rsv_need.cont &&
         credit.rsv_need.cls == wk_class_e'(cls);
     assign ret_hit = ret_valid && ret_cls == wk_class_e'(cls);
-    assign refund_hit = reject && refund_cls == wk_class_e'(cls);
+
+    // an mps reject here and a killed host request at the reassembly can meet in one cycle
+    assign reject_hit = reject && refund_cls == wk_class_e'(cls);
+    assign kill_hit = ledger.refund_valid && ledger.refund_cls == wk_class_e'(cls);
+    assign refund_hit = reject_hit || kill_hit;
 
     wk_tl_egress_field #(
         .WIDTH(HDR_CREDIT_W)
@@ -110,7 +115,7 @@ module wk_tl_egress
         .ret_keep     (ret_keep),
         .ret_amount   (ret_hdr),
         .refund_valid (refund_hit),
-        .refund_amount(HDR_CREDIT_W'(1)),
+        .refund_amount(HDR_CREDIT_W'(reject_hit) + (kill_hit ? ledger.refund_hdr : '0)),
         .infinite     (hdr_inf[cls]),
         .avail        (hdr_avail[cls]),
         .fc_error     (hdr_error[cls])
@@ -132,7 +137,7 @@ module wk_tl_egress
         .ret_keep     (ret_keep),
         .ret_amount   (ret_data),
         .refund_valid (refund_hit),
-        .refund_amount(refund_data),
+        .refund_amount((reject_hit ? refund_data : '0) + (kill_hit ? ledger.refund_data : '0)),
         .infinite     (data_inf[cls]),
         .avail        (data_avail[cls]),
         .fc_error     (data_error[cls])

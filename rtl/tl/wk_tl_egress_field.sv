@@ -112,8 +112,9 @@ module wk_tl_egress_field #(
       reserved_q <= reserved_q + rsv_term - ret_term;
       avail_q    <= $signed(ret_term) - $signed(reserved_q) - $signed(rsv_term);
     end else if (clear) begin
+      consumed_q <= consumed_q - refund_term[WIDTH-1:0];
       reserved_q <= '0;
-      avail_q    <= avail_q + $signed(reserved_q) + $signed(increase_term);
+      avail_q    <= avail_q + $signed(reserved_q) + $signed(increase_term) + $signed(refund_term);
     end else begin
       reserved_q <= reserved_q + rsv_term - ret_term;
       avail_q <= avail_q - $signed(rsv_term) + $signed(gain_term) + $signed(refund_term);
