@@ -518,7 +518,7 @@ module wk_reasm_read
   assign kill_valid = drop_start && !head.bad;
   assign kill_dwords = {tlp_length(head.data) == '0, tlp_length(head.data)};
   assign refund_valid = kill_valid;
-  assign refund_cls = meta_of(head.data, head.split).cls;
+  assign refund_cls = meta_of(head.data, head.split, head.src).cls;
   assign refund_hdr = HDR_CREDIT_W'(1);
   assign kill_data = tlp_fmt(head.data) == FMT_3DW_DATA || tlp_fmt(head.data) == FMT_4DW_DATA;
   assign refund_data = kill_data ? DATA_CREDIT_W'((kill_dwords + (LEN_W + 1)'(3)) >> 2) : '0;
