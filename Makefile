@@ -16,7 +16,9 @@ MACRO_MODELS := rtl/prim_sim_macros.f
 LINT_WAIVE :=
 
 VL_COMMON := --timing --assert -Wall $(LINT_WAIVE) -Wno-fatal --x-assign unique --x-initial unique
-VL_BUILD := --binary -j $(JOBS) $(VL_COMMON) --build-jobs $(JOBS) -O2 -CFLAGS -O1
+# c++ optimization of the bench builds; -O0 builds several times faster and simulates slower
+VL_OPT ?= -O1
+VL_BUILD := --binary -j $(JOBS) $(VL_COMMON) --build-jobs $(JOBS) -O2 -CFLAGS $(VL_OPT)
 
 BENCHES :=
 -include $(sort $(wildcard dv/*/bench.mk))
