@@ -206,6 +206,7 @@ module wk_host_tb;
   logic [NUM_ROOT_PORTS-1:0] blocked = '0;
   wk_mps_e port_mps[NUM_ROOT_PORTS];
   logic port_rcb128[NUM_ROOT_PORTS];
+  logic port_ido_cpl[NUM_ROOT_PORTS] = '{default: 1'b1};
   logic [63:0] mem_slverr_base = 64'hFFFF_0000_0000_0000;
   logic [63:0] mem_decerr_base = 64'hFFFF_0000_0000_0000;
   int scrub_period = 0;
@@ -229,7 +230,7 @@ module wk_host_tb;
     assign route[port].mps            = port_mps[port];
     assign route[port].rcb_128        = port_rcb128[port];
     assign route[port].ido_req_en     = 1'b1;
-    assign route[port].ido_cpl_en     = 1'b1;
+    assign route[port].ido_cpl_en     = port_ido_cpl[port];
     assign route[port].link_disable   = 1'b0;
     assign route[port].retrain        = 1'b0;
     assign route[port].err_mask       = '0;
@@ -1415,7 +1416,8 @@ module wk_host_tb;
     if (tlp.completer_id() != HOST_ID) fail("completer id of an inbound read completion");
     if (int'(tlp.meta.dest) != state.src || tlp.meta.cls != CLS_CPL)
       fail("sideband of an inbound read completion");
-    if (tlp.ro() != state.ro || tlp.ido() != state.ido) fail("attributes of a completion");
+    if (tlp.ro() != state.ro || tlp.ido() != (state.ido && port_ido_cpl[state.src]))
+      fail("attributes of a completion");
     if (tlp.byte_count() != state.remaining)
       fail($sformatf(
            "completion byte count %0d, expected %0d (length %0d, lower address %h, next %h)",
@@ -1966,6 +1968,7 @@ module wk_host_tb;
     for (int port = 0; port < NUM_ROOT_PORTS; port++) begin
       port_mps[port]    = wk_mps_e'($urandom_range(2));
       port_rcb128[port] = 1'($urandom_range(1));
+      port_ido_cpl[port] = port != 5;
     end
     for (int k = 0; k < 200; k++) begin
       int src;

@@ -54,6 +54,6 @@ interface wk_port_cfg_if;
   );
   modport route(
       input mem_base, mem_limit, pref_base, pref_limit, sec_bus, sub_bus, mem_enable,
-      bus_master, mps, rcb_128
+      bus_master, mps, rcb_128, ido_cpl_en
   );
 endinterface

@@ -83,6 +83,8 @@ module wk_host_bridge
     wk_err_if.src err
 );
 
+  localparam int ROOT_PORT_W = $clog2(NUM_ROOT_PORTS);
+
   // root port windows and bus ranges
   logic    [NUM_ROOT_PORTS-1:0][31:20] mem_base;
   logic    [NUM_ROOT_PORTS-1:0][31:20] mem_limit;
@@ -91,6 +93,7 @@ module wk_host_bridge
   logic    [NUM_ROOT_PORTS-1:0][  7:0] sec_bus;
   logic    [NUM_ROOT_PORTS-1:0][  7:0] sub_bus;
   logic    [NUM_ROOT_PORTS-1:0]        mem_enable;
+  logic    [NUM_ROOT_PORTS-1:0]        ido_cpl_en;
   wk_mps_e [NUM_ROOT_PORTS-1:0]        mps;
 
   for (genvar port = 0; port < NUM_ROOT_PORTS; port++) begin : g_route
@@ -101,6 +104,7 @@ module wk_host_bridge
     assign sec_bus[port]    = route[port].sec_bus;
     assign sub_bus[port]    = route[port].sub_bus;
     assign mem_enable[port] = route[port].mem_enable;
+    assign ido_cpl_en[port] = route[port].ido_cpl_en;
     assign mps[port]        = route[port].mps;
   end
 
@@ -428,7 +432,7 @@ module wk_host_bridge
       .plan_requester_id(plan_requester_id),
       .plan_tag         (plan_tag),
       .plan_ro          (plan_ro),
-      .plan_ido         (plan_ido),
+      .plan_ido         (plan_ido && ido_cpl_en[ROOT_PORT_W'(plan_port)]),
       .plan_port        (plan_port),
       .plan_ur          (plan_ur),
       .mps              (mps),
