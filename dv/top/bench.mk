@@ -14,7 +14,7 @@ top_KNOWN_FAIL := cpu_mem cpu_cfg dma reset_mid_traffic \
   link_down_mid hot_reset retrain_width link_faults timeout contain_uncorr contain_peer_table \
   contain_host_read ordering packed_relaxation mps_change mps_split_credits continuation_credits \
   claim_starvation credit_stall host_read_stall host_arbitration cpu_read_buffer fixed_wrap \
-  intx_msg link_util link_util_mixed random_all scrub_pass
+  link_util link_util_mixed random_all scrub_pass
 # these waivers cover the whole bench build, while make lint still checks the rtl without them:
 # the bench packages hold several classes each, which verilator takes for a file naming fault,
 # verilator does not follow class members through handles, so it calls them unused or undriven,
