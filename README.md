@@ -105,15 +105,16 @@ pipeline (759,680 states) pass under `make model`.
 Each line gives an open problem and its reason.
 
 - The scheduler misses the occupancy and matched-weight targets (see the results). The miss comes from the planned FSA-M algorithm at N = 9 with about one cell per VOQ: the retained matching mostly drops to weight zero once granted, and the weight-blind wavefront fill supplies most pairs. NumPy variants of the merge and fill did not reach the targets either, and a change of algorithm needs a design review.
-- The block does not yet carry traffic end to end: in the top bench a configuration read from the CPU to bus 1 never leaves root port 0, so every top-level test but `reset_first_access` fails, and `make latency` reports no figure. The failing tests stay in `dv/top/bench.mk` as known failures, each cut after thirty seconds of wall time: smoke, enumerate, cpu_mem, cpu_cfg, dma, peer, reset_mid_traffic, link_down_mid, hot_reset, retrain_width, link_faults, timeout, contain_uncorr, contain_peer_table, contain_host_read, ordering, packed_relaxation, mps_change, mps_split_credits, continuation_credits, claim_starvation, credit_stall, host_read_stall, host_arbitration, cpu_read_buffer, fixed_wrap, intx_msg, link_util, link_util_mixed, random_all, scrub_pass and latency.
+- In the top bench smoke, enumerate, peer and intx_msg pass, and every other test still fails and stays in `dv/top/bench.mk` as a known failure, cut after thirty seconds of wall time: cpu_mem, cpu_cfg, dma, reset_mid_traffic, link_down_mid, hot_reset, retrain_width, link_faults, timeout, contain_uncorr, contain_peer_table, contain_host_read, ordering, packed_relaxation, mps_change, mps_split_credits, continuation_credits, claim_starvation, credit_stall, host_read_stall, host_arbitration, cpu_read_buffer, fixed_wrap, link_util, link_util_mixed, random_all and scrub_pass. Memory writes longer than the MPS are not cut at MPS-aligned addresses on entry (cpu_mem, dma, reset_mid_traffic, link_down_mid, hot_reset), the AXI memory model rejects write data that arrives before its address (dma), and a request that times out in input 8 still leaves (timeout).
 - Two sets of link partner models exist: `wk_phy_model`, `wk_partner_dll` and `wk_endpoint_model` serve the data link and partner benches, and `wk_lp_phy`, `wk_lp_dll` and `wk_lp_endpoint` serve the top bench. One set should be retired.
 - The mutants table (30 one-line faults across the units) is committed, but its run did not finish before this landing, so `make mutants` is not yet part of the CI command.
-- The host bridge keeps output 8 busy while the CPU stalls R in the middle of a completion, and it returns write responses in AW order for all IDs.
+- The host bridge keeps output 8 busy while the CPU stalls R in the middle of a completion, because its completion path has room for a few beats and not for the largest completion, so posted DMA writes wait behind it.
+- The host bridge expects the R data of its DMA reads in AR order across ARIDs (16 + port), because completions are built from one queue of read plans. A subordinate that reorders different IDs is not supported.
+- An unexpected completion for a host request (a late completion after a timeout) is logged against port 8 instead of the root port it came from, because the top level keeps only the host bridge's report, which carries the header (top test timeout).
 - A TLP longer than the egress MPS is reserved whole at its first cell and split by the egress, not split at its VOQ head, so a partner that never advertises a whole large TLP's credits (PH 1, PD 8 at MPS 128) never receives it (voq bench, test `head_split`).
 - The table of forwarded peer non-posted requests is not built, so containment does not answer peer requests already sent to the contained port.
 - Two-cell grants are not built, so alternating 76-byte and 16-byte TLPs are expected to hold a link near 87% busy. Link utilization has not been measured.
 - The data link layer writes every TLP whole into the replay buffer before sending it, which adds about 12 cycles to the idle-latency budget's 2 cycles of framing. The 48-cycle target may be missed.
-- SRAM contents are not written after reset by the VOQ stores and reassembly pools, so background scrubbing of words never written since power-up can count false double-bit errors and raise SCRUB_UNCORRECTABLE.
 - ECC_LAST carries no word address for errors found by functional reads, because the scrub interface carries no read address (scrub bench, test `functional_address`).
 - A host request that times out while queued in input 8 is not removed from the store, because no expiry path from the completion tracker to the VOQ is defined. Only a request still in the host bridge's output register is dropped.
 - A double-bit error in a link or descriptor word of input 8 leaks the affected cells, because input 8 is never reinitialized.
