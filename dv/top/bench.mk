@@ -22,7 +22,7 @@ top_KNOWN_FAIL := cpu_mem cpu_cfg dma reset_mid_traffic \
   contain_peer_table contain_peer_sent contain_peer_released contain_peer_half contain_cpl_held \
   contain_cpl_race peer_table_full contain_host_read ordering packed_relaxation mps_change \
   mps_split_credits continuation_credits claim_starvation credit_stall host_read_stall \
-  host_r_stall host_arbitration host_quota cpu_read_buffer fixed_wrap intx_msg seq_wrap_replay \
+  host_r_stall host_arbitration host_quota cpu_read_buffer fixed_wrap seq_wrap_replay \
   nak_scrub_replay upset_tmr ecc_single ecc_double random_all scrub_pass
 # these waivers cover the whole bench build, while make lint still checks the rtl without them:
 # the bench packages hold several classes each, which verilator takes for a file naming fault,
