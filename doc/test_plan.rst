@@ -950,6 +950,51 @@ waived in ``dv/mutants/waivers.tsv``, each with its reason. Rows leave the
 table only when they no longer build or their line is gone, and later draws
 only add rows. ``dv/mutants/enabled.txt`` lists the units whose rows run.
 
+The mutant builds are compiled with ``-O0``, because each runs one short test.
+``MUTANT_OPT=-O1`` restores optimization for a test whose mutant only ends at
+the bench's cycle watchdog.
+
+.. list-table:: Last run of the table
+   :header-rows: 1
+   :widths: 20 50 30
+
+   * - Unit
+     - Rows
+     - Result
+   * - prim
+     - m01 to m04
+     - All killed
+   * - sched
+     - m05 to m08
+     - All killed
+   * - ingress
+     - m09 to m11
+     - All killed
+   * - voq
+     - m12 to m15
+     - m13 to m15 killed, m12 waived
+   * - switch_out
+     - m16 to m19
+     - m16 to m18 killed, m19 survives (no test yet checks that a contained source's reservations are purged from the egress reservation queue)
+   * - host
+     - m20 to m22
+     - All killed
+   * - tracker
+     - m23 to m25
+     - m23 and m25 killed, m24 killed by the cycle watchdog with ``MUTANT_OPT=-O1`` (at ``-O0`` it passes the 300-second limit first)
+   * - cfg
+     - m26 and m27
+     - All killed
+   * - dll
+     - m28
+     - Killed
+   * - contain
+     - m29
+     - Killed
+   * - scrub
+     - m30
+     - Killed
+
 Known issues
 ------------
 

@@ -63,7 +63,7 @@ for software is `sw/wk_rc_regs.h`.
 | `rtl/` | The design, one module per file, and the file lists (`rtl/wk_rc.f` is the block) |
 | `dv/` | Benches (one folder each), bound checkers (`dv/chk`), bus-functional models (`dv/bfm`), reference and Python models (`dv/model`), Murphi models (`dv/murphi`), memory macro models (`dv/macro`) |
 | `doc/` | Specification and microarchitecture chapters |
-| `syn/` | Elaboration check |
+| `syn/` | Elaboration check, synthesis config, constraints and timing scripts |
 | `sw/` | Register header |
 
 ## Running
@@ -75,7 +75,13 @@ make -j2 lint test elab
 ```
 
 `make test-<bench>` runs one bench, `make sched-perf` the scheduler's
-performance runs and `make model` the Murphi models. The tools are Verilator
+performance runs and `make model` the Murphi models. `make mutants` runs the
+mutants table against the unit benches. `make synth` synthesizes the block with
+the stock OpenROAD flow (`FLOW_HOME`) for ASAP7, times it at 384 MHz at the
+slow corner with OpenSTA and prints the cell count, the area and the worst
+paths grouped by unit. `make synth SYNTH_TOP=wk_sched` synthesizes one unit
+alone from the same config and constraints, and `SYNTH_PARAMS="INPUT 8"` sets
+its parameters. The tools are Verilator
 5.052, slang, Yosys with `read_slang`, Python 3 with NumPy and SciPy, and rumur
 for the models.
 
@@ -95,7 +101,7 @@ not been measured yet.
 | Scrubbing: every SRAM word within 2^20 cycles under full traffic | met by the scrubber alone at 75% memory load (scrub bench, test `pacing`); not measured in the block | `make test-scrub` |
 | Idle latency of a 64-byte posted write, 48 cycles or fewer | not measured (top bench does not pass yet) | `make latency` |
 | Link utilization at least 95% | not measured | |
-| 384 MHz at the ASAP7 slow corner | not measured (`make synth` and `make pnr` do not exist yet) | |
+| 384 MHz at the ASAP7 slow corner | `wk_sched` alone: 54,066 cells, 6,998 um2, worst setup slack +802 ps before placement. The whole block and the other units were not synthesized (see the known issues) | `make synth SYNTH_TOP=wk_sched` |
 
 The Murphi models of the Ack/Nak protocol (805,699 states) and of the replay
 pipeline (759,680 states) pass under `make model`.
@@ -107,7 +113,7 @@ Each line gives an open problem and its reason.
 - The scheduler misses the occupancy and matched-weight targets (see the results). The miss comes from the planned FSA-M algorithm at N = 9 with about one cell per VOQ: the retained matching mostly drops to weight zero once granted, and the weight-blind wavefront fill supplies most pairs. NumPy variants of the merge and fill did not reach the targets either, and a change of algorithm needs a design review.
 - The block does not yet carry traffic end to end: in the top bench a configuration read from the CPU to bus 1 never leaves root port 0, so every top-level test but `reset_first_access` fails, and `make latency` reports no figure. The failing tests stay in `dv/top/bench.mk` as known failures, each cut after thirty seconds of wall time: smoke, enumerate, cpu_mem, cpu_cfg, dma, peer, reset_mid_traffic, link_down_mid, hot_reset, retrain_width, link_faults, timeout, contain_uncorr, contain_peer_table, contain_host_read, ordering, packed_relaxation, mps_change, mps_split_credits, continuation_credits, claim_starvation, credit_stall, host_read_stall, host_arbitration, cpu_read_buffer, fixed_wrap, intx_msg, link_util, link_util_mixed, random_all, scrub_pass and latency.
 - Two sets of link partner models exist: `wk_phy_model`, `wk_partner_dll` and `wk_endpoint_model` serve the data link and partner benches, and `wk_lp_phy`, `wk_lp_dll` and `wk_lp_endpoint` serve the top bench. One set should be retired.
-- The mutants table (30 one-line faults across the units) is committed, but its run did not finish before this landing, so `make mutants` is not yet part of the CI command.
+- `make mutants` is not yet part of the CI command. In its last run 28 of the 30 mutants were killed and m12 is waived. Switch_out m19 (`purge_q` never set in `wk_tl_egress_rsv`) survives, because no test checks that a contained source's reservations are purged from the egress reservation queue. Tracker m24 is killed only by the bench's 3,000,000-cycle watchdog, which an unoptimized mutant build does not reach within the 300-second limit, so it needs `MUTANT_OPT=-O1`.
 - The host bridge keeps output 8 busy while the CPU stalls R in the middle of a completion, and it returns write responses in AW order for all IDs.
 - A TLP longer than the egress MPS is reserved whole at its first cell and split by the egress, not split at its VOQ head, so a partner that never advertises a whole large TLP's credits (PH 1, PD 8 at MPS 128) never receives it (voq bench, test `head_split`).
 - The table of forwarded peer non-posted requests is not built, so containment does not answer peer requests already sent to the contained port.
@@ -120,6 +126,8 @@ Each line gives an open problem and its reason.
 - A change of a port's read completion boundary while completions are queued can leave a reservation one header credit off, because the RCB does not travel with the TLP.
 - Output 8's quotas cannot each hold nine partial TLPs of the largest size inside its 128-cell pool, as the architecture asks.
 - With 256 replay-buffer words at most 239 TLPs can be unacknowledged, so the 2048-outstanding limit is never reached.
-- Yosys's `setundef -undriven` finds about 54,000 undriven bits inside the flattened block, feeding process multiplexers, which neither Yosys's `check` nor Verilator's lint reports. They have not been traced. The elab check counts undriven top-level outputs and the nets that `check` reports.
+- The elab check places the 54,699 undefined constants (921,681 bits) that slang leaves on process paths which do not assign a variable, and fails if one reaches anything but a multiplexer data input. That they are never observed at a flop or output is not proven, because a two-copy equivalence check of the flattened block ran out of memory.
+- With the hierarchy kept, as the OpenROAD flow reads the design, slang ties every modport output that a unit leaves unassigned to an undefined constant, and flattening then silently lets that constant replace the real driver in another unit (369 nets, such as each port's `dl_active`). `syn/canonicalize.tcl` drops those drivers before flattening in both `make synth` and `make elab`.
+- The whole block was not synthesized. With the flow's speed script, ABC took about 12 minutes for the 54,000 cells of `wk_sched` on the shared machine, and the block elaborates to about 20 times as much logic, so only `wk_sched` has figures. The units are to be synthesized one by one from the same config (`make synth SYNTH_TOP=...`), with the replicated root port, VOQ and reassembly units counted once.
 - The Murphi replay-pipeline model takes about 4 minutes alone and near 10 with a second model running on a busy machine, so it may pass the five-minute limit on two cores.
-- Coverage, formal proofs, synthesis and layout have not been run. Timing figures in the unit chapters are pre-placement estimates.
+- Coverage, formal proofs and layout have not been run, and synthesis only for `wk_sched`. Timing figures in the unit chapters are pre-placement estimates.
