@@ -64,7 +64,7 @@ for software is `sw/wk_rc_regs.h`.
 | `rtl/` | The design, one module per file, and the file lists (`rtl/wk_rc.f` is the block) |
 | `dv/` | Benches (one folder each), bound checkers (`dv/chk`), bus-functional models (`dv/bfm`), reference and Python models (`dv/model`), Murphi models (`dv/murphi`), memory macro models (`dv/macro`) |
 | `doc/` | Specification and microarchitecture chapters |
-| `syn/` | Elaboration check |
+| `syn/` | Elaboration check, synthesis config, constraints and timing scripts |
 | `sw/` | Register header |
 
 ## Running
@@ -76,7 +76,13 @@ make -j2 lint test elab
 ```
 
 `make test-<bench>` runs one bench, `make sched-perf` the scheduler's
-performance runs and `make model` the Murphi models. The tools are Verilator
+performance runs and `make model` the Murphi models. `make mutants` runs the
+mutants table against the unit benches. `make synth` synthesizes the block with
+the stock OpenROAD flow (`FLOW_HOME`) for ASAP7, times it at 384 MHz at the
+slow corner with OpenSTA and prints the cell count, the area and the worst
+paths grouped by unit. `make synth SYNTH_TOP=wk_sched` synthesizes one unit
+alone from the same config and constraints, and `SYNTH_PARAMS="INPUT 8"` sets
+its parameters. The tools are Verilator
 5.052, slang, Yosys with `read_slang`, Python 3 with NumPy and SciPy, and rumur
 for the models.
 
@@ -97,7 +103,7 @@ not been measured yet.
 | Data link share of the idle latency, 2 cycles from the egress to the link | 2 cycles | `make test-dll` (test `tx_latency`) |
 | Idle latency of a 64-byte posted write, 48 cycles or fewer | not measured (top bench does not pass yet) | `make latency` |
 | Link utilization at least 95% | not measured | |
-| 384 MHz at the ASAP7 slow corner | not measured (`make synth` and `make pnr` do not exist yet) | |
+| 384 MHz at the ASAP7 slow corner | `wk_sched` alone: 54,066 cells, 6,998 um2, worst setup slack +802 ps before placement. The whole block and the other units were not synthesized (see the known issues) | `make synth SYNTH_TOP=wk_sched` |
 
 The Murphi models of the Ack/Nak protocol (805,699 states) and of the replay
 pipeline (615,781 states, 143 s on two threads) pass under `make model`.
@@ -110,6 +116,8 @@ Each line gives an open problem and its reason.
 - The block does not yet carry traffic end to end: in the top bench a configuration read from the CPU to bus 1 never leaves root port 0, so every top-level test but `reset_first_access` fails, and `make latency` reports no figure. The failing tests stay in `dv/top/bench.mk` as known failures, each cut after thirty seconds of wall time: smoke, enumerate, cpu_mem, cpu_cfg, dma, peer, reset_mid_traffic, link_down_mid, hot_reset, retrain_width, link_faults, timeout, contain_uncorr, contain_peer_table, contain_host_read, ordering, packed_relaxation, mps_change, mps_split_credits, continuation_credits, claim_starvation, credit_stall, host_read_stall, host_arbitration, cpu_read_buffer, fixed_wrap, intx_msg, link_util, link_util_mixed, random_all, scrub_pass and latency.
 - Two sets of link partner models still exist. The data link bench and the top bench share `wk_lp_phy` and `wk_lp_dll`, but the partner bench tests `wk_phy_model`, `wk_partner_dll` and `wk_endpoint_model` against each other, so that set and `wk_link_pkg` stay until the partner bench is rebuilt on the `wk_lp_*` models.
 - The mutants table (30 one-line faults across the units) is committed, but its run did not finish before this landing, so `make mutants` is not yet part of the CI command.
+- Two sets of link partner models exist: `wk_phy_model`, `wk_partner_dll` and `wk_endpoint_model` serve the data link and partner benches, and `wk_lp_phy`, `wk_lp_dll` and `wk_lp_endpoint` serve the top bench. One set should be retired.
+- `make mutants` is not yet part of the CI command. In its last run 28 of the 30 mutants were killed and m12 is waived. Switch_out m19 (`purge_q` never set in `wk_tl_egress_rsv`) survives, because no test checks that a contained source's reservations are purged from the egress reservation queue. Tracker m24 is killed only by the bench's 3,000,000-cycle watchdog, which an unoptimized mutant build does not reach within the 300-second limit, so it needs `MUTANT_OPT=-O1`.
 - The host bridge keeps output 8 busy while the CPU stalls R in the middle of a completion, and it returns write responses in AW order for all IDs.
 - The table of forwarded peer non-posted requests is not built, so containment does not answer peer requests already sent to the contained port.
 - Two-cell grants are not built, so alternating 76-byte and 16-byte TLPs are expected to hold a link near 87% busy. Link utilization has not been measured.
@@ -125,3 +133,8 @@ Each line gives an open problem and its reason.
 - The receive side of the data link layer gives its verdict 3 cycles after the last packet beat, not the 2 of its latency share, when that beat carries more than 6 bytes, because those bytes leave in one more output beat (dll bench, test `rx_latency`). The 64-byte posted write of the idle-latency target is not affected.
 - The Murphi replay-pipeline model checks no progress property, only safety and deadlock, because rumur's liveness proof over its 600,000 states would take over twenty minutes on two cores.
 - Coverage, formal proofs, synthesis and layout have not been run. Timing figures in the unit chapters are pre-placement estimates.
+- The elab check places the 54,699 undefined constants (921,681 bits) that slang leaves on process paths which do not assign a variable, and fails if one reaches anything but a multiplexer data input. That they are never observed at a flop or output is not proven, because a two-copy equivalence check of the flattened block ran out of memory.
+- With the hierarchy kept, as the OpenROAD flow reads the design, slang ties every modport output that a unit leaves unassigned to an undefined constant, and flattening then silently lets that constant replace the real driver in another unit (369 nets, such as each port's `dl_active`). `syn/canonicalize.tcl` drops those drivers before flattening in both `make synth` and `make elab`.
+- The whole block was not synthesized. With the flow's speed script, ABC took about 12 minutes for the 54,000 cells of `wk_sched` on the shared machine, and the block elaborates to about 20 times as much logic, so only `wk_sched` has figures. The units are to be synthesized one by one from the same config (`make synth SYNTH_TOP=...`), with the replicated root port, VOQ and reassembly units counted once.
+- The Murphi replay-pipeline model takes about 4 minutes alone and near 10 with a second model running on a busy machine, so it may pass the five-minute limit on two cores.
+- Coverage, formal proofs and layout have not been run, and synthesis only for `wk_sched`. Timing figures in the unit chapters are pre-placement estimates.
