@@ -4,7 +4,8 @@ Design review
 The architecture was reviewed before design work by reviewers who had no part
 in it, working from the requirements and the plan alone. They worked concrete
 cases through the plan and reported only faults they could show. A second
-review of the revised plan added six cases. Each fault is listed below with
+review of the revised plan added six cases, and a review of the changed plan
+added five more. Each fault is listed below with
 its failing case, its severity, the fix that was adopted and the tests or runs
 that cover it. Tests are named by bench and test as their bench's make
 fragment lists them (see the `Test plan <test_plan.rst>`_), each with the
@@ -232,10 +233,9 @@ Second review
      - A TLP larger than the egress MPS is split at its VOQ head before
        reservation. Each piece reserves its own credits and is released as a
        separate TLP
-     - Not built. A TLP above the egress MPS is reserved whole and split by the
-       egress (Cell switching, Limits). voq bench, test ``head_split`` (fails,
-       listed in the known issues). top bench, test ``mps_split_credits`` (not
-       run)
+     - Built, replaced by splitting on entry (see Review of the change). voq
+       bench, tests ``head_split`` and ``split_write`` (pass). top bench, test
+       ``mps_split_credits`` (see the known issues)
    * - An instrument stops returning posted credits. CPU writes toward it
        fill the host input and the AXI subordinate stops for all ports
      - Serious
@@ -262,12 +262,17 @@ Second review
    * - Containment drops a peer read that was already released at output p or
        transmitted, and the requester never gets a completion
      - Serious
-     - A table of 16 forwarded peer non-posted requests per port, cleared by
-       the final completion, with new requests held while it is full.
-       Containment and port reset answer each entry with a UR completion. This
-       reverses the plan, which left such requests to the peer's timeout
-     - Not built. The table is specified in Errors and containment, but no unit
-       holds it yet. top bench, test ``contain_peer_table`` (not run)
+     - A table of 32 forwarded peer non-posted requests per port, cleared when
+       the final completion leaves input p, with its free entries a credit
+       class so new requests wait while it is full. Containment and port reset
+       answer each entry with a UR completion. This reverses the plan, which
+       left such requests to the peer's timeout
+     - Partly built. ``wk_peer_table`` passes its own bench (peer_table bench,
+       tests ``fill``, ``age``, ``answer``, ``random`` and ``reset``) but is not
+       connected in the block (see the known issues). top bench, tests
+       ``contain_peer_table``, ``contain_peer_sent``, ``contain_peer_released``,
+       ``contain_peer_half``, ``contain_cpl_held`` and ``peer_table_full``
+       (fail, listed in the known issues)
    * - Alternating 76-byte and 16-byte TLPs keep an egress link near 87% busy,
        below the 95% target
      - Serious
@@ -277,3 +282,77 @@ Second review
      - Not built. A grant moves one cell of one VOQ (Cell switching, Crossbar
        timing). top bench, test ``link_util_mixed`` (not run, expected to fail
        until two-cell grants are built)
+
+Review of the change
+--------------------
+
+One reviewer read the changed plan (two-cell grants, splitting on entry, the
+forwarded-request table, the output 8 quotas, write-through replay, memory
+initialization, and the scheduler's retention and fill).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 30 28
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A 512-byte write at address 4 mod 128 splits into five pieces. Returned
+       as the pieces' own credits they give back PH 5 and PD 33 for the PH 1 and
+       PD 32 consumed, so the partner's limit creeps up until a legal burst
+       overruns its pool and an acknowledged TLP is lost
+     - Serious
+     - The pieces return exactly the credits the original consumed, all with
+       its last piece. PD and CPLD are advertised at 320, so the worst split
+       (205 cells) fits the 216-cell pools
+     - Built. voq bench, tests ``split_write`` and ``split_credit_burst``
+       (pass), with ``wk_voq_split_chk`` asserting that returned credits equal
+       consumed credits for every split TLP in every bench that holds the VOQ
+   * - With 31 table entries in use, two grants in flight each move a cell
+       packed with four peer reads. Entries written on arrival meet up to 47
+       requests with 32 entries
+     - Serious
+     - Free entries are a credit class of the output, reserved at revalidation
+       with the header credits and counted by the packing rule
+     - Partly built. peer_table bench, tests ``fill`` and ``random`` (pass),
+       where the free count is net of reservations. The table is not connected
+       in the block, so top bench test ``peer_table_full`` fails (known issues)
+   * - A final completion clears its entry on arrival in input p, containment
+       then discards it inside input p, and the request is never answered. A
+       device in function-level reset drops 32 peer reads and their entries
+       block every later peer read to the port
+     - Serious
+     - An entry is freed when its final completion leaves input p across the
+       crossbar. Entries older than a programmable limit on the tracker's time
+       base are freed and logged
+     - Partly built. peer_table bench, tests ``answer`` and ``age`` (pass).
+       top bench, test ``contain_cpl_held`` (fails, known issues). The top test
+       of the age limit is not written, because the limit's register is not in
+       the register map yet
+   * - A configuration write reaches its sub-queue head with its tag live,
+       waits for credits past its timeout, the CPU gets an error, and the write
+       later goes out
+     - Serious
+     - Input 8 checks the tag of every host request as its cell crosses. The
+       tracker decides in its commit stage, where an end in the same cycle
+       wins, and marks the tag departed. An ended request crosses with a kill
+       flag, and the output drops it, returns its credits and cells and counts
+       it in HOST_DISCARDS
+     - Built. tracker bench, tests ``depart_expiry_same_cycle``,
+       ``depart_then_timeout`` and ``random`` (pass). voq bench, test
+       ``depart_kill`` (passes). switch_out bench, test ``kill`` (passes). top
+       bench, tests ``timeout_cfg_credits`` and ``timeout_departure`` (see the
+       known issues)
+   * - Drawing each retention iteration over the unmarked ports puts rank,
+       pair, weight select, compares, sum and marks into one cycle, twice in
+       series in A3, which may not meet 384 MHz
+     - Serious
+     - The uniform draw is used because it improves both scheduler figures in
+       the model (``make sched-perf`` variants ``uniform-draw`` against
+       ``planned``). Iterations 1 to 3 run in A1 to A3 and iteration 4 moves to
+       B0, so the scheduler stays two timeslots deep
+     - ``make synth SYNTH_TOP=wk_sched``: no failing setup path, worst slack
+       +132 ps before placement. ``make sched-perf`` (targets missed, known
+       issues)
+
