@@ -1,8 +1,8 @@
 Crossbar and reassembly
 =======================
 
-Granted cells cross ``wk_xbar``, a 9 x 9 switch of 128-bit beats, and are
-rebuilt into whole TLPs by one ``wk_reasm`` per output. Each reassembly unit
+Granted cells cross ``wk_xbar``, a 9 x 9 switch with two 128-bit lanes per
+port, and are rebuilt into whole TLPs by one ``wk_reasm`` per output. Each reassembly unit
 holds a pool of 128 cells, keeps one reassembly context per input, releases a
 TLP to its egress only when all of its cells have arrived, and hands released
 TLPs on in release order. Outputs 0 to 7 feed the egress transaction layer of
@@ -27,15 +27,21 @@ Crossbar
      - ``sel_valid`` and ``sel_src`` per output, in phase 0
    * - ``in[9]``
      - ``wk_cell_if.dst``
-     - Cell beats from the nine inputs
+     - Cell beats from the nine inputs, two lanes each
    * - ``out[9]``
      - ``wk_cell_if.src``
-     - Registered cell beats toward the nine reassembly units
+     - Registered cell beats toward the nine reassembly units, two lanes each
+
+A ``wk_cell_if`` carries ``XBAR_LANES`` (2) lanes. Lane 0 carries the first cell
+of a grant and lane 1 the second, beat for beat in the same cycles, and both
+come from one input, so ``src_port`` is shared. Each lane has its own
+``cell_valid``, ``valid``, ``data``, ``sop``, ``eop``, ``nbytes``, ``split`` and
+``uerr``. A grant of one cell leaves lane 1 idle.
 
 The selection of an output is delayed by ``XBAR_SEL_DELAY`` (3) cycles and then
-held for the four beats of the cell. Every sideband field of a beat crosses with
-it. The output is registered, so an output with nothing selected shows all
-valid flags low one cycle later.
+held for the four beats of the cell. Both lanes and every sideband field of a
+beat cross with it. The output is registered, so an output with nothing
+selected shows all valid flags low one cycle later.
 
 .. list-table::
    :header-rows: 1
@@ -46,7 +52,7 @@ valid flags low one cycle later.
    * - T
      - ``sel_valid[j]`` and ``sel_src[j]``, ``rsv_valid`` of output j
    * - T+3 to T+6
-     - Beats 0 to 3 on ``in[i]``, switched to output j
+     - Beats 0 to 3 of both cells on ``in[i]``, switched to output j
    * - T+4 to T+7
      - Beats 0 to 3 on ``out[j]``, phases 0 to 3 of the next timeslot
 
@@ -72,7 +78,8 @@ Reassembly ports
        cells still on their way
    * - ``credit``
      - ``wk_credit_if.pool``
-     - ``rsv_valid`` in, ``pool_ok`` out
+     - ``rsv_valid`` and ``rsv_need_second`` in, ``pool_ok`` and ``pool_two``
+       out
    * - ``tlp_out``
      - ``wk_tlp_if.src``
      - Whole TLPs toward the egress or the host bridge
@@ -178,9 +185,10 @@ Pool space
 ~~~~~~~~~~
 
 A counter of available cells starts at 128. Every ``rsv_valid`` takes one cell,
-continuation cells included, and every cell returned to the free list gives one
-back. ``pool_ok`` is high while the counter is not zero, from the cycle after a
-grant. Partial units hold at most 9 x 8 = 72 cells, so a partial TLP can always
+continuation cells included, a valid ``rsv_need_second`` takes a second, and
+every cell returned to the free list gives one back. ``pool_ok`` is high while
+the counter is not zero and ``pool_two`` while it is at least 2, from the cycle
+after a grant. Partial units hold at most 9 x 8 = 72 cells, so a partial TLP can always
 complete once released TLPs have left. At a root port output released TLPs
 always leave, because their credits are already reserved.
 

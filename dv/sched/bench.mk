@@ -1,7 +1,8 @@
 BENCHES += sched
 sched_TOP := wk_sched_tb
 sched_F := dv/sched/sched.f
-sched_TESTS := stale_regrant single_input single_edge zero_weights ties revalidate reservation random lfsr_reseed perm_uniform reset_mid
+sched_TESTS := stale_regrant single_input single_edge zero_weights ties revalidate reservation random lfsr_reseed perm_uniform reset_mid \
+  two_cell_tlp two_cell_next two_cell_stays two_cell_weights
 sched_SEED := 1
 sched_VFLAGS :=
 

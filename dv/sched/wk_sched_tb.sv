@@ -37,6 +37,12 @@ module wk_sched_tb;
   logic       [NUM_PORTS-1:0]                                pool_ok_drive;
   logic       [NUM_PORTS-1:0]                                blocked_drive;
   wk_need_t   [NUM_PORTS-1:0][  NUM_PORTS-1:0]               need_set;
+  wk_need_t   [NUM_PORTS-1:0][  NUM_PORTS-1:0]               second_drive;
+  wk_need_t   [NUM_PORTS-1:0][  NUM_PORTS-1:0]               second_set;
+  logic       [NUM_PORTS-1:0]                                pool_two_drive;
+  logic       [NUM_PORTS-1:0]                                pool_two_set;
+  logic       [NUM_PORTS-1:0]                                grant_two_seen;
+  wk_need_t   [NUM_PORTS-1:0]                                rsv_second_seen;
   wk_credit_t [NUM_PORTS-1:0][NUM_CLASSES-1:0]               avail_set;
   logic       [NUM_PORTS-1:0]                                pool_ok_set;
   logic       [NUM_PORTS-1:0]                                blocked_set;
@@ -51,12 +57,15 @@ module wk_sched_tb;
   for (genvar i = 0; i < NUM_PORTS; i++) begin : g_port
     assign voq_if[i].weight = weight_drive[i];
     assign voq_if[i].need = need_drive[i];
+    assign voq_if[i].need_second = second_drive[i];
+    assign grant_two_seen[i] = voq_if[i].grant_two;
     assign grant_valid_seen[i] = voq_if[i].grant_valid;
     assign grant_out_seen[i] = voq_if[i].grant_out;
     assign phase_seen[i] = voq_if[i].phase;
 
     assign credit_if[i].avail = avail_drive[i];
     assign credit_if[i].pool_ok = pool_ok_drive[i];
+    assign credit_if[i].pool_two = pool_two_drive[i];
     assign credit_if[i].blocked = blocked_drive[i];
     assign credit_if[i].mps = MPS_512;
     assign credit_if[i].claim_valid = '0;
@@ -65,6 +74,7 @@ module wk_sched_tb;
     assign rsv_valid_seen[i] = credit_if[i].rsv_valid;
     assign rsv_src_seen[i] = credit_if[i].rsv_src;
     assign rsv_need_seen[i] = credit_if[i].rsv_need;
+    assign rsv_second_seen[i] = credit_if[i].rsv_need_second;
   end
 
   bind wk_sched wk_sched_chk u_chk (
@@ -136,6 +146,7 @@ module wk_sched_tb;
     int slot;
     int input_port;
     int target;
+    bit two;
   } grant_event_t;
 
   grant_event_t grant_log[$];
@@ -147,8 +158,11 @@ module wk_sched_tb;
   match_t model_random;
   match_t model_slot;
   match_t model_grant;
+  bit model_two[NUM_PORTS];
   weights_t model_used;
   wk_need_t [NUM_PORTS-1:0][NUM_PORTS-1:0] need_sampled;
+  wk_need_t [NUM_PORTS-1:0][NUM_PORTS-1:0] second_sampled;
+  longint granted_two;
   longint dropped_for_credit;
   longint granted_cont;
   longint model_slots;
@@ -192,6 +206,24 @@ module wk_sched_tb;
     if (!need_drive[i][j].cont && !credit_ok && weight_drive[i][j] != 0) dropped_for_credit++;
     return weight_drive[i][j] != 0 && pool_ok_drive[j] && !blocked_drive[j] && !blocked_drive[i] &&
         (need_drive[i][j].cont || credit_ok);
+  endfunction
+
+  // a second cell of the same class, with the credits of both and two pool cells
+  function automatic bit pair_two(input int i, input int j);
+    wk_need_t first;
+    wk_need_t second;
+    wk_credit_t credit;
+    int hdr;
+    int data;
+    first  = need_drive[i][j];
+    second = second_drive[i][j];
+    if (!second.valid || second.cls != first.cls || first.cls == wk_class_e'(3)) return 0;
+    if (weight_drive[i][j] < 2 || !pool_two_drive[j]) return 0;
+    hdr = (first.cont ? 0 : int'(first.hdr)) + (second.cont ? 0 : int'(second.hdr));
+    data = (first.cont ? 0 : int'(first.data)) + (second.cont ? 0 : int'(second.data));
+    credit = avail_drive[j][first.cls];
+    return (credit.hdr_inf || hdr <= int'(credit.hdr)) &&
+        (credit.data_inf || data <= int'(credit.data));
   endfunction
 
   function automatic void arrivals();
@@ -247,6 +279,10 @@ module wk_sched_tb;
       if (seen != model_grant[i]) begin
         error($sformatf("input %0d granted %0d, model %0d", i, seen, model_grant[i]));
       end
+      if (grant_two_seen[i] != model_two[i]) begin
+        error($sformatf(
+              "input %0d two-cell grant %0d, model %0d", i, grant_two_seen[i], model_two[i]));
+      end
     end
 
     for (int j = 0; j < NUM_PORTS; j++) begin
@@ -268,7 +304,17 @@ module wk_sched_tb;
                 need_sampled[input_port][j]
                 ));
         end
+        if (rsv_second_seen[j] != (model_two[input_port] ? second_sampled[input_port][j] : '0)) begin
+          error($sformatf(
+                "output %0d reserved second need %h, model two %0d, sampled %h",
+                j,
+                rsv_second_seen[j],
+                model_two[input_port],
+                second_sampled[input_port][j]
+                ));
+        end
         if (need_sampled[input_port][j].cont) granted_cont++;
+        if (model_two[input_port]) granted_two++;
       end
     end
   endfunction
@@ -294,6 +340,7 @@ module wk_sched_tb;
       for (int j = 0; j < NUM_PORTS; j++) begin
         model_used[i][j] = weight[i][j];
         if (model_grant[i] == j && weight[i][j] > 0) model_used[i][j] = weight[i][j] - 1;
+        if (model_grant[i] == j && model_two[i] && model_used[i][j] > 0) model_used[i][j]--;
       end
     end
     merge_fill(model_prev, model_random, model_used, slot % NUM_PORTS, next_slot);
@@ -311,6 +358,7 @@ module wk_sched_tb;
     clear_match(model_slot);
     clear_match(model_grant);
     for (int i = 0; i < NUM_PORTS; i++) begin
+      model_two[i] = 0;
       for (int j = 0; j < NUM_PORTS; j++) model_used[i][j] = 0;
     end
   endfunction
@@ -343,6 +391,8 @@ module wk_sched_tb;
     need_drive = need_set;
     avail_drive = avail_set;
     pool_ok_drive = pool_ok_set;
+    second_drive = second_set;
+    pool_two_drive = pool_two_set;
     blocked_drive = blocked_set;
     cycle++;
     if (cycle > cycle_limit) $fatal(1, "watchdog: %0d cycles", cycle);
@@ -377,9 +427,15 @@ module wk_sched_tb;
         slot_grant[i] = NONE;
         if (!grant_valid_seen[i]) continue;
         slot_grant[i] = int'(grant_out_seen[i]);
-        grant_log.push_back('{slot, i, slot_grant[i]});
-        if (count[i][slot_grant[i]] <= 0) begin
-          error($sformatf("grant to empty voq (%0d,%0d)", i, slot_grant[i]));
+        grant_log.push_back('{slot, i, slot_grant[i], grant_two_seen[i]});
+        if (count[i][slot_grant[i]] <= int'(grant_two_seen[i])) begin
+          error($sformatf(
+                "grant of %0d cells to voq (%0d,%0d) holding %0d",
+                1 + grant_two_seen[i],
+                i,
+                slot_grant[i],
+                count[i][slot_grant[i]]
+                ));
         end
       end
 
@@ -391,6 +447,10 @@ module wk_sched_tb;
         if (slot_grant[i] == NONE) continue;
         count[i][slot_grant[i]]--;
         if (refill) pending[i][slot_grant[i]]++;
+        if (grant_two_seen[i] && count[i][slot_grant[i]] > 0) begin
+          count[i][slot_grant[i]]--;
+          if (refill) pending[i][slot_grant[i]]++;
+        end
       end
       record_slot();
       slot++;
@@ -410,10 +470,15 @@ module wk_sched_tb;
       end
       occupancy_sum += longint'(total);
 
-      need_sampled = need_drive;
+      need_sampled   = need_drive;
+      second_sampled = second_drive;
       for (int i = 0; i < NUM_PORTS; i++) begin
         model_grant[i] = NONE;
-        if (model_slot[i] != NONE && pair_valid(i, model_slot[i])) model_grant[i] = model_slot[i];
+        model_two[i]   = 0;
+        if (model_slot[i] != NONE && pair_valid(i, model_slot[i])) begin
+          model_grant[i] = model_slot[i];
+          model_two[i]   = pair_two(i, model_slot[i]);
+        end
       end
     end
   endfunction
@@ -461,10 +526,14 @@ module wk_sched_tb;
 
   function automatic void open_credits();
     for (int j = 0; j < NUM_PORTS; j++) begin
-      pool_ok_set[j] = 1'b1;
-      blocked_set[j] = 1'b0;
+      pool_ok_set[j]  = 1'b1;
+      pool_two_set[j] = 1'b1;
+      blocked_set[j]  = 1'b0;
       for (int c = 0; c < NUM_CLASSES; c++) avail_set[j][c] = '{1'b1, '0, 1'b1, '0};
-      for (int i = 0; i < NUM_PORTS; i++) need_set[i][j] = '{1'b1, 1'b0, CLS_P, 8'd1, 12'd4};
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        need_set[i][j]   = '{1'b1, 1'b0, CLS_P, 8'd1, 12'd4};
+        second_set[i][j] = '0;
+      end
     end
   endfunction
 
@@ -645,12 +714,21 @@ module wk_sched_tb;
         avail_set[j][c].data_inf = chance(0.3);
         avail_set[j][c].data = DATA_CREDIT_W'(uniform(64));
       end
+      pool_two_set[j] = pool_ok_set[j] && chance(0.9);
       for (int i = 0; i < NUM_PORTS; i++) begin
         need_set[i][j].valid = 1'b1;
-        need_set[i][j].cont  = chance(0.2);
-        need_set[i][j].cls   = wk_class_e'(uniform(3));
-        need_set[i][j].hdr   = HDR_CREDIT_W'(uniform(4));
-        need_set[i][j].data  = DATA_CREDIT_W'(uniform(48));
+        need_set[i][j].cont = chance(0.2);
+        need_set[i][j].cls = wk_class_e'(uniform(3));
+        need_set[i][j].hdr = HDR_CREDIT_W'(uniform(4));
+        need_set[i][j].data = DATA_CREDIT_W'(uniform(48));
+        second_set[i][j] = '0;
+        if (chance(0.5)) begin
+          second_set[i][j].valid = 1'b1;
+          second_set[i][j].cont  = chance(0.4);
+          second_set[i][j].cls   = chance(0.9) ? need_set[i][j].cls : wk_class_e'(uniform(3));
+          second_set[i][j].hdr   = second_set[i][j].cont ? '0 : HDR_CREDIT_W'(uniform(3));
+          second_set[i][j].data  = second_set[i][j].cont ? '0 : DATA_CREDIT_W'(uniform(32));
+        end
       end
     end
   endfunction
@@ -663,10 +741,11 @@ module wk_sched_tb;
       run_slots(1);
       random_credits();
     end
-    $display("grants dropped for credits %0d, continuation grants %0d", dropped_for_credit,
-             granted_cont);
+    $display("grants dropped for credits %0d, continuation grants %0d, two-cell grants %0d",
+             dropped_for_credit, granted_cont, granted_two);
     if (dropped_for_credit == 0) error("no grant was dropped for credits");
     if (granted_cont == 0) error("no continuation cell was granted");
+    if (granted_two == 0) error("no two-cell grant was issued");
   endtask
 
   task automatic test_random();
@@ -681,6 +760,142 @@ module wk_sched_tb;
       else open_credits();
       run_cycles(1 + uniform(3));
       run_slots(100);
+    end
+  endtask
+
+  // cells of one input, served by the given number of grants in as many timeslots
+  task automatic expect_grants(input int input_port, input int cells[NUM_PORTS], input int grants,
+                               input string label);
+    int arrival;
+    int served  [NUM_PORTS];
+
+    run_slots(1 + uniform(9));
+    if (!voqs_empty()) error($sformatf("%s: voqs not empty at the start of the trial", label));
+    for (int j = 0; j < NUM_PORTS; j++) begin
+      pending[input_port][j] = cells[j];
+      served[j] = 0;
+    end
+    arrival = slot;
+    run_slots(grants + 4);
+
+    if (grants_since(arrival) != grants) begin
+      error($sformatf("%s: %0d grants, expected %0d", label, grants_since(arrival), grants));
+    end
+    foreach (grant_log[k]) begin
+      if (grant_log[k].slot < arrival) continue;
+      if (grant_log[k].input_port != input_port) begin
+        error($sformatf("%s: grant to input %0d", label, grant_log[k].input_port));
+      end else if (grant_log[k].slot > arrival + grants) begin
+        error($sformatf(
+              "%s: grant in slot %0d, cells entered in slot %0d", label, grant_log[k].slot, arrival
+              ));
+      end else begin
+        served[grant_log[k].target] += 1 + int'(grant_log[k].two);
+      end
+    end
+    for (int j = 0; j < NUM_PORTS; j++) begin
+      if (served[j] != cells[j])
+        error($sformatf("%s: voq %0d served %0d of %0d cells", label, j, served[j], cells[j]));
+    end
+  endtask
+
+  function automatic int last_two_count(input int first_slot);
+    int total;
+    total = 0;
+    foreach (grant_log[k]) if (grant_log[k].slot >= first_slot && grant_log[k].two) total++;
+    return total;
+  endfunction
+
+  // both cells of one tlp, the second a continuation that needs no credits
+  task automatic test_two_cell_tlp();
+    int cells[NUM_PORTS];
+    for (int trial = 0; trial < 100; trial++) begin
+      int input_port;
+      int target;
+      int start_slot;
+      input_port = uniform(NUM_PORTS);
+      target = uniform(NUM_PORTS);
+      open_credits();
+      avail_set[target][CLS_P] = '{1'b0, 8'd1, 1'b0, 12'd8};
+      need_set[input_port][target] = '{1'b1, 1'b0, CLS_P, 8'd1, 12'd8};
+      second_set[input_port][target] = '{1'b1, 1'b1, CLS_P, 8'd0, 12'd0};
+      for (int j = 0; j < NUM_PORTS; j++) cells[j] = 0;
+      cells[target] = 2;
+      start_slot = slot;
+      expect_grants(input_port, cells, 1, $sformatf("trial %0d", trial));
+      if (last_two_count(start_slot) != 1) error($sformatf("trial %0d: no two-cell grant", trial));
+    end
+  endtask
+
+  // the next cell of the sub-queue starts a tlp whose credits fit with the first
+  task automatic test_two_cell_next();
+    int cells[NUM_PORTS];
+    for (int trial = 0; trial < 100; trial++) begin
+      int input_port;
+      int target;
+      int start_slot;
+      wk_class_e cls;
+      input_port = uniform(NUM_PORTS);
+      target = uniform(NUM_PORTS);
+      cls = wk_class_e'(uniform(3));
+      open_credits();
+      avail_set[target][cls] = '{1'b0, 8'd2, 1'b0, 12'd12};
+      need_set[input_port][target] = '{1'b1, trial % 2 == 1, cls, 8'd1, 12'd8};
+      second_set[input_port][target] = '{1'b1, 1'b0, cls, 8'd1, 12'd4};
+      for (int j = 0; j < NUM_PORTS; j++) cells[j] = 0;
+      cells[target] = 2;
+      start_slot = slot;
+      expect_grants(input_port, cells, 1, $sformatf("trial %0d", trial));
+      if (last_two_count(start_slot) != 1) error($sformatf("trial %0d: no two-cell grant", trial));
+    end
+  endtask
+
+  // the second cell's credits do not fit with the first, so it stays for the next grant
+  task automatic test_two_cell_stays();
+    int cells[NUM_PORTS];
+    for (int trial = 0; trial < 100; trial++) begin
+      int input_port;
+      int target;
+      int start_slot;
+      int kind;
+      input_port = uniform(NUM_PORTS);
+      target = uniform(NUM_PORTS);
+      kind = trial % 4;
+      open_credits();
+      need_set[input_port][target]   = '{1'b1, 1'b0, CLS_NP, 8'd1, 12'd8};
+      second_set[input_port][target] = '{1'b1, 1'b0, CLS_NP, 8'd1, 12'd4};
+      case (kind)
+        0: avail_set[target][CLS_NP] = '{1'b0, 8'd2, 1'b0, 12'd11};
+        1: avail_set[target][CLS_NP] = '{1'b0, 8'd1, 1'b0, 12'd12};
+        2: pool_two_set[target] = 1'b0;
+        default: second_set[input_port][target].cls = CLS_CPL;
+      endcase
+      for (int j = 0; j < NUM_PORTS; j++) cells[j] = 0;
+      cells[target] = 2;
+      start_slot = slot;
+      expect_grants(input_port, cells, 2, $sformatf("trial %0d kind %0d", trial, kind));
+      if (last_two_count(start_slot) != 0) begin
+        error($sformatf("trial %0d kind %0d: second cell moved without room", trial, kind));
+      end
+    end
+  endtask
+
+  // stage b nets out both cells of a grant, so an emptied voq is not kept in the merge
+  task automatic test_two_cell_weights();
+    int cells[NUM_PORTS];
+    for (int trial = 0; trial < 200; trial++) begin
+      int input_port;
+      int first;
+      int second;
+      input_port = uniform(NUM_PORTS);
+      first = uniform(NUM_PORTS);
+      second = (first + 1 + uniform(NUM_PORTS - 1)) % NUM_PORTS;
+      open_credits();
+      second_set[input_port][first] = '{1'b1, 1'b1, CLS_P, 8'd0, 12'd0};
+      for (int j = 0; j < NUM_PORTS; j++) cells[j] = 0;
+      cells[first]  = 2;
+      cells[second] = 1;
+      expect_grants(input_port, cells, 2, $sformatf("trial %0d", trial));
     end
   endtask
 
@@ -837,6 +1052,7 @@ module wk_sched_tb;
     record_file = 0;
     dropped_for_credit = 0;
     granted_cont = 0;
+    granted_two = 0;
     model_slots = 0;
     occupancy_sum = 0;
     occupancy_peak = 0;
@@ -865,6 +1081,10 @@ module wk_sched_tb;
       "lfsr_reseed": test_lfsr_reseed();
       "perm_uniform": test_perm_uniform();
       "reset_mid": test_reset_mid();
+      "two_cell_tlp": test_two_cell_tlp();
+      "two_cell_next": test_two_cell_next();
+      "two_cell_stays": test_two_cell_stays();
+      "two_cell_weights": test_two_cell_weights();
       "perf_uniform": test_perf(TRAFFIC_UNIFORM);
       "perf_diagonal": test_perf(TRAFFIC_DIAGONAL);
       default: $fatal(1, "unknown test %s", test_name);

@@ -73,10 +73,11 @@ module wk_switch_out_tb;
     logic                uerr;
   } drive_t;
 
-  drive_t [NUM_PORTS-1:0] drive;
+  drive_t [NUM_PORTS-1:0][XBAR_LANES-1:0] drive;
   logic [NUM_PORTS-1:0] rsv_valid;
   logic [NUM_PORTS-1:0][PORT_W-1:0] rsv_src;
   wk_need_t [NUM_PORTS-1:0] rsv_need;
+  wk_need_t [NUM_PORTS-1:0] rsv_need_second;
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][NUM_PORTS-1:0] claim_req;
   logic [2*NUM_PORTS-1:0] scrub_req;
   logic [2*NUM_PORTS-1:0] scrub_acks;
@@ -106,19 +107,22 @@ module wk_switch_out_tb;
   int host_received[NUM_CLASSES];
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_out
-    assign xin[port].cell_valid = drive[port].cell_valid;
-    assign xin[port].valid = drive[port].valid;
-    assign xin[port].data = drive[port].data;
-    assign xin[port].sop = drive[port].sop;
-    assign xin[port].eop = drive[port].eop;
-    assign xin[port].nbytes = drive[port].nbytes;
-    assign xin[port].split = drive[port].split;
-    assign xin[port].uerr = drive[port].uerr;
+    for (genvar lane = 0; lane < XBAR_LANES; lane++) begin : g_lane
+      assign xin[port].cell_valid[lane] = drive[port][lane].cell_valid;
+      assign xin[port].valid[lane] = drive[port][lane].valid;
+      assign xin[port].data[lane] = drive[port][lane].data;
+      assign xin[port].sop[lane] = drive[port][lane].sop;
+      assign xin[port].eop[lane] = drive[port][lane].eop;
+      assign xin[port].nbytes[lane] = drive[port][lane].nbytes;
+      assign xin[port].split[lane] = drive[port][lane].split;
+      assign xin[port].uerr[lane] = drive[port][lane].uerr;
+    end
     assign xin[port].src_port = PORT_W'(port);
 
     assign credit[port].rsv_valid = rsv_valid[port];
     assign credit[port].rsv_src = rsv_src[port];
     assign credit[port].rsv_need = rsv_need[port];
+    assign credit[port].rsv_need_second = rsv_need_second[port];
     assign credit[port].claim_req = claim_req[port];
     assign credit[port].blocked = contain.blocked[port];
 
@@ -234,7 +238,7 @@ module wk_switch_out_tb;
       .clk           (clk),
       .rst_n         (rst_n),
       .phase         (phase_q),
-      .cell_valid    (cell_in.cell_valid),
+      .cell_valid    (cell_in.cell_valid[0]),
       .cell_src      (cell_in.src_port),
       .sel_valid     (xcfg.sel_valid[OUTPUT]),
       .sel_src       (xcfg.sel_src[OUTPUT]),
@@ -369,6 +373,7 @@ module wk_switch_out_tb;
     rst_n = !hold_reset;
     xcfg.sel_valid = '0;
     rsv_valid = '0;
+    rsv_need_second = '0;
     if (!rst_n) begin
       for (int port = 0; port < NUM_PORTS; port++) begin
         next_valid[port] = 0;
@@ -415,7 +420,7 @@ module wk_switch_out_tb;
         int beat;
         entry = in_flight[src][0];
         beat = cycle - in_start[src][0];
-        drive[src] = '{
+        drive[src][0] = '{
             cell_valid: 1'b1,
             valid: entry.valid[beat],
             data: entry.data[beat],

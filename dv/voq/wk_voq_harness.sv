@@ -104,6 +104,7 @@ module wk_voq_harness
     end
     always_comb begin
       credit[j].pool_ok = pool_ok[j];
+      credit[j].pool_two = pool_ok[j];
       credit[j].blocked = blocked[j];
       credit[j].mps = mps[j];
     end
@@ -393,6 +394,7 @@ module wk_voq_harness
   logic       [PORT_W-1:0] grant_out_q;
   assign sched.grant_valid = grant_valid_q;
   assign sched.grant_out   = grant_out_q;
+  assign sched.grant_two   = 1'b0;
 
   initial for (int j = 0; j < NUM_PORTS; j++) grant_mask[j] = 1;
 
@@ -624,7 +626,7 @@ module wk_voq_harness
   endtask
 
   always @(posedge clk) begin
-    if (rst_n && cell_out.cell_valid) begin
+    if (rst_n && cell_out.cell_valid[0]) begin
       int j;
       if (beat_in_cell == 0) begin
         if (grants.size() == 0) begin
@@ -646,15 +648,15 @@ module wk_voq_harness
             $time,
             j,
             beat_in_cell,
-            cell_out.valid,
-            cell_out.sop,
-            cell_out.eop,
-            cell_out.nbytes,
-            cell_out.data[63:0]
+            cell_out.valid[0],
+            cell_out.sop[0],
+            cell_out.eop[0],
+            cell_out.nbytes[0],
+            cell_out.data[0][63:0]
         );
       if (cell_out.src_port != PORT_W'(INPUT)) fail("wrong source port");
-      if (cell_out.valid) begin
-        if (cell_out.sop) begin
+      if (cell_out.valid[0]) begin
+        if (cell_out.sop[0]) begin
           if (rx_busy[j]) fail($sformatf("sop inside a tlp toward %0d", j));
           rx_bytes[j].delete();
           rx_busy[j] = 1;
@@ -662,22 +664,22 @@ module wk_voq_harness
         end else if (!rx_busy[j]) begin
           fail($sformatf("data beat outside a tlp toward %0d", j));
         end
-        for (int b = 0; b < int'(cell_out.nbytes); b++)
-        rx_bytes[j].push_back(cell_out.data[8*b+:8]);
-        if (cell_out.uerr) rx_uerr[j] = 1;
-        if (cell_out.sop) begin
+        for (int b = 0; b < int'(cell_out.nbytes[0]); b++)
+        rx_bytes[j].push_back(cell_out.data[0][8*b+:8]);
+        if (cell_out.uerr[0]) rx_uerr[j] = 1;
+        if (cell_out.sop[0]) begin
           voq_tlp found;
           found = find_pending(j, serial_of(rx_bytes[j]));
           if (found != null) cell_starts.push_back(found);
         end
-        if (cell_out.eop) begin
+        if (cell_out.eop[0]) begin
           rx_busy[j] = 0;
-          if (beat_in_cell == CELL_BEATS - 1) check_cell(cur_grant, cell_starts, cell_out.split);
+          if (beat_in_cell == CELL_BEATS - 1) check_cell(cur_grant, cell_starts, cell_out.split[0]);
           deliver(j);
         end
       end
-      if (beat_in_cell == CELL_BEATS - 1 && !(cell_out.valid && cell_out.eop)) begin
-        check_cell(cur_grant, cell_starts, cell_out.split);
+      if (beat_in_cell == CELL_BEATS - 1 && !(cell_out.valid[0] && cell_out.eop[0])) begin
+        check_cell(cur_grant, cell_starts, cell_out.split[0]);
       end
       beat_in_cell <= (beat_in_cell == CELL_BEATS - 1) ? 0 : beat_in_cell + 1;
     end else if (rst_n && beat_in_cell != 0) begin
@@ -689,7 +691,7 @@ module wk_voq_harness
   // a grant that the store ignores (flushed voq) sends no cell
   always @(posedge clk) begin
     if (grants.size() != 0 && cycle - grants[0].at > XBAR_SEL_DELAY && beat_in_cell == 0 &&
-        !cell_out.cell_valid && rst_n) begin
+        !cell_out.cell_valid[0] && rst_n) begin
       if (!quiet) fail("granted cell never sent");
       void'(grants.pop_front());
     end

@@ -4,6 +4,7 @@ interface wk_credit_if;
   // one output's state, broadcast to every input
   wk_credit_t [NUM_CLASSES-1:0]                avail;
   logic                                        pool_ok;
+  logic                                        pool_two;
   logic                                        blocked;
   wk_mps_e                                     mps;
   logic       [NUM_CLASSES-1:0]                claim_valid;
@@ -12,17 +13,24 @@ interface wk_credit_if;
   // claims raised by heads blocked on credits, one bit per input
   logic       [NUM_CLASSES-1:0][NUM_PORTS-1:0] claim_req;
 
-  // reservation of a granted head tlp
+  // reservation of a grant, one need per cell, the second valid when it moves two
   logic                                        rsv_valid;
   logic       [     PORT_W-1:0]                rsv_src;
   wk_need_t                                    rsv_need;
+  wk_need_t                                    rsv_need_second;
 
   modport ledger(
       output avail, mps, claim_valid, claim_src,
-      input claim_req, rsv_valid, rsv_src, rsv_need
+      input claim_req, rsv_valid, rsv_src, rsv_need, rsv_need_second
   );
-  modport pool(output pool_ok, input rsv_valid, rsv_src);
+  modport pool(output pool_ok, pool_two, input rsv_valid, rsv_src, rsv_need_second);
   modport port_state(output blocked);
-  modport input_side(input avail, pool_ok, blocked, mps, claim_valid, claim_src, output claim_req);
-  modport sched(input avail, pool_ok, blocked, output rsv_valid, rsv_src, rsv_need);
+  modport input_side(
+      input avail, pool_ok, pool_two, blocked, mps, claim_valid, claim_src,
+      output claim_req
+  );
+  modport sched(
+      input avail, pool_ok, pool_two, blocked,
+      output rsv_valid, rsv_src, rsv_need, rsv_need_second
+  );
 endinterface

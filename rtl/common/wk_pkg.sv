@@ -17,6 +17,9 @@ package wk_pkg;
   localparam int CELL_BYTES = 64;
   localparam int PHASE_W = 2;
 
+  // crossbar lanes per port, one cell each per timeslot
+  localparam int XBAR_LANES = 2;
+
   // beat 0 of a granted cell enters the crossbar this many cycles after grant_valid
   localparam int XBAR_SEL_DELAY = 3;
 

@@ -239,6 +239,7 @@ module wk_order
     assign sched.weight[j] = (sel_valid_q[j] && credit[j].pool_ok && !credit[j].blocked &&
                               !input_blocked) ? ord.cells[j] : '0;
     assign sched.need[j] = need_q[j];
+    assign sched.need_second[j] = '0;
   end
 
   // credit waits, claims and stall reports

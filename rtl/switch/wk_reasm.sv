@@ -67,25 +67,25 @@ module wk_reasm
   logic                   beat_uerr_q;
   logic    [  PORT_W-1:0] beat_src_q;
 
-  assign cell_start = cell_in.cell_valid;
+  assign cell_start = cell_in.cell_valid[0];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       beat_cell_q  <= 1'b0;
       beat_valid_q <= 1'b0;
     end else begin
-      beat_cell_q  <= cell_in.cell_valid;
-      beat_valid_q <= cell_in.cell_valid && cell_in.valid;
+      beat_cell_q  <= cell_in.cell_valid[0];
+      beat_valid_q <= cell_in.cell_valid[0] && cell_in.valid[0];
     end
   end
 
   always_ff @(posedge clk) begin
-    beat_data_q   <= cell_in.data;
-    beat_sop_q    <= cell_in.sop;
-    beat_eop_q    <= cell_in.eop;
-    beat_nbytes_q <= cell_in.nbytes;
-    beat_split_q  <= cell_in.split;
-    beat_uerr_q   <= cell_in.uerr;
+    beat_data_q   <= cell_in.data[0];
+    beat_sop_q    <= cell_in.sop[0];
+    beat_eop_q    <= cell_in.eop[0];
+    beat_nbytes_q <= cell_in.nbytes[0];
+    beat_split_q  <= cell_in.split[0];
+    beat_uerr_q   <= cell_in.uerr[0];
     beat_src_q    <= cell_in.src_port;
   end
 
@@ -365,7 +365,7 @@ module wk_reasm
   assign scrub[1].rd_sbe = sbe1;
   assign scrub[1].rd_dbe = dbe1;
 
-  // pool space, one cell taken by every grant and given back as cells are freed
+  // pool space, one cell taken by every granted cell and given back as cells are freed
   logic [CELLS_W-1:0] available_q;
   logic [CELLS_W-1:0] freed;
 
@@ -378,10 +378,13 @@ module wk_reasm
 
   always_ff @(posedge clk) begin
     if (!rst_n || reinit) available_q <= CELLS_W'(POOL_CELLS);
-    else available_q <= available_q + freed - CELLS_W'(credit.rsv_valid);
+    else
+      available_q <= available_q + freed - CELLS_W'(credit.rsv_valid) -
+        CELLS_W'(credit.rsv_valid && credit.rsv_need_second.valid);
   end
 
-  assign credit.pool_ok = available_q != '0;
+  assign credit.pool_ok  = available_q != '0;
+  assign credit.pool_two = available_q > CELLS_W'(1);
 
   // tlps held in the pool by class, counted as discards when the pool is dropped
   logic [NUM_CLASSES-1:0][HELD_W-1:0] held_q;

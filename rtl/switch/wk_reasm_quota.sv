@@ -28,25 +28,26 @@ module wk_reasm_quota
   wk_tl_egress_rsv #(
       .DEPTH(RSV_DEPTH)
   ) u_rsv (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .rsv_valid  (credit.rsv_valid),
-      .rsv_src    (credit.rsv_src),
-      .rsv_need   (credit.rsv_need),
-      .unit_valid (ledger.unit_valid),
-      .unit_src   (ledger.unit_src),
-      .unit_drop  (ledger.unit_drop),
-      .purge_valid(ledger.purge_valid),
-      .purge_src  (ledger.purge_src),
-      .purge_busy (ledger.purge_busy),
-      .clear      (ledger.clear),
-      .ret_valid  (ret_valid),
-      .ret_keep   (ret_keep),
-      .ret_cls    (ret_cls),
-      .ret_hdr    (ret_hdr),
-      .ret_data   (ret_data),
-      .overflow   (rsv_overflow),
-      .underflow  (rsv_underflow)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .rsv_valid      (credit.rsv_valid),
+      .rsv_src        (credit.rsv_src),
+      .rsv_need       (credit.rsv_need),
+      .rsv_need_second(credit.rsv_need_second),
+      .unit_valid     (ledger.unit_valid),
+      .unit_src       (ledger.unit_src),
+      .unit_drop      (ledger.unit_drop),
+      .purge_valid    (ledger.purge_valid),
+      .purge_src      (ledger.purge_src),
+      .purge_busy     (ledger.purge_busy),
+      .clear          (ledger.clear),
+      .ret_valid      (ret_valid),
+      .ret_keep       (ret_keep),
+      .ret_cls        (ret_cls),
+      .ret_hdr        (ret_hdr),
+      .ret_data       (ret_data),
+      .overflow       (rsv_overflow),
+      .underflow      (rsv_underflow)
   );
 
   // kept units wait per class until they leave the pool, in release order
@@ -114,16 +115,29 @@ module wk_reasm_quota
   end
 
   // what is left of each quota, negative only if a reservation overran it
-  logic signed [NUM_CLASSES-1:0][ HDR_CREDIT_W:0] hdr_left_q;
-  logic signed [NUM_CLASSES-1:0][DATA_CREDIT_W:0] data_left_q;
-  logic        [NUM_CLASSES-1:0]                  rsv_hit;
-  logic        [NUM_CLASSES-1:0]                  drop_hit;
-  logic        [NUM_CLASSES-1:0]                  back_hit;
+  logic signed [  NUM_CLASSES-1:0][ HDR_CREDIT_W:0] hdr_left_q;
+  logic signed [  NUM_CLASSES-1:0][DATA_CREDIT_W:0] data_left_q;
+  logic        [  NUM_CLASSES-1:0]                  rsv_hit;
+  logic        [  NUM_CLASSES-1:0]                  drop_hit;
+  logic        [  NUM_CLASSES-1:0]                  back_hit;
+
+  // both cells of a grant are of one class, and each reserves the tlps starting in it
+  logic                                             rsv_first;
+  logic                                             rsv_second;
+  logic        [ HDR_CREDIT_W-1:0]                  rsv_hdr;
+  logic        [DATA_CREDIT_W-1:0]                  rsv_data;
+
+  assign rsv_first = credit.rsv_valid && !credit.rsv_need.cont;
+  assign rsv_second = credit.rsv_valid && credit.rsv_need_second.valid &&
+      !credit.rsv_need_second.cont;
+  assign rsv_hdr = (rsv_first ? credit.rsv_need.hdr : '0) +
+      (rsv_second ? credit.rsv_need_second.hdr : '0);
+  assign rsv_data = (rsv_first ? credit.rsv_need.data : '0) +
+      (rsv_second ? credit.rsv_need_second.data : '0);
 
   always_comb begin
     for (int cls = 0; cls < NUM_CLASSES; cls++) begin
-      rsv_hit[cls] = credit.rsv_valid && !credit.rsv_need.cont &&
-          credit.rsv_need.cls == wk_class_e'(cls);
+      rsv_hit[cls]  = (rsv_first || rsv_second) && credit.rsv_need.cls == wk_class_e'(cls);
       drop_hit[cls] = drop_back && ret_cls == wk_class_e'(cls);
       back_hit[cls] = back_valid_q && back_cls_q == wk_class_e'(cls);
     end
@@ -138,11 +152,11 @@ module wk_reasm_quota
     end else begin
       for (int cls = 0; cls < NUM_CLASSES; cls++) begin
         hdr_left_q[cls] <= hdr_left_q[cls]
-            - (rsv_hit[cls] ? (HDR_CREDIT_W + 1)'(credit.rsv_need.hdr) : '0)
+            - (rsv_hit[cls] ? (HDR_CREDIT_W + 1)'(rsv_hdr) : '0)
             + (drop_hit[cls] ? (HDR_CREDIT_W + 1)'(ret_hdr) : '0)
             + (back_hit[cls] ? (HDR_CREDIT_W + 1)'(back_hdr_q) : '0);
         data_left_q[cls] <= data_left_q[cls]
-            - (rsv_hit[cls] ? (DATA_CREDIT_W + 1)'(credit.rsv_need.data) : '0)
+            - (rsv_hit[cls] ? (DATA_CREDIT_W + 1)'(rsv_data) : '0)
             + (drop_hit[cls] ? (DATA_CREDIT_W + 1)'(ret_data) : '0)
             + (back_hit[cls] ? (DATA_CREDIT_W + 1)'(back_data_q) : '0);
       end

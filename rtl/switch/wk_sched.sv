@@ -4,36 +4,41 @@ module wk_sched
     parameter int PERMS   = 4,
     parameter int MATCH_W = WEIGHT_W + 4
 ) (
-    input  logic                             clk,
-    input  logic                             rst_n,
-           wk_sched_if.sched                 voq        [NUM_PORTS],
-           wk_credit_if.sched                credit     [NUM_PORTS],
-           wk_xbar_cfg_if.sched              xbar,
-    output logic                [PORT_W-1:0] grant_count,
-    output logic                [PORT_W-1:0] match_count,
+    input  logic                              clk,
+    input  logic                              rst_n,
+           wk_sched_if.sched                  voq        [NUM_PORTS],
+           wk_credit_if.sched                 credit     [NUM_PORTS],
+           wk_xbar_cfg_if.sched               xbar,
+    output logic                [ PORT_W-1:0] grant_count,
+    output logic                [ PORT_W-1:0] match_count,
     output logic                [MATCH_W-1:0] slot_weight
 );
 
   logic       [  PHASE_W-1:0]                                phase;
   logic       [NUM_PORTS-1:0][  NUM_PORTS-1:0][WEIGHT_W-1:0] weight;
   wk_need_t   [NUM_PORTS-1:0][  NUM_PORTS-1:0]               need;
+  wk_need_t   [NUM_PORTS-1:0][  NUM_PORTS-1:0]               need_second;
   wk_credit_t [NUM_PORTS-1:0][NUM_CLASSES-1:0]               avail;
   logic       [NUM_PORTS-1:0]                                pool_ok;
+  logic       [NUM_PORTS-1:0]                                pool_two;
   logic       [NUM_PORTS-1:0]                                blocked;
 
   logic       [NUM_PORTS-1:0]                                grant_valid;
   logic       [NUM_PORTS-1:0][     PORT_W-1:0]               grant_out;
+  logic       [NUM_PORTS-1:0]                                grant_two;
   logic       [NUM_PORTS-1:0]                                sel_valid;
   logic       [NUM_PORTS-1:0][     PORT_W-1:0]               sel_src;
   logic       [NUM_PORTS-1:0]                                rsv_valid;
   logic       [NUM_PORTS-1:0][     PORT_W-1:0]               rsv_src;
   wk_need_t   [NUM_PORTS-1:0]                                rsv_need;
+  wk_need_t   [NUM_PORTS-1:0]                                rsv_need_second;
 
   // matchings, one-hot rows per input
   logic       [NUM_PORTS-1:0][  NUM_PORTS-1:0]               random_match;
   logic       [NUM_PORTS-1:0][  NUM_PORTS-1:0]               merged_match;
   logic       [NUM_PORTS-1:0][  NUM_PORTS-1:0]               slot_match;
   logic       [NUM_PORTS-1:0][  NUM_PORTS-1:0]               grant_match;
+  logic       [NUM_PORTS-1:0][  NUM_PORTS-1:0]               grant_pair;
 
   // timeslot record, valid in the grant cycle
   logic       [    PERMS-1:0][  NUM_PORTS-1:0][  PORT_W-1:0] perm;
@@ -58,16 +63,20 @@ module wk_sched
   for (genvar i = 0; i < NUM_PORTS; i++) begin : g_port
     assign weight[i] = voq[i].weight;
     assign need[i] = voq[i].need;
+    assign need_second[i] = voq[i].need_second;
     assign voq[i].grant_valid = grant_valid[i];
     assign voq[i].grant_out = grant_out[i];
+    assign voq[i].grant_two = grant_two[i];
     assign voq[i].phase = phase;
 
     assign avail[i] = credit[i].avail;
     assign pool_ok[i] = credit[i].pool_ok;
+    assign pool_two[i] = credit[i].pool_two;
     assign blocked[i] = credit[i].blocked;
     assign credit[i].rsv_valid = rsv_valid[i];
     assign credit[i].rsv_src = rsv_src[i];
     assign credit[i].rsv_need = rsv_need[i];
+    assign credit[i].rsv_need_second = rsv_need_second[i];
   end
 
   assign xbar.sel_valid = sel_valid;
@@ -113,6 +122,7 @@ module wk_sched
       .phase       (phase),
       .weight      (weight),
       .grant_match (grant_match),
+      .grant_pair  (grant_pair),
       .random_match(random_match),
       .slot_match  (slot_match),
       .used_weight (used_weight),
@@ -132,27 +142,32 @@ module wk_sched
   wk_sched_grant #(
       .MATCH_W(MATCH_W)
   ) u_grant (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .phase       (phase),
-      .slot_match  (slot_match),
-      .weight      (weight),
-      .need        (need),
-      .avail       (avail),
-      .pool_ok     (pool_ok),
-      .blocked     (blocked),
-      .used_weight (used_weight),
-      .grant_match (grant_match),
-      .grant_valid (grant_valid),
-      .grant_out   (grant_out),
-      .sel_valid   (sel_valid),
-      .sel_src     (sel_src),
-      .rsv_valid   (rsv_valid),
-      .rsv_src     (rsv_src),
-      .rsv_need    (rsv_need),
-      .match_valid (match_valid),
-      .match_out   (match_out),
-      .match_weight(match_weight)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .phase          (phase),
+      .slot_match     (slot_match),
+      .weight         (weight),
+      .need           (need),
+      .need_second    (need_second),
+      .avail          (avail),
+      .pool_ok        (pool_ok),
+      .pool_two       (pool_two),
+      .blocked        (blocked),
+      .used_weight    (used_weight),
+      .grant_match    (grant_match),
+      .grant_pair     (grant_pair),
+      .grant_valid    (grant_valid),
+      .grant_out      (grant_out),
+      .grant_two      (grant_two),
+      .sel_valid      (sel_valid),
+      .sel_src        (sel_src),
+      .rsv_valid      (rsv_valid),
+      .rsv_src        (rsv_src),
+      .rsv_need       (rsv_need),
+      .rsv_need_second(rsv_need_second),
+      .match_valid    (match_valid),
+      .match_out      (match_out),
+      .match_weight   (match_weight)
   );
 
 endmodule

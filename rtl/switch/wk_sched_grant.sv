@@ -9,18 +9,23 @@ module wk_sched_grant
     input  logic       [NUM_PORTS-1:0][  NUM_PORTS-1:0]               slot_match,
     input  logic       [NUM_PORTS-1:0][  NUM_PORTS-1:0][WEIGHT_W-1:0] weight,
     input  wk_need_t   [NUM_PORTS-1:0][  NUM_PORTS-1:0]               need,
+    input  wk_need_t   [NUM_PORTS-1:0][  NUM_PORTS-1:0]               need_second,
     input  wk_credit_t [NUM_PORTS-1:0][NUM_CLASSES-1:0]               avail,
     input  logic       [NUM_PORTS-1:0]                                pool_ok,
+    input  logic       [NUM_PORTS-1:0]                                pool_two,
     input  logic       [NUM_PORTS-1:0]                                blocked,
     input  logic       [NUM_PORTS-1:0][  NUM_PORTS-1:0][WEIGHT_W-1:0] used_weight,
     output logic       [NUM_PORTS-1:0][  NUM_PORTS-1:0]               grant_match,
+    output logic       [NUM_PORTS-1:0][  NUM_PORTS-1:0]               grant_pair,
     output logic       [NUM_PORTS-1:0]                                grant_valid,
     output logic       [NUM_PORTS-1:0][     PORT_W-1:0]               grant_out,
+    output logic       [NUM_PORTS-1:0]                                grant_two,
     output logic       [NUM_PORTS-1:0]                                sel_valid,
     output logic       [NUM_PORTS-1:0][     PORT_W-1:0]               sel_src,
     output logic       [NUM_PORTS-1:0]                                rsv_valid,
     output logic       [NUM_PORTS-1:0][     PORT_W-1:0]               rsv_src,
     output wk_need_t   [NUM_PORTS-1:0]                                rsv_need,
+    output wk_need_t   [NUM_PORTS-1:0]                                rsv_need_second,
     output logic       [NUM_PORTS-1:0]                                match_valid,
     output logic       [NUM_PORTS-1:0][     PORT_W-1:0]               match_out,
     output logic       [  MATCH_W-1:0]                                match_weight
@@ -33,41 +38,61 @@ module wk_sched_grant
     return index;
   endfunction
 
-  function automatic logic fits(input logic [HDR_CREDIT_W-1:0] hdr,
-                                input logic [DATA_CREDIT_W-1:0] data, input wk_credit_t credit);
-    return (credit.hdr_inf || hdr <= credit.hdr) && (credit.data_inf || data <= credit.data);
+  function automatic logic fits(input logic [HDR_CREDIT_W:0] hdr,
+                                input logic [DATA_CREDIT_W:0] data, input wk_credit_t credit);
+    return (credit.hdr_inf || hdr <= {1'b0, credit.hdr}) &&
+        (credit.data_inf || data <= {1'b0, credit.data});
   endfunction
 
   // b3: revalidate each output's pair against the current state
   logic     [NUM_PORTS-1:0][NUM_PORTS-1:0] column;
   logic     [NUM_PORTS-1:0]                valid_next;
+  logic     [NUM_PORTS-1:0]                two_next;
   wk_need_t [NUM_PORTS-1:0]                need_next;
+  wk_need_t [NUM_PORTS-1:0]                second_next;
 
   always_comb begin
     for (int j = 0; j < NUM_PORTS; j++) begin
-      logic present;
+      logic [WEIGHT_W-1:0] left;
       logic source_blocked;
-      logic credit_ok;
+      logic [HDR_CREDIT_W:0] first_hdr;
+      logic [DATA_CREDIT_W:0] first_data;
+      logic [HDR_CREDIT_W:0] both_hdr;
+      logic [DATA_CREDIT_W:0] both_data;
+      wk_need_t offered;
+      wk_credit_t credit;
 
-      present = 1'b0;
+      left = '0;
       source_blocked = 1'b0;
       need_next[j] = '0;
+      offered = '0;
       for (int i = 0; i < NUM_PORTS; i++) begin
         column[j][i] = slot_match[i][j];
-        present |= slot_match[i][j] && |weight[i][j];
+        left |= slot_match[i][j] ? weight[i][j] : '0;
         source_blocked |= slot_match[i][j] && blocked[i];
         need_next[j] |= slot_match[i][j] ? need[i][j] : '0;
+        offered |= slot_match[i][j] ? need_second[i][j] : '0;
       end
 
+      // both cells belong to one sub-queue, so one class covers them
       case (need_next[j].cls)
-        CLS_P:   credit_ok = fits(need_next[j].hdr, need_next[j].data, avail[j][CLS_P]);
-        CLS_NP:  credit_ok = fits(need_next[j].hdr, need_next[j].data, avail[j][CLS_NP]);
-        CLS_CPL: credit_ok = fits(need_next[j].hdr, need_next[j].data, avail[j][CLS_CPL]);
-        default: credit_ok = 1'b0;
+        CLS_P:   credit = avail[j][CLS_P];
+        CLS_NP:  credit = avail[j][CLS_NP];
+        CLS_CPL: credit = avail[j][CLS_CPL];
+        default: credit = '0;
       endcase
 
-      valid_next[j] = present && pool_ok[j] && !blocked[j] && !source_blocked &&
-          (need_next[j].cont || credit_ok);
+      // continuation cells were reserved with their first cell
+      first_hdr = need_next[j].cont ? '0 : {1'b0, need_next[j].hdr};
+      first_data = need_next[j].cont ? '0 : {1'b0, need_next[j].data};
+      both_hdr = first_hdr + (offered.cont ? '0 : {1'b0, offered.hdr});
+      both_data = first_data + (offered.cont ? '0 : {1'b0, offered.data});
+
+      valid_next[j] = left != '0 && pool_ok[j] && !blocked[j] && !source_blocked &&
+          fits(first_hdr, first_data, credit);
+      two_next[j] = valid_next[j] && offered.valid && offered.cls == need_next[j].cls &&
+          left >= WEIGHT_W'(2) && pool_two[j] && fits(both_hdr, both_data, credit);
+      second_next[j] = two_next[j] ? offered : '0;
     end
   end
 
@@ -96,20 +121,27 @@ module wk_sched_grant
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       grant_match <= '0;
+      grant_pair <= '0;
       grant_valid <= '0;
       grant_out <= '0;
+      grant_two <= '0;
       sel_valid <= '0;
       sel_src <= '0;
       rsv_valid <= '0;
       rsv_src <= '0;
       rsv_need <= '0;
+      rsv_need_second <= '0;
       match_valid <= '0;
       match_out <= '0;
       match_weight <= '0;
     end else if (phase == 2'd3) begin
       for (int i = 0; i < NUM_PORTS; i++) begin
-        for (int j = 0; j < NUM_PORTS; j++) grant_match[i][j] <= slot_match[i][j] && valid_next[j];
+        for (int j = 0; j < NUM_PORTS; j++) begin
+          grant_match[i][j] <= slot_match[i][j] && valid_next[j];
+          grant_pair[i][j]  <= slot_match[i][j] && two_next[j];
+        end
         grant_valid[i] <= |(slot_match[i] & valid_next);
+        grant_two[i]   <= |(slot_match[i] & two_next);
         grant_out[i]   <= encode(slot_match[i]);
         match_valid[i] <= |slot_match[i];
         match_out[i]   <= encode(slot_match[i]);
@@ -121,12 +153,16 @@ module wk_sched_grant
         rsv_src[j] <= encode(column[j]);
       end
       rsv_need <= need_next;
+      rsv_need_second <= second_next;
       match_weight <= matched_total;
     end else begin
       grant_match <= '0;
+      grant_pair <= '0;
       grant_valid <= '0;
-      sel_valid   <= '0;
-      rsv_valid   <= '0;
+      grant_two <= '0;
+      sel_valid <= '0;
+      rsv_valid <= '0;
+      rsv_need_second <= '0;
       match_valid <= '0;
     end
   end

@@ -6,6 +6,7 @@ module wk_sched_merge
     input  logic [  PHASE_W-1:0]                              phase,
     input  logic [NUM_PORTS-1:0][NUM_PORTS-1:0][WEIGHT_W-1:0] weight,
     input  logic [NUM_PORTS-1:0][NUM_PORTS-1:0]               grant_match,
+    input  logic [NUM_PORTS-1:0][NUM_PORTS-1:0]               grant_pair,
     input  logic [NUM_PORTS-1:0][NUM_PORTS-1:0]               random_match,
     input  logic [NUM_PORTS-1:0][NUM_PORTS-1:0]               slot_match,
     output logic [NUM_PORTS-1:0][NUM_PORTS-1:0][WEIGHT_W-1:0] used_weight,
@@ -62,6 +63,14 @@ module wk_sched_merge
     return result;
   endfunction
 
+  // cells of a grant issued after the snapshot, at most the weight itself
+  function automatic logic [1:0] granted(input logic [WEIGHT_W-1:0] cells, input logic first,
+                                         input logic second);
+    if (!first || cells == '0) return 2'd0;
+    if (!second || cells == WEIGHT_W'(1)) return 2'd1;
+    return 2'd2;
+  endfunction
+
   matrix_t                                              prev_perm;
   matrix_t                                              random_real;
   matrix_t                                              same_cycle;
@@ -76,8 +85,9 @@ module wk_sched_merge
   always_comb begin
     for (int i = 0; i < NUM_PORTS; i++) begin
       for (int j = 0; j < NUM_PORTS; j++) begin
-        used_weight_next[i][j]  = weight[i][j] - WEIGHT_W'(grant_match[i][j] && |weight[i][j]);
-        used_nonzero_next[i][j] = |weight[i][j] && !(grant_match[i][j] && weight[i][j] == 1);
+        used_weight_next[i][j] = weight[i][j] -
+            WEIGHT_W'(granted(weight[i][j], grant_match[i][j], grant_pair[i][j]));
+        used_nonzero_next[i][j] = used_weight_next[i][j] != '0;
       end
     end
 
@@ -95,8 +105,8 @@ module wk_sched_merge
   for (genvar i = 0; i < NUM_PORTS; i++) begin : g_delta
     logic [WEIGHT_W-1:0]              prev_weight;
     logic [WEIGHT_W-1:0]              random_weight;
-    logic                             prev_granted;
-    logic                             random_granted;
+    logic [         1:0]              prev_granted;
+    logic [         1:0]              random_granted;
     logic [         2:0][DELTA_W-1:0] term;
     logic [ DELTA_W-1:0]              total;
 
@@ -107,13 +117,15 @@ module wk_sched_merge
         prev_weight |= slot_match[i][j] ? weight[i][j] : '0;
         random_weight |= random_match[i][j] ? weight[i][j] : '0;
       end
-      prev_granted = |(grant_match[i] & slot_match[i]) && |prev_weight;
-      random_granted = |(grant_match[i] & random_match[i]) && |random_weight;
+      prev_granted =
+          granted(prev_weight, |(grant_match[i] & slot_match[i]), |(grant_pair[i] & slot_match[i]));
+      random_granted = granted(random_weight, |(grant_match[i] & random_match[i]),
+                               |(grant_pair[i] & random_match[i]));
 
       // prev - random - prev_granted + random_granted, with ~random carrying -1
       term[0] = DELTA_W'(prev_weight);
       term[1] = ~DELTA_W'(random_weight);
-      term[2] = DELTA_W'({random_granted && !prev_granted, prev_granted == random_granted});
+      term[2] = DELTA_W'(1) + DELTA_W'(random_granted) - DELTA_W'(prev_granted);
     end
 
     wk_sched_sum #(

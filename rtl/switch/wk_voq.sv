@@ -101,6 +101,7 @@ module wk_voq
   logic                                                           grant;
   logic        [        PORT_W-1:0]                               grant_voq;
   logic        [          SQ_W-1:0]                               grant_sq;
+  logic                                                           second_unoffered;
   logic        [               1:0]                               send_read;
   logic        [    VOQ_CELL_W-1:0]                               send_addr;
   logic                                                           send_free;
@@ -338,6 +339,10 @@ module wk_voq
   assign grant_sq = sq_index(grant_voq, ord.sel_cls[grant_voq]);
   assign grant = sched.grant_valid && sched.phase == 2'd0 && grant_voq < PORT_W'(NUM_PORTS) &&
       !flushing[grant_voq] && head_valid[grant_sq] && !head_busy[grant_sq];
+
+  // a second cell granted where none was offered would leave its reservation behind
+  assign second_unoffered = sched.grant_valid && sched.grant_two && sched.phase == 2'd0 &&
+      grant_voq < PORT_W'(NUM_PORTS) && !sched.need_second[grant_voq].valid;
 
   assign take_valid = grant || flush_take;
   assign take_sq = grant ? grant_sq : flush_sq;
@@ -638,7 +643,7 @@ module wk_voq
     end else begin
       err.event_pulse <= '0;
       err.event_pulse[ERR_UNCORR_INTERNAL] <= (|(bank_rvalid & bank_dbe)) || link_dbe || desc_dbe ||
-          free_dbe;
+          free_dbe || second_unoffered;
     end
   end
 

@@ -123,25 +123,33 @@ module wk_voq_send
   end
 
   always_comb begin
-    cell_out.cell_valid = out_q.valid;
-    cell_out.valid = out_q.valid && out_q.beat_valid[beat];
-    cell_out.sop = cell_out.valid && out_q.beat_sop[beat];
-    cell_out.eop = cell_out.valid && out_q.beat_eop[beat];
+    cell_out.cell_valid = '0;
+    cell_out.valid = '0;
+    cell_out.sop = '0;
+    cell_out.eop = '0;
     cell_out.nbytes = '0;
-    if (cell_out.valid) begin
-      cell_out.nbytes = (out_q.beat_eop[beat] && out_q.beat_bytes[beat] != '0) ?
+    cell_out.split = '{default: MPS_128};
+    cell_out.uerr = '0;
+    cell_out.data = '0;
+    cell_out.src_port = PORT_W'(INPUT);
+
+    cell_out.cell_valid[0] = out_q.valid;
+    cell_out.valid[0] = out_q.valid && out_q.beat_valid[beat];
+    cell_out.sop[0] = cell_out.valid[0] && out_q.beat_sop[beat];
+    cell_out.eop[0] = cell_out.valid[0] && out_q.beat_eop[beat];
+    if (cell_out.valid[0]) begin
+      cell_out.nbytes[0] = (out_q.beat_eop[beat] && out_q.beat_bytes[beat] != '0) ?
           NBYTES_W'(out_q.beat_bytes[beat]) : NBYTES_W'(BEAT_BYTES);
     end
-    cell_out.split = out_q.split;
-    cell_out.uerr = out_q.valid && (uerr || out_q.corrupt);
-    cell_out.src_port = PORT_W'(INPUT);
+    cell_out.split[0] = out_q.split;
+    cell_out.uerr[0]  = out_q.valid && (uerr || out_q.corrupt);
     unique case (beat)
-      2'd0: cell_out.data = read_data[0][BEAT_W-1:0];
-      2'd1: cell_out.data = high0_q;
-      2'd2: cell_out.data = read_data[1][BEAT_W-1:0];
-      default: cell_out.data = high1_q;
+      2'd0: cell_out.data[0] = read_data[0][BEAT_W-1:0];
+      2'd1: cell_out.data[0] = high0_q;
+      2'd2: cell_out.data[0] = read_data[1][BEAT_W-1:0];
+      default: cell_out.data[0] = high1_q;
     endcase
-    if (!out_q.valid) cell_out.data = '0;
+    if (!out_q.valid) cell_out.data[0] = '0;
   end
 
 endmodule

@@ -9,23 +9,24 @@ module wk_xbar
     wk_cell_if.src      out[NUM_PORTS]
 );
 
+  // sideband of both lanes of a port
   typedef struct packed {
-    logic                cell_valid;
-    logic                valid;
-    logic                sop;
-    logic                eop;
-    logic [NBYTES_W-1:0] nbytes;
-    wk_mps_e             split;
-    logic                uerr;
-    logic [PORT_W-1:0]   src_port;
+    logic [XBAR_LANES-1:0]               cell_valid;
+    logic [XBAR_LANES-1:0]               valid;
+    logic [XBAR_LANES-1:0]               sop;
+    logic [XBAR_LANES-1:0]               eop;
+    logic [XBAR_LANES-1:0][NBYTES_W-1:0] nbytes;
+    wk_mps_e [XBAR_LANES-1:0]            split;
+    logic [XBAR_LANES-1:0]               uerr;
+    logic [PORT_W-1:0]                   src_port;
   } side_t;
 
   localparam int COUNT_W = $clog2(CELL_BEATS);
 
-  side_t [NUM_PORTS-1:0]             in_side;
-  logic  [NUM_PORTS-1:0][BEAT_W-1:0] in_data;
-  side_t [NUM_PORTS-1:0]             out_side_q;
-  logic  [NUM_PORTS-1:0][BEAT_W-1:0] out_data_q;
+  side_t [NUM_PORTS-1:0]                             in_side;
+  logic  [NUM_PORTS-1:0][XBAR_LANES-1:0][BEAT_W-1:0] in_data;
+  side_t [NUM_PORTS-1:0]                             out_side_q;
+  logic  [NUM_PORTS-1:0][XBAR_LANES-1:0][BEAT_W-1:0] out_data_q;
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
     assign in_side[port] = '{

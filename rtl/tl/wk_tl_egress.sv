@@ -39,25 +39,26 @@ module wk_tl_egress
   wk_tl_egress_rsv #(
       .DEPTH(RSV_DEPTH)
   ) u_rsv (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .rsv_valid  (credit.rsv_valid),
-      .rsv_src    (credit.rsv_src),
-      .rsv_need   (credit.rsv_need),
-      .unit_valid (ledger.unit_valid),
-      .unit_src   (ledger.unit_src),
-      .unit_drop  (ledger.unit_drop),
-      .purge_valid(ledger.purge_valid),
-      .purge_src  (ledger.purge_src),
-      .purge_busy (ledger.purge_busy),
-      .clear      (ledger.clear),
-      .ret_valid  (ret_valid),
-      .ret_keep   (ret_keep),
-      .ret_cls    (ret_cls),
-      .ret_hdr    (ret_hdr),
-      .ret_data   (ret_data),
-      .overflow   (rsv_overflow),
-      .underflow  (rsv_underflow)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .rsv_valid      (credit.rsv_valid),
+      .rsv_src        (credit.rsv_src),
+      .rsv_need       (credit.rsv_need),
+      .rsv_need_second(credit.rsv_need_second),
+      .unit_valid     (ledger.unit_valid),
+      .unit_src       (ledger.unit_src),
+      .unit_drop      (ledger.unit_drop),
+      .purge_valid    (ledger.purge_valid),
+      .purge_src      (ledger.purge_src),
+      .purge_busy     (ledger.purge_busy),
+      .clear          (ledger.clear),
+      .ret_valid      (ret_valid),
+      .ret_keep       (ret_keep),
+      .ret_cls        (ret_cls),
+      .ret_hdr        (ret_hdr),
+      .ret_data       (ret_data),
+      .overflow       (rsv_overflow),
+      .underflow      (rsv_underflow)
   );
 
   // link partner ledger
@@ -77,12 +78,25 @@ module wk_tl_egress
 
   assign link_down = init_done_q && !fc.init_done;
 
+  // both cells of a grant are of one class, and each reserves the tlps starting in it
+  logic                     rsv_first;
+  logic                     rsv_second;
+  logic [ HDR_CREDIT_W-1:0] rsv_hdr;
+  logic [DATA_CREDIT_W-1:0] rsv_data;
+
+  assign rsv_first = credit.rsv_valid && !credit.rsv_need.cont;
+  assign rsv_second = credit.rsv_valid && credit.rsv_need_second.valid &&
+      !credit.rsv_need_second.cont;
+  assign rsv_hdr = (rsv_first ? credit.rsv_need.hdr : '0) +
+      (rsv_second ? credit.rsv_need_second.hdr : '0);
+  assign rsv_data = (rsv_first ? credit.rsv_need.data : '0) +
+      (rsv_second ? credit.rsv_need_second.data : '0);
+
   for (genvar cls = 0; cls < NUM_CLASSES; cls++) begin : g_class
     logic rsv_hit;
     logic ret_hit;
 
-    assign rsv_hit = credit.rsv_valid && !credit.rsv_need.cont &&
-        credit.rsv_need.cls == wk_class_e'(cls);
+    assign rsv_hit = (rsv_first || rsv_second) && credit.rsv_need.cls == wk_class_e'(cls);
     assign ret_hit = ret_valid && ret_cls == wk_class_e'(cls);
 
     wk_tl_egress_field #(
@@ -96,7 +110,7 @@ module wk_tl_egress
         .lim_value (fc.lim_hdr[cls]),
         .lim_inf   (fc.lim_hdr_inf[cls]),
         .rsv_valid (rsv_hit),
-        .rsv_amount(credit.rsv_need.hdr),
+        .rsv_amount(rsv_hdr),
         .ret_valid (ret_hit),
         .ret_keep  (ret_keep),
         .ret_amount(ret_hdr),
@@ -116,7 +130,7 @@ module wk_tl_egress
         .lim_value (fc.lim_data[cls]),
         .lim_inf   (fc.lim_data_inf[cls]),
         .rsv_valid (rsv_hit),
-        .rsv_amount(credit.rsv_need.data),
+        .rsv_amount(rsv_data),
         .ret_valid (ret_hit),
         .ret_keep  (ret_keep),
         .ret_amount(ret_data),

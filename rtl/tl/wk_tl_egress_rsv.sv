@@ -11,6 +11,7 @@ module wk_tl_egress_rsv
     // verilator lint_off UNUSEDSIGNAL
     // rsv_valid qualifies the need, its own valid flag is not needed
     input wk_need_t              rsv_need,
+    input wk_need_t              rsv_need_second,
     // verilator lint_on UNUSEDSIGNAL
 
     input  logic              unit_valid,
@@ -47,8 +48,11 @@ module wk_tl_egress_rsv
   logic                                purge_q;
   logic   [   PORT_W-1:0]              purge_src_q;
 
-  // one pop per cycle, a completed unit first
+  // up to two pushes per grant, one per unit that starts in its cells
   logic                                push;
+  logic                                push_first;
+  logic                                push_second;
+  logic   [          1:0]              push_count;
   logic                                pop;
   logic   [   PORT_W-1:0]              pop_src;
   logic                                pop_keep;
@@ -62,13 +66,17 @@ module wk_tl_egress_rsv
     $error("wk_tl_egress_rsv needs a power of two DEPTH");
   end
 
-  assign push = rsv_valid && !rsv_need.cont && !clear;
+  assign push_first = rsv_valid && !rsv_need.cont && !clear;
+  assign push_second = rsv_valid && rsv_need_second.valid && !rsv_need_second.cont && !clear;
+  assign push = push_first || push_second;
+  assign push_count = 2'(push_first) + 2'(push_second);
   assign purge_step = purge_q && !unit_valid && (count_q[purge_src_q] != '0);
   assign pop_src = unit_valid ? unit_src : purge_src_q;
   assign pop_keep = unit_valid && !unit_drop;
   assign pop_empty = count_q[pop_src] == '0;
   assign pop = (unit_valid || purge_step) && !pop_empty && !clear;
-  assign push_full = count_q[rsv_src] == COUNT_W'(DEPTH) && !(pop && pop_src == rsv_src);
+  assign push_full = (COUNT_W + 1)'(count_q[rsv_src]) + (COUNT_W + 1)'(push_count) -
+      (COUNT_W + 1)'(pop && pop_src == rsv_src) > (COUNT_W + 1)'(DEPTH);
   assign purge_busy = purge_q;
 
   always_comb begin
@@ -79,12 +87,20 @@ module wk_tl_egress_rsv
   end
 
   always_ff @(posedge clk) begin
-    if (push && !push_full)
+    if (push_first && !push_full) begin
       entry_q[rsv_src][write_ptr_q[rsv_src]] <= '{
           cls: rsv_need.cls,
           hdr: rsv_need.hdr,
           data: rsv_need.data
       };
+    end
+    if (push_second && !push_full) begin
+      entry_q[rsv_src][write_ptr_q[rsv_src]+PTR_W'(push_first)] <= '{
+          cls: rsv_need_second.cls,
+          hdr: rsv_need_second.hdr,
+          data: rsv_need_second.data
+      };
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -96,9 +112,10 @@ module wk_tl_egress_rsv
       purge_src_q <= '0;
     end else begin
       for (int port = 0; port < NUM_PORTS; port++) begin
-        if (pushed[port]) write_ptr_q[port] <= write_ptr_q[port] + 1'b1;
+        if (pushed[port]) write_ptr_q[port] <= write_ptr_q[port] + PTR_W'(push_count);
         if (popped[port]) read_ptr_q[port] <= read_ptr_q[port] + 1'b1;
-        count_q[port] <= count_q[port] + COUNT_W'(pushed[port]) - COUNT_W'(popped[port]);
+        count_q[port] <= count_q[port] + (pushed[port] ? COUNT_W'(push_count) : '0) -
+            COUNT_W'(popped[port]);
       end
 
       if (purge_valid) begin
