@@ -117,8 +117,11 @@ Reservation records
 
 The need of a reservation is only known at the grant, and the unit it pays for
 completes some timeslots later. The egress therefore keeps, for each input, a
-queue of up to four needs in grant order, filled by reservations that are not
-continuation cells. A unit event of input i takes the oldest need of input i.
+queue of up to eight needs in grant order, filled by the needs of a grant
+that are not continuation cells. A grant whose two cells both start units
+records two needs in one cycle, and with two such grants in every timeslot
+up to six needs of one input wait for their units. A unit event of input i
+takes the oldest need of input i.
 A purge returns every need of one input, one per cycle, with ``purge_busy``
 high until the queue is empty. Returns reach the fields one cycle after the
 event. A unit event with an empty queue, or a reservation into a full one,

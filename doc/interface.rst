@@ -824,15 +824,36 @@ subordinate. STALL_LIMIT is a block register that applies to each root port
 separately, and 0 disables the check. The claim that a head raises after
 CLAIM_WAIT timeslots does not restart its stall count.
 
-Two-cell grants (not built)
-~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Two-cell grants
+~~~~~~~~~~~~~~~
 
-The adopted rule is that one grant may move up to two cells of a VOQ in its
-timeslot over two 128-bit crossbar lanes, with credits and pool cells reserved
-for both. It is not built. Without it, a stream that alternates 76-byte and
-16-byte TLPs keeps an egress link near 87% busy (an estimate, not yet
-measured), below the 95% target of `Performance`_. The
-miss is listed as a known issue.
+The crossbar has two 128-bit lanes per port, so one grant can move two cells
+of one VOQ in its timeslot. The second cell is the next cell of the same TLP.
+Its credits were reserved with the TLP's first cell, so it needs no credit
+test, and the grant moves it only when the output's reassembly pool has room
+for both cells. Otherwise the grant moves one cell and the second waits for
+the next grant. Both cells arrive at the output in the same timeslot and the
+TLP is released when its last cell has arrived, exactly as with one cell per
+grant. Where this rule meets the other rules of this section, the outcome is
+as follows.
+
+* A continuation cell skips every credit test and every claim, whether it
+  travels first or second in a grant.
+* Packing is unchanged. A cell of packed TLPs is a queue entry of its own and
+  never travels as the second cell of a grant, so short TLPs in cells of their
+  own still move one cell per grant.
+* The ordering rules are unchanged, because both cells belong to one TLP.
+* A grant toward a VOQ that is being flushed moves neither cell, and the
+  reservations of both return when the flush ends.
+* When port p is contained, a grant issued before containment began may still
+  carry two cells from or to port p. Containment waits until they have
+  arrived, then drops the partial TLP like any other.
+
+A stream of TLPs that each take two cells (65 to 128 bytes) moves a whole TLP
+per grant, while a stream that alternates short TLPs in cells of their own
+(for example 20-byte and 36-byte writes) still takes one grant per cell, and
+is listed as a known issue against the link utilization target of
+`Performance`_.
 
 AXI subordinate
 ---------------

@@ -38,7 +38,7 @@ come from one input, so ``src_port`` is shared. Each lane has its own
 ``cell_valid``, ``valid``, ``data``, ``sop``, ``eop``, ``nbytes``, ``split`` and
 ``uerr``. A grant of one cell leaves lane 1 idle.
 
-The selection of an output is delayed by ``XBAR_SEL_DELAY`` (3) cycles and then
+The selection of an output is delayed by ``XBAR_SEL_DELAY`` (4) cycles and then
 held for the four beats of the cell. Both lanes and every sideband field of a
 beat cross with it. The output is registered, so an output with nothing
 selected shows all valid flags low one cycle later.
@@ -51,10 +51,10 @@ selected shows all valid flags low one cycle later.
      - Event, for a grant in cycle T (phase 0)
    * - T
      - ``sel_valid[j]`` and ``sel_src[j]``, ``rsv_valid`` of output j
-   * - T+3 to T+6
-     - Beats 0 to 3 of both cells on ``in[i]``, switched to output j
    * - T+4 to T+7
-     - Beats 0 to 3 on ``out[j]``, phases 0 to 3 of the next timeslot
+     - Beats 0 to 3 of both cells on ``in[i]``, switched to output j
+   * - T+5 to T+8
+     - Beats 0 to 3 on ``out[j]``, phases 0 to 3 of the reassembly unit
 
 Reassembly ports
 ----------------
@@ -123,15 +123,18 @@ one per class, and the other outputs one.
 Access schedule
 ~~~~~~~~~~~~~~~
 
-The phase counter follows the scheduler's. It starts at 0 after reset, and a
-grant toward this output sets phase 0 in its own cycle, so an upset in the
-counter lasts only until the next grant. Beat b of a cell is on ``cell_in`` in
-phase b and is registered for one cycle before use. Every bank and list access
-has a fixed phase, so no two requests meet.
+The phase counter runs one cycle behind the scheduler's. It is 3 in the first
+cycle after reset, and the cycle after a grant toward this output is phase 0,
+so an upset in the counter lasts only until the next grant. Beat b of both cells of
+a grant is on ``cell_in`` in phase b and is registered for one cycle before
+use. Every bank and list access has a fixed phase, so no two requests meet.
+The first cell of a grant is settled in phase 0 and the second, which always
+belongs to the same input, in phase 1, after the first has updated the
+context.
 
 .. list-table::
    :header-rows: 1
-   :widths: 10 22 22 46
+   :widths: 10 20 20 50
 
    * - Phase
      - Bank 0
@@ -139,27 +142,31 @@ has a fixed phase, so no two requests meet.
      - Lists
    * - 0
      - Read (reader)
-     - Write beats 2 and 3
-     - A cell arrives and takes the free-list head. The previous cell joins
-       its context's chain, and its unit is settled
+     - Write beats 2 and 3 of the first cell
+     - The cells of a grant arrive and take the free-list head and the cell
+       after it. The previous first cell joins its context's chain, and its
+       unit is settled
    * - 1
      - Scrub
-     - Scrub
-     - A completed unit is appended to its release queue, or its chain is
-       returned to the free list
+     - Write beats 2 and 3 of the previous second cell
+     - The previous second cell joins its chain and its unit is settled. A
+       unit completed by the first cell is appended to its release queue, or
+       its chain is returned to the free list
    * - 2
-     - Write beats 0 and 1
+     - Write beats 0 and 1 of the first cell
      - Read (reader)
-     - The reader takes the head cell of its queue and frees it
+     - The reader takes the head cell of its queue and frees it. A unit
+       completed by the second cell is released or returned in the same cycle
    * - 3
-     - Scrub
+     - Write beats 0 and 1 of the second cell
      - Scrub
      - A dropped chain returns to the free list. The reader picks the queue
        it serves next
 
-The scrubber can use the two free cycles of each bank in every timeslot, so a
-full pass over 128 words needs at most 256 timeslots when the scrubber asks
-without pause.
+The links are flip-flops with two write ports, so a chain and a release, a
+chain and a return, or a taken cell and a returned unit can meet in one cycle.
+Each bank keeps one free cycle per timeslot for scrubbing while two cells
+arrive in every timeslot, and two when grants move one cell.
 
 Reassembly contexts
 -------------------
@@ -270,10 +277,15 @@ has left output 8, so the credits of a TLP cover the pool cells it holds.
 ``mps`` is always 512 bytes and the quota is never infinite. Claims work as on
 a root port (see the egress chapter).
 
-A stalled non-posted class holds at most 16 single-cell requests in the pool,
-which leaves room for the posted and completion classes. The reverse is not
-guaranteed. If the CPU stops taking read data for good, completions up to their
-quota can fill the pool enough to hold back posted writes.
+A two-cell grant reserves the credits of every TLP that starts in either cell
+in the same cycle. A stalled non-posted class holds at most 16 single-cell
+requests in the pool, which leaves room for the posted and completion classes.
+The reverse is not guaranteed, because the quotas are kept in credits and not
+in cells. Sixteen posted writes of 4k + 3 data credits each take k + 2 cells,
+so the posted quota can hold 92 cells, the completion quota 88 (16 completions
+of 4k + 4 data credits) and the non-posted quota 16, which is 196 cells
+against a pool of 128. If the CPU stops taking read data for good, completions
+up to their quota can fill the pool enough to hold back posted writes.
 
 Interface to the credit ledger
 ------------------------------
@@ -377,8 +389,10 @@ Verification
 The switch_out testbench joins the crossbar, the nine reassembly units, the
 eight egress units and the quota ledger. Its stimulus stands in for the inputs
 and the scheduler. It segments TLPs into cells under the packing rules, grants
-at most one cell per input and output each timeslot when the broadcast credits
-and pool space allow it, and drives the cells three cycles after the grant. A
+one input to each output per timeslot when the broadcast credits and pool space
+allow it, adds the next cell of the same VOQ as a second cell when the class
+matches, ``pool_two`` is set and the credits of both fit, and drives the cells
+``XBAR_SEL_DELAY`` cycles after the grant, the second on lane 1. A
 link partner model per root port receives the TLPs, checks that its credits are
 never overrun and returns them with UpdateFC. A host bridge model takes output
 8 with random ``ready`` and ``host_ready``. The expected TLPs and pieces come
@@ -431,10 +445,21 @@ the design. The checkers ``wk_reasm_chk``, ``wk_tl_egress_chk`` and
    * - ``reset``
      - Reset in mid-traffic, a grant in the first cycle after it
      - Passes
+   * - ``two_cell``
+     - ``random`` with a second cell in 80% of the grants that allow one
+     - Passes
+   * - ``two_cell_contain``
+     - Containment of each root port in turn under traffic with two-cell
+       grants
+     - Passes
+   * - ``two_cell_ledger``
+     - ``ledger`` with two-cell grants, each reservation lowering the credits
+       by the needs of both cells
+     - Passes
 
 Every test ends with every pool empty, every reservation returned, every ledger
-at the partner's initial credits and every quota full. The tests also pass
-with seeds 2 to 30.
+at the partner's initial credits and every quota full. The tests are run with
+seed 1.
 
 Limits
 ------
@@ -444,3 +469,9 @@ Limits
   flagged store is contained in any case.
 * The per-cell state outside the banks (links, beat sideband, split size,
   class) is kept in flip-flops without SECDED, about 5,400 bits per output.
+* One chain waits in the drop register for phase 3. If both cells of one
+  grant break the cell rules, the chain of the first is not recovered until
+  the pool is reinitialized. Both are reported as ERR_UNCORR_INTERNAL.
+* Discard records are reported one TLP per cycle from a four-entry queue.
+  Flagged packed cells arriving on both lanes in every timeslot outrun it,
+  which raises ERR_UNCORR_INTERNAL.

@@ -23,10 +23,12 @@ Port                  Direction Use
 ===================== ========= ================================================
 ``clk``               in        core clock
 ``rst_n``             in        synchronous reset, active low
-``voq[9]``            modport   ``wk_sched_if.sched``, one per input: weight and
-                                need in, grant and phase out
+``voq[9]``            modport   ``wk_sched_if.sched``, one per input: weight,
+                                need and need_second in, grant, grant_two and
+                                phase out
 ``credit[9]``         modport   ``wk_credit_if.sched``, one per output: avail,
-                                pool_ok and blocked in, reservation out
+                                pool_ok, pool_two and blocked in, reservation
+                                out
 ``xbar``              modport   ``wk_xbar_cfg_if.sched``: sel_valid and sel_src
                                 per output
 ``grant_count``       out       number of grants asserted in this cycle (0 to 9)
@@ -110,9 +112,9 @@ Stage B weights
 ---------------
 
 Stage A uses the raw weights of its A0 cycle. Stage B uses the weights driven
-in its B0 cycle minus the grant asserted in that same cycle, because an input
-applies a grant only from phase 1 on. A weight that is already zero stays
-zero. These weights therefore count every grant issued before the matching,
+in its B0 cycle minus every cell of the grant asserted in that same cycle (two
+when ``grant_two`` is set), because an input applies a grant only from phase 1
+on. A weight never goes below zero, so a weight of one loses one cell. These weights therefore count every grant issued before the matching,
 so a cell is never granted twice and an emptied VOQ is not matched again. For
 example, input 0 with one cell in VOQ (0,0) and one in VOQ (0,1) is served in
 two consecutive timeslots. The stage B weights are also the ones the matching
@@ -147,9 +149,9 @@ S(t).
 Revalidation and reservation
 ----------------------------
 
-B3 samples weight and need in phase 3 together with avail, pool_ok and blocked
-of every port. A pair (i, j) of S(t) is granted when all of the following
-hold:
+B3 samples weight, need and need_second in phase 3 together with avail,
+pool_ok, pool_two and blocked of every port. A pair (i, j) of S(t) is granted
+when all of the following hold:
 
 - the current weight of VOQ (i, j) is non-zero,
 - pool_ok of output j is set and neither port i nor port j is blocked,
@@ -157,11 +159,22 @@ hold:
   fits when its infinite flag is set or the need is at most the available
   value).
 
-The grant is asserted in phase 0 of the next timeslot for one cycle on
-``grant_valid`` and ``grant_out`` of input i, on ``sel_valid`` and ``sel_src``
+The grant moves a second cell when, in addition:
+
+- need_second.valid is set and need_second.cls equals need.cls,
+- the current weight is at least 2 and pool_two of output j is set,
+- the header and data credits of the first need (zero when it is a
+  continuation) plus those of need_second (zero when it is a continuation)
+  fit avail of the class.
+
+Otherwise the pair moves one cell and the second stays queued. The grant is
+asserted in phase 0 of the next timeslot for one cycle on ``grant_valid``,
+``grant_out`` and ``grant_two`` of input i, on ``sel_valid`` and ``sel_src``
 of output j, and on ``rsv_valid`` and ``rsv_src`` of output j. ``rsv_need``
-carries the need sampled in B3, and continuation cells are reserved too so
-that the pool counts them.
+carries the need sampled in B3 and ``rsv_need_second`` the second need of a
+two-cell grant (all zero otherwise), so the credits of every TLP that starts
+in either cell are reserved in the same cycle. Continuation cells are reserved
+too, so that the pool counts one cell per granted cell.
 
 Record for the testbench
 ------------------------
@@ -215,14 +228,23 @@ ties              weights of 0 or 4 kept topped up, tied cycles and equal edge
                   weights must occur
 revalidate        a pair whose weight, pool, port state or credits fail after
                   the snapshot is held, and granted once released
-reservation       random needs and credits at 0.7 load, reserved need equal to
-                  the sampled need, drops for credits and continuation grants
-                  must occur
+reservation       random needs, second needs and credits at 0.7 load, reserved
+                  needs equal to the sampled ones, drops for credits,
+                  continuation grants and two-cell grants must occur
 random            20,000 timeslots of mixed load, pattern, masks and credits
 lfsr_reseed       each LFSR forced to zero reloads its seed
 perm_uniform      chi-square of positions and of successive permutations over
                   90,000 permutations
 reset_mid         reset at random points under traffic
+two_cell_tlp      two cells of one TLP, the second a continuation, in one grant
+                  whose first cell uses all the credits
+two_cell_next     a second cell that starts a TLP whose credits fit exactly with
+                  the first, both reserved in one grant
+two_cell_stays    a second cell that misses credits by one, a full pool or
+                  another class stays for the next grant
+two_cell_weights  two cells in one VOQ and one in another of the same input,
+                  served by two grants in two timeslots, so stage B nets out
+                  both granted cells
 ================= ==============================================================
 
 ``make test-sched`` runs these tests. ``make sched-perf`` runs 100,000

@@ -27,14 +27,15 @@ Ports
      - TLPs from the ingress (inputs 0 to 7) or the host bridge (input 8)
    * - ``sched``
      - ``wk_sched_if.voq``
-     - Weight and need per VOQ out, grant and phase in
+     - Weight, need and second-cell need per VOQ out, grant, ``grant_two``
+       and phase in
    * - ``credit[9]``
      - ``wk_credit_if.input_side``
      - Credits, MPS, pool space, port state and claims of each output, and
        this input's claim requests
    * - ``cell_out``
      - ``wk_cell_if.src``
-     - Granted cells toward the crossbar
+     - Granted cells toward the crossbar, the second cell of a grant on lane 1
    * - ``credit_ret``
      - ``wk_credit_ret_if.voq``
      - Credits of TLPs that left or were discarded, toward the ingress
@@ -186,7 +187,7 @@ Access schedule
 ---------------
 
 The phase is the scheduler's timeslot phase. A grant arrives in phase 0, and
-its cell leaves on the crossbar in phases 3, 0, 1 and 2 of the next timeslot.
+its cells leave on the crossbar in phases 0 to 3 of the next timeslot.
 
 .. list-table::
    :header-rows: 1
@@ -199,18 +200,19 @@ its cell leaves on the crossbar in phases 3, 0, 1 and 2 of the next timeslot.
      - Phase 3
    * - Bank 0
      - write, flush read, scrub
-     - crossbar read of a granted cell
-     - write, flush read, scrub
+     - crossbar read of a grant's first cell
+     - crossbar read of its second cell
      - write, flush read, scrub
    * - Bank 1
+     - crossbar read of the second cell of the last grant
      - write, flush read, scrub
      - write, flush read, scrub
-     - write, flush read, scrub
-     - crossbar read of a granted cell
+     - crossbar read of a grant's first cell
    * - Links
+     - next-cell read of a granted current cell, chain write, scrub
      - next-cell read after a flush take, chain write, scrub
-     - next-cell read after a grant, chain write, scrub
-     - next-cell read after a flush take, chain write, scrub
+     - next-cell read of a second cell, or after a flush take, chain write,
+       scrub
      - next-cell read after a flush take, chain write, scrub
    * - Descriptors
      - descriptor write, head load, successor read, scrub
@@ -224,11 +226,14 @@ its cell leaves on the crossbar in phases 3, 0, 1 and 2 of the next timeslot.
      - same
 
 Priorities within a slot run from left to right in each entry. A scrub uses
-only a cycle with no functional access. At the host input's peak rate of one
-TLP every two cycles a bank takes at most two writes per timeslot besides its
-crossbar read, the descriptor memory at most two writes and one read, and the
-link memory one read and one write, so every memory keeps at least one free
-cycle per timeslot for scrubbing.
+only a cycle with no functional access. The flush takes a cell only in phases
+1 to 3 and not in a cycle in which a second cell's link read holds the link
+memory, and it frees cells only in phases 0 and 2, because sent cells return
+to the free list in phases 1 and 3. An input writes at most one cell per
+timeslot, so over any run of timeslots it sends on average at most one cell
+per timeslot as well, and each bank keeps on average two free cycles in four
+for writes, the flush and scrubbing. The link memory takes at most two reads
+per timeslot for a grant and one chain write.
 
 Crossbar timing
 ---------------
@@ -241,21 +246,32 @@ Crossbar timing
      - Action
    * - T (phase 0)
      - Grant for VOQ j. The head of the sub-queue shown in phase 3 gives its
-       current cell. A head unit that ends is replaced at the end of the cycle
+       current cell, and a second cell if ``grant_two`` is set. Link read of
+       the current cell. A head unit that ends is replaced at the end of the
+       cycle
    * - T+1
-     - Bank 0 read. Next-cell link read when the TLP has more cells
+     - Bank 0 read of the first cell
+   * - T+2
+     - Link read back, the address of the second cell. Bank 0 read of the
+       second cell. Link read of the second cell when the TLP goes on
    * - T+3
-     - Bank 1 read. Beat 0 on ``cell_out`` from bank 0. The cell returns to
-       the free list
-   * - T+4 to T+6
+     - Bank 1 read of the first cell, which returns to the free list
+   * - T+4
+     - Bank 1 read of the second cell. Beat 0 of both cells on
+       ``cell_out``. The head's new current cell is back and serves a grant
+       in this cycle
+   * - T+5
+     - The second cell returns to the free list
+   * - T+5 to T+7
      - Beats 1, 2 and 3
 
-``cell_valid`` is high on all four beats, ``valid`` only on beats with data.
-The first cell of a long TLP has ``sop`` on beat 0 and its last cell carries
-the end of the TLP. ``uerr`` is set on the beats of a bank word read with a
-double-bit error, and on every beat of a unit whose descriptor or link read
-had one. ``split`` is the split size taken when the TLP's first cell was
-granted.
+``cell_valid`` is high on all four beats of a lane that carries a cell,
+``valid`` only on beats with data. The first cell of a long TLP has ``sop`` on
+beat 0 and its last cell carries the end of the TLP. ``uerr`` is set on the
+beats of a bank word read with a double-bit error, on every beat of a unit
+whose descriptor or link read had one, and on every beat of a second cell
+whose address came from a link read with one. ``split`` is the split size
+taken when the TLP's first cell was granted.
 
 Credit return
 -------------
@@ -360,6 +376,19 @@ tests. The weight of VOQ j is its count of cells not yet granted, gated by the
 registered selection and at once by ``pool_ok``, ``blocked`` of output j and
 ``blocked`` of this input.
 
+Two-cell grants
+~~~~~~~~~~~~~~~
+
+When the selected head unit has at least two cells left, the selection also
+offers its next cell on ``need_second`` (``valid`` and ``cont`` set, no
+credits, the class of the head). That cell continues the same TLP, so its
+credits were reserved with the TLP's first cell. A grant with ``grant_two``
+takes both cells, the VOQ's cell count drops by two, and the second cell
+leaves on lane 1 in the same beats as the first. A second cell that starts
+another unit of the sub-queue is not offered (see `Limits`_). The scheduler
+may still grant one cell when both are offered, and a ``grant_two`` for a
+head that cannot give two cells raises ERR_UNCORR_INTERNAL.
+
 Credit need
 ~~~~~~~~~~~
 
@@ -399,12 +428,15 @@ Verification
 
 The unit testbench is ``dv/voq`` (``make test-voq``). It drives one input 3 and
 one input 8 with a stream driver, a scheduler model that grants one VOQ per
-timeslot from the phase-3 weights and reserves the sampled need, credit
+timeslot from the phase-3 weights, adds the offered second cell with a set
+probability when the credits of both fit, and reserves the sampled needs, credit
 ledgers and port state under test control, and a receiver that reassembles
-each output's TLPs. The scoreboard is written from the rules of this chapter
+each output's TLPs, taking the second cell of a grant after the first. The scoreboard is written from the rules of this chapter
 and the interface specification. It checks contents, loss and duplication,
 ordering against every earlier TLP still queued toward the output, packing,
-that each grant reserves exactly the need of the TLPs that start in its cell,
+that each grant reserves exactly the need of the TLPs that start in each of its
+cells, that a second cell is offered only from a VOQ of two or more cells and
+with the class of the first,
 the weight zeroing rules, discards by port and class, and the credits returned
 when idle. ``wk_voq_chk`` is bound to every ``wk_voq`` and checks that no cell
 is handed out or returned twice, queue counts, the write queues, link write
@@ -468,7 +500,7 @@ order, TLP spacing, the host admission rate and cell alignment.
      - MPS changes with long TLPs queued, completions at a 64-byte boundary
      - Passes
    * - ``throughput``
-     - 64 one-cell units leave in 257 cycles, one per timeslot
+     - 64 one-cell units leave in 258 cycles, one per timeslot
      - Passes
    * - ``scrub``
      - Every memory of both inputs gets scrub slots under full traffic
@@ -479,10 +511,30 @@ order, TLP spacing, the host admission rate and cell alignment.
    * - ``random``
      - 1500 random TLPs with bad ones, MPS changes and credit starvation
      - Passes
+   * - ``two_cell_throughput``
+     - 32 two-cell writes leave in 130 cycles, one TLP per grant
+     - Passes
+   * - ``two_cell_continuation``
+     - ``continuation_credits`` with every offered second cell granted
+     - Passes
+   * - ``two_cell_flush``
+     - ``flush_ur`` with every offered second cell granted
+     - Passes
+   * - ``two_cell_random``
+     - ``random`` with 60% of the offered second cells granted
+     - Passes
+   * - ``two_cell_dbe``
+     - ``dbe_uerr`` with every offered second cell granted, so flagged second
+       cells are checked as well
+     - Passes
 
 Limits
 ------
 
+* The second cell of a grant is only ever the next cell of the same TLP. The
+  first cell of the next unit of the sub-queue (the next TLP or the next
+  packed cell) is not offered, so alternating short TLPs in cells of their own
+  still move one cell per grant.
 * A TLP larger than the egress MPS is reserved whole at its first cell and
   split by the egress. Splitting at the VOQ head, so that each piece reserves
   its own credits, is not built, so a partner that advertises less than the

@@ -29,10 +29,13 @@ module wk_reasm_chk
 
   localparam int ARRIVE = XBAR_SEL_DELAY + 1;
 
-  // cells arrive where the grant said, on whole timeslots
-  a_sel_in_phase0 :
-  assert property (@(posedge clk) disable iff (!rst_n) sel_valid |-> phase == 2'd0)
-  else $error("wk_reasm %0d: grant outside phase 0", OUTPUT);
+  // cells arrive where the grant said, on whole timeslots, so a grant falls in
+  // the phase that puts beat 0 of its cells in phase 0
+  localparam logic [PHASE_W-1:0] GRANT_PHASE = PHASE_W'(CELL_BEATS - XBAR_SEL_DELAY - 1);
+
+  a_sel_in_phase :
+  assert property (@(posedge clk) disable iff (!rst_n) sel_valid |-> phase == GRANT_PHASE)
+  else $error("wk_reasm %0d: grant outside its phase", OUTPUT);
 
   logic [ARRIVE+CELL_BEATS-1:0]             grant_q;
   logic [ARRIVE+CELL_BEATS-1:0][PORT_W-1:0] grant_src_q;

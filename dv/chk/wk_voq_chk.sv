@@ -123,11 +123,11 @@ module wk_voq_chk
   assert property (@(posedge clk) disable iff (!rst_n) link_new |-> !link_pending || link_ack)
   else $error("link write overtaken");
 
-  // cells on the crossbar: four beats from phase 3 to phase 2
+  // cells on the crossbar: four beats from phase 0 to phase 3
   a_cell_aligned :
   assert property (@(posedge clk) disable iff (!rst_n) cell_valid != $past(
       cell_valid
-  ) |-> phase == 2'd3);
+  ) |-> phase == 2'd0);
 
   a_beat_in_cell :
   assert property (@(posedge clk) disable iff (!rst_n) (beat_valid || beat_sop || beat_eop) |-> cell_valid);

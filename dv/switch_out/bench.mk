@@ -1,6 +1,8 @@
 BENCHES += switch_out
 switch_out_TOP := wk_switch_out_tb
 switch_out_F := dv/switch_out/switch_out.f
-switch_out_TESTS := random split discard pool_dbe ledger contain host_order scrub reset contain_traffic
+switch_out_TESTS := random split discard pool_dbe ledger contain host_order scrub reset contain_traffic \
+  two_cell two_cell_contain two_cell_ledger
 switch_out_SEED := 1
-switch_out_VFLAGS :=
+# the bench's test tasks compile faster in smaller functions
+switch_out_VFLAGS := --output-split-cfuncs 1000

@@ -50,6 +50,7 @@ module wk_switch_out_tb;
   // test-side copies of what the scheduler and checks look at
   wk_credit_t  [NUM_PORTS-1:0][NUM_CLASSES-1:0] avail_seen;
   logic        [NUM_PORTS-1:0]                  pool_ok_seen;
+  logic        [NUM_PORTS-1:0]                  pool_two_seen;
   logic        [NUM_PORTS-1:0][  POOL_CELL_W:0] pool_left;
   logic        [NUM_PORTS-1:0][  POOL_CELL_W:0] pool_free;
   logic        [NUM_PORTS-1:0]                  reasm_done_seen;
@@ -128,6 +129,7 @@ module wk_switch_out_tb;
 
     assign avail_seen[port] = credit[port].avail;
     assign pool_ok_seen[port] = credit[port].pool_ok;
+    assign pool_two_seen[port] = credit[port].pool_two;
 
     for (genvar bank = 0; bank < 2; bank++) begin : g_bank
       assign scrub[2*port+bank].req   = scrub_req[2*port+bank];
@@ -311,13 +313,17 @@ module wk_switch_out_tb;
 
   cell_c voq            [NUM_PORTS] [        NUM_PORTS] [$];
   cell_c in_flight      [NUM_PORTS] [                $];
+  cell_c in_second      [NUM_PORTS] [                $];
   int    in_start       [NUM_PORTS] [                $];
+  int    pair_percent;
+  int    pairs_granted;
   int    seq_next       [NUM_PORTS] [        NUM_PORTS];
   bit    in_block       [NUM_PORTS];
   bit    out_block      [NUM_PORTS];
   int    grant_percent;
   int    next_src       [NUM_PORTS];
   cell_c next_cell      [NUM_PORTS];
+  cell_c next_second    [NUM_PORTS];
   bit    next_valid     [NUM_PORTS];
   int    uerr_percent;
   int    discard_seen   [NUM_PORTS];
@@ -327,6 +333,18 @@ module wk_switch_out_tb;
   function automatic bit fits(input cell_c entry, input wk_credit_t credit_left);
     return (credit_left.hdr_inf || entry.need_hdr <= int'(credit_left.hdr)) &&
         (credit_left.data_inf || entry.need_data <= int'(credit_left.data));
+  endfunction
+
+  // a second cell of the same class, continuing a tlp or starting ones that fit with the first
+  function automatic bit pair_fits(input cell_c first, input cell_c second,
+                                   input wk_credit_t credit_left);
+    int hdr;
+    int data;
+    if (second.cls != first.cls) return 0;
+    hdr  = (first.first ? first.need_hdr : 0) + (second.first ? second.need_hdr : 0);
+    data = (first.first ? first.need_data : 0) + (second.first ? second.need_data : 0);
+    return (credit_left.hdr_inf || hdr <= int'(credit_left.hdr)) &&
+        (credit_left.data_inf || data <= int'(credit_left.data));
   endfunction
 
   task automatic decide();
@@ -360,6 +378,15 @@ module wk_switch_out_tb;
         next_src[dst] = src;
         next_cell[dst] = voq[src][dst].pop_front();
         next_cell[dst].granted = 1;
+        next_second[dst] = null;
+        if (voq[src][dst].size() > 0 && pool_two_seen[dst] && urand(
+                1, 100
+            ) <= pair_percent && pair_fits(
+                next_cell[dst], voq[src][dst][0], avail_seen[dst][next_cell[dst].cls]
+            )) begin
+          next_second[dst] = voq[src][dst].pop_front();
+          next_second[dst].granted = 1;
+        end
       end
     end
   endtask
@@ -378,6 +405,7 @@ module wk_switch_out_tb;
       for (int port = 0; port < NUM_PORTS; port++) begin
         next_valid[port] = 0;
         in_flight[port].delete();
+        in_second[port].delete();
         in_start[port].delete();
       end
     end else begin
@@ -403,9 +431,23 @@ module wk_switch_out_tb;
                 hdr: entry.first ? HDR_CREDIT_W'(entry.need_hdr) : '0,
                 data: entry.first ? DATA_CREDIT_W'(entry.need_data) : '0
             };
+            if (next_second[dst] != null) begin
+              cell_c second;
+              second = next_second[dst];
+              rsv_need_second[dst] = '{
+                  valid: 1'b1,
+                  cont: !second.first,
+                  cls: second.cls,
+                  hdr: second.first ? HDR_CREDIT_W'(second.need_hdr) : '0,
+                  data: second.first ? DATA_CREDIT_W'(second.need_data) : '0
+              };
+              pairs_granted++;
+            end
             in_flight[next_src[dst]].push_back(entry);
+            in_second[next_src[dst]].push_back(next_second[dst]);
             in_start[next_src[dst]].push_back(cycle + XBAR_SEL_DELAY);
-            next_valid[dst] = 0;
+            next_second[dst] = null;
+            next_valid[dst]  = 0;
           end
         end
       end
@@ -430,8 +472,22 @@ module wk_switch_out_tb;
             split: entry.split,
             uerr: entry.uerr[beat]
         };
+        if (in_second[src][0] != null) begin
+          entry = in_second[src][0];
+          drive[src][1] = '{
+              cell_valid: 1'b1,
+              valid: entry.valid[beat],
+              data: entry.data[beat],
+              sop: entry.sop[beat],
+              eop: entry.eop[beat],
+              nbytes: entry.nbytes[beat],
+              split: entry.split,
+              uerr: entry.uerr[beat]
+          };
+        end
         if (beat == CELL_BEATS - 1) begin
           void'(in_flight[src].pop_front());
+          void'(in_second[src].pop_front());
           void'(in_start[src].pop_front());
         end
       end
@@ -488,6 +544,8 @@ module wk_switch_out_tb;
   task automatic defaults();
     sb = new();
     grant_percent = 100;
+    pair_percent = 0;
+    pairs_granted = 0;
     uerr_percent = 0;
     host_stall = '0;
     host_percent = 90;
@@ -1078,11 +1136,17 @@ module wk_switch_out_tb;
       if (armed) ledger_checks++;
       armed = 0;
       if (watch_ledger && rst_n && calm >= 8 && fc[port].init_done && rsv_valid[port] &&
-          !rsv_need[port].cont) begin
+          (!rsv_need[port].cont || (rsv_need_second[port].valid && !rsv_need_second[port].cont))) begin
         watch_cls  = rsv_need[port].cls;
         watch_left = avail_seen[port][watch_cls];
-        if (!watch_left.hdr_inf) watch_left.hdr -= rsv_need[port].hdr;
-        if (!watch_left.data_inf) watch_left.data -= rsv_need[port].data;
+        if (!rsv_need[port].cont) begin
+          if (!watch_left.hdr_inf) watch_left.hdr -= rsv_need[port].hdr;
+          if (!watch_left.data_inf) watch_left.data -= rsv_need[port].data;
+        end
+        if (rsv_need_second[port].valid && !rsv_need_second[port].cont) begin
+          if (!watch_left.hdr_inf) watch_left.hdr -= rsv_need_second[port].hdr;
+          if (!watch_left.data_inf) watch_left.data -= rsv_need_second[port].data;
+        end
         armed = 1;
       end
       if (!rst_n || fc[port].lim_valid != '0 || rl[port].unit_valid || rl[port].purge_valid ||
@@ -1304,6 +1368,28 @@ module wk_switch_out_tb;
     no_errors();
   endtask
 
+  // grants that move two cells wherever the next cell of the voq qualifies
+  task automatic test_two_cell();
+    pair_percent = 80;
+    test_random();
+    $display("two-cell grants %0d", pairs_granted);
+    if (pairs_granted == 0) sb.fail("no two-cell grant was made");
+  endtask
+
+  task automatic test_two_cell_contain();
+    pair_percent = 80;
+    test_contain_traffic();
+    $display("two-cell grants %0d", pairs_granted);
+    if (pairs_granted == 0) sb.fail("no two-cell grant was made");
+  endtask
+
+  task automatic test_two_cell_ledger();
+    pair_percent = 80;
+    test_ledger();
+    $display("two-cell grants %0d", pairs_granted);
+    if (pairs_granted == 0) sb.fail("no two-cell grant was made");
+  endtask
+
   task automatic wait_host(input int cls, input int count);
     int waited;
     waited = 0;
@@ -1513,6 +1599,9 @@ module wk_switch_out_tb;
       "host_order": test_host_order();
       "scrub": test_scrub();
       "reset": test_reset();
+      "two_cell": test_two_cell();
+      "two_cell_contain": test_two_cell_contain();
+      "two_cell_ledger": test_two_cell_ledger();
       default: $fatal(1, "TEST FAILED: unknown test %0s", test);
     endcase
     finish_test();

@@ -3,7 +3,8 @@ voq_TOP := wk_voq_tb
 voq_F := dv/voq/voq.f
 voq_TESTS := basic pack_rules pack_relaxation posted_pass_np ido_ro_pass continuation_credits \
   claim credit_stall head_split flush_ur reinit reject_release dbe_uerr host_admit_rate \
-  credit_return_idle mps_change throughput scrub reset_mid random
+  credit_return_idle mps_change throughput scrub reset_mid random two_cell_throughput \
+  two_cell_continuation two_cell_flush two_cell_random two_cell_dbe
 voq_SEED := 1
 # a tlp above the egress mps is reserved whole, not split at its voq head
 voq_KNOWN_FAIL := head_split

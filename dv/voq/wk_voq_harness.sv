@@ -384,17 +384,22 @@ module wk_voq_harness
   int grant_percent = 100;
   bit grant_mask[NUM_PORTS];
   int rr = 0;
+  int pair_percent = 0;
+  int pairs_granted = 0;
   typedef struct {
     int       out;
     wk_need_t need;
+    wk_need_t second;
+    bit       two;
     int       at;
   } grant_rec_t;
   grant_rec_t              grants        [$];
   logic                    grant_valid_q;
   logic       [PORT_W-1:0] grant_out_q;
+  logic                    grant_two_q;
   assign sched.grant_valid = grant_valid_q;
   assign sched.grant_out   = grant_out_q;
-  assign sched.grant_two   = 1'b0;
+  assign sched.grant_two   = grant_two_q;
 
   initial for (int j = 0; j < NUM_PORTS; j++) grant_mask[j] = 1;
 
@@ -404,12 +409,25 @@ module wk_voq_harness
     return 1;
   endfunction
 
+  // both cells of a grant against the credits of one class
+  function automatic bit fits_both(int j, wk_need_t need, wk_need_t second);
+    int hdr;
+    int data;
+    hdr  = (need.cont ? 0 : int'(need.hdr)) + (second.cont ? 0 : int'(second.hdr));
+    data = (need.cont ? 0 : int'(need.data)) + (second.cont ? 0 : int'(second.data));
+    if (!hdr_inf[j][need.cls] && hdr > avail_hdr[j][need.cls]) return 0;
+    if (!data_inf[j][need.cls] && data > avail_data[j][need.cls]) return 0;
+    return 1;
+  endfunction
+
   always @(posedge clk) begin
     if (!rst_n) begin
       grant_valid_q <= 1'b0;
       grant_out_q   <= '0;
+      grant_two_q   <= 1'b0;
     end else begin
       grant_valid_q <= 1'b0;
+      grant_two_q   <= 1'b0;
       if (phase == 2'd3) begin
         int pick;
         pick = -1;
@@ -429,6 +447,11 @@ module wk_voq_harness
               fail($sformatf(
                    "weight toward %0d on a class claimed by input %0d", j, claim_src[j][need.cls]));
             end
+            if (sched.need_second[j].valid) begin
+              if (sched.weight[j] < 2)
+                fail($sformatf("second cell toward %0d offered from one", j));
+              if (sched.need_second[j].cls != need.cls) fail("second cell of another class");
+            end
             if (pick < 0 && grant_enable && grant_mask[j] && ($urandom % 100) < grant_percent)
               pick = j;
           end
@@ -437,6 +460,11 @@ module wk_voq_harness
           grant_valid_q <= 1'b1;
           grant_out_q <= PORT_W'(pick);
           rr <= (pick + 1) % NUM_PORTS;
+          if (sched.need_second[pick].valid && ($urandom % 100) < pair_percent && fits_both(
+                  pick, sched.need[pick], sched.need_second[pick]
+              )) begin
+            grant_two_q <= 1'b1;
+          end
         end
       end
     end
@@ -465,14 +493,21 @@ module wk_voq_harness
     end
     if (rst_n && phase == 2'd0 && grant_valid_q) begin
       wk_need_t need;
+      wk_need_t second;
       int j;
       j = int'(grant_out_q);
       need = sched.need[j];
+      second = grant_two_q ? sched.need_second[j] : '0;
       if (!need.cont) begin
         avail_hdr[j][need.cls]  = avail_hdr[j][need.cls] - int'(need.hdr);
         avail_data[j][need.cls] = avail_data[j][need.cls] - int'(need.data);
       end
-      grants.push_back('{out: j, need: need, at: cycle});
+      if (grant_two_q && !second.cont) begin
+        avail_hdr[j][second.cls]  = avail_hdr[j][second.cls] - int'(second.hdr);
+        avail_data[j][second.cls] = avail_data[j][second.cls] - int'(second.data);
+      end
+      if (grant_two_q) pairs_granted++;
+      grants.push_back('{out: j, need: need, second: second, two: grant_two_q, at: cycle});
       if (verbose) $display("%0t grant %0d need %p", $time, j, need);
     end
   end
@@ -625,13 +660,66 @@ module wk_voq_harness
     end
   endtask
 
+  // one beat of a cell toward output j, whose bytes follow those of its lane's earlier beats
+  typedef struct {
+    bit                valid;
+    bit                sop;
+    bit                eop;
+    int                nbytes;
+    logic [BEAT_W-1:0] data;
+    bit                uerr;
+    wk_mps_e           split;
+  } rx_beat_t;
+
+  rx_beat_t second_beats[CELL_BEATS];
+  voq_tlp second_starts[$];
+
+  task automatic rx_beat(grant_rec_t g, rx_beat_t b, int index, ref voq_tlp starts[$]);
+    int j;
+    j = g.out;
+    if (b.valid) begin
+      if (b.sop) begin
+        if (rx_busy[j]) fail($sformatf("sop inside a tlp toward %0d", j));
+        rx_bytes[j].delete();
+        rx_busy[j] = 1;
+        rx_uerr[j] = 0;
+      end else if (!rx_busy[j]) begin
+        fail($sformatf("data beat outside a tlp toward %0d", j));
+      end
+      for (int k = 0; k < b.nbytes; k++) rx_bytes[j].push_back(b.data[8*k+:8]);
+      if (b.uerr) rx_uerr[j] = 1;
+      if (b.sop) begin
+        voq_tlp found;
+        found = find_pending(j, serial_of(rx_bytes[j]));
+        if (found != null) starts.push_back(found);
+      end
+      if (b.eop) begin
+        rx_busy[j] = 0;
+        if (index == CELL_BEATS - 1) check_cell(g, starts, b.split);
+        deliver(j);
+      end
+    end
+    if (index == CELL_BEATS - 1 && !(b.valid && b.eop)) check_cell(g, starts, b.split);
+  endtask
+
+  function automatic rx_beat_t lane_beat(int lane);
+    rx_beat_t b;
+    b.valid  = cell_out.valid[lane];
+    b.sop    = cell_out.sop[lane];
+    b.eop    = cell_out.eop[lane];
+    b.nbytes = int'(cell_out.nbytes[lane]);
+    b.data   = cell_out.data[lane];
+    b.uerr   = cell_out.uerr[lane];
+    b.split  = cell_out.split[lane];
+    return b;
+  endfunction
+
   always @(posedge clk) begin
     if (rst_n && cell_out.cell_valid[0]) begin
-      int j;
       if (beat_in_cell == 0) begin
         if (grants.size() == 0) begin
           fail("cell without a grant");
-          cur_grant = '{out: 0, need: '0, at: 0};
+          cur_grant = '{out: 0, need: '0, second: '0, two: 0, at: 0};
         end else begin
           cur_grant = grants.pop_front();
           if (cycle - cur_grant.at != XBAR_SEL_DELAY) begin
@@ -639,52 +727,40 @@ module wk_voq_harness
           end
         end
         cell_starts.delete();
-        cells_seen++;
+        second_starts.delete();
+        cells_seen += 1 + int'(cur_grant.two);
       end
-      j = cur_grant.out;
       if (verbose)
         $display(
-            "%0t cell out %0d beat %0d v%0d s%0d e%0d n%0d d=%h",
+            "%0t cell out %0d beat %0d v%0d s%0d e%0d n%0d d=%h lane 1 v%0d",
             $time,
-            j,
+            cur_grant.out,
             beat_in_cell,
             cell_out.valid[0],
             cell_out.sop[0],
             cell_out.eop[0],
             cell_out.nbytes[0],
-            cell_out.data[0][63:0]
+            cell_out.data[0][63:0],
+            cell_out.valid[1]
         );
       if (cell_out.src_port != PORT_W'(INPUT)) fail("wrong source port");
-      if (cell_out.valid[0]) begin
-        if (cell_out.sop[0]) begin
-          if (rx_busy[j]) fail($sformatf("sop inside a tlp toward %0d", j));
-          rx_bytes[j].delete();
-          rx_busy[j] = 1;
-          rx_uerr[j] = 0;
-        end else if (!rx_busy[j]) begin
-          fail($sformatf("data beat outside a tlp toward %0d", j));
-        end
-        for (int b = 0; b < int'(cell_out.nbytes[0]); b++)
-        rx_bytes[j].push_back(cell_out.data[0][8*b+:8]);
-        if (cell_out.uerr[0]) rx_uerr[j] = 1;
-        if (cell_out.sop[0]) begin
-          voq_tlp found;
-          found = find_pending(j, serial_of(rx_bytes[j]));
-          if (found != null) cell_starts.push_back(found);
-        end
-        if (cell_out.eop[0]) begin
-          rx_busy[j] = 0;
-          if (beat_in_cell == CELL_BEATS - 1) check_cell(cur_grant, cell_starts, cell_out.split[0]);
-          deliver(j);
-        end
-      end
-      if (beat_in_cell == CELL_BEATS - 1 && !(cell_out.valid[0] && cell_out.eop[0])) begin
-        check_cell(cur_grant, cell_starts, cell_out.split[0]);
+      if (cell_out.cell_valid[1] != cur_grant.two) fail("second lane does not follow the grant");
+      second_beats[beat_in_cell] = lane_beat(1);
+      rx_beat(cur_grant, lane_beat(0), beat_in_cell, cell_starts);
+
+      // the second cell's bytes follow the first cell's
+      if (beat_in_cell == CELL_BEATS - 1 && cur_grant.two) begin
+        grant_rec_t second;
+        second = cur_grant;
+        second.need = cur_grant.second;
+        for (int k = 0; k < CELL_BEATS; k++) rx_beat(second, second_beats[k], k, second_starts);
       end
       beat_in_cell <= (beat_in_cell == CELL_BEATS - 1) ? 0 : beat_in_cell + 1;
     end else if (rst_n && beat_in_cell != 0) begin
       fail("cell shorter than four beats");
       beat_in_cell <= 0;
+    end else if (rst_n && cell_out.cell_valid[1]) begin
+      fail("second lane without a first");
     end
   end
 

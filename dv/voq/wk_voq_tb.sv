@@ -735,6 +735,43 @@ module wk_voq_tb;
     h.check_discards();
   endtask
 
+  // two cells of one tlp per grant wherever the store offers them
+  task automatic two_cell_on();
+    h.pair_percent  = 100;
+    hh.pair_percent = 100;
+  endtask
+
+  task automatic two_cell_done();
+    $display("two-cell grants %0d", h.pairs_granted + hh.pairs_granted);
+    if (h.pairs_granted + hh.pairs_granted == 0) h.fail("no two-cell grant was made");
+  endtask
+
+  // 32 two-cell writes leave in 32 timeslots, a whole tlp per grant
+  task automatic t_two_cell_throughput();
+    int first;
+    int cells;
+    two_cell_on();
+    h.grant_enable = 0;
+    for (int n = 0; n < 32; n++) begin
+      voq_tlp t;
+      int s = h.next_serial();
+      // 12 header bytes and 80 payload bytes take two cells
+      t = make_mwr(s, addr_of(s), 20);
+      t.dest = (n < 24) ? 2 : 6;
+      h.send(t);
+    end
+    cells = h.cells_seen;
+    h.grant_enable = 1;
+    first = h.cycle;
+    while (h.cells_seen - cells < 64 && h.cycle - first < 2000) @(posedge clk);
+    $display("32 two-cell tlps left in %0d cycles", h.cycle - first);
+    if (h.cycle - first > 4 * 32 + 16)
+      h.fail($sformatf("64 cells took %0d cycles", h.cycle - first));
+    h.wait_drained();
+    h.check_returns();
+    two_cell_done();
+  endtask
+
   initial begin
     if ($test$plusargs("trace")) begin
       $dumpfile("voq.fst");
@@ -764,6 +801,28 @@ module wk_voq_tb;
       "throughput": t_throughput();
       "scrub": t_scrub();
       "reset_mid": t_reset_mid();
+      "two_cell_throughput": t_two_cell_throughput();
+      "two_cell_continuation": begin
+        two_cell_on();
+        t_continuation();
+        two_cell_done();
+      end
+      "two_cell_flush": begin
+        two_cell_on();
+        t_flush();
+        two_cell_done();
+      end
+      "two_cell_random": begin
+        two_cell_on();
+        h.pair_percent = 60;
+        t_random();
+        two_cell_done();
+      end
+      "two_cell_dbe": begin
+        two_cell_on();
+        t_dbe();
+        two_cell_done();
+      end
       default: h.fail($sformatf("unknown test %s", test));
     endcase
     $display("test %s: %0d tlps delivered, %0d cells, %0d packed cells, %0d discards", test,

@@ -21,7 +21,7 @@ package wk_pkg;
   localparam int XBAR_LANES = 2;
 
   // beat 0 of a granted cell enters the crossbar this many cycles after grant_valid
-  localparam int XBAR_SEL_DELAY = 3;
+  localparam int XBAR_SEL_DELAY = 4;
 
   // cell stores
   localparam int VOQ_CELLS = 512;

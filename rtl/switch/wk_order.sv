@@ -40,6 +40,7 @@ module wk_order
   wk_class_e [NUM_PORTS-1:0]                                     sel_cls_q;
   wk_mps_e   [NUM_PORTS-1:0]                                     sel_split_q;
   wk_need_t  [NUM_PORTS-1:0]                                     need_q;
+  wk_need_t  [NUM_PORTS-1:0]                                     second_q;
   logic      [NUM_PORTS-1:0][NUM_CLASSES-1:0][   NEED_HDR_W-1:0] need_hdr;
   logic      [NUM_PORTS-1:0][NUM_CLASSES-1:0][  NEED_DATA_W-1:0] need_data;
   logic                                                          select;
@@ -222,6 +223,7 @@ module wk_order
         sel_cls_q[j]   <= CLS_P;
         sel_split_q[j] <= MPS_128;
         need_q[j]      <= '0;
+        second_q[j]    <= '0;
       end else if (select) begin
         sel_valid_q[j] <= any && credit[j].pool_ok && !credit[j].blocked && !input_blocked &&
             !ord.flushing[j] && ord.cells[j] != '0;
@@ -232,6 +234,12 @@ module wk_order
         need_q[j].cls <= cls;
         need_q[j].hdr <= (|locked) ? '0 : HDR_CREDIT_W'(need_hdr[j][cls]);
         need_q[j].data <= (|locked) ? '0 : DATA_CREDIT_W'(need_data[j][cls]);
+
+        // the next cell of the head unit continues its tlp and needs no credits
+        second_q[j] <= '0;
+        second_q[j].valid <= any && ord.head[j*NUM_CLASSES+int'(cls)].pair;
+        second_q[j].cont <= 1'b1;
+        second_q[j].cls <= cls;
       end
     end
 
@@ -239,7 +247,7 @@ module wk_order
     assign sched.weight[j] = (sel_valid_q[j] && credit[j].pool_ok && !credit[j].blocked &&
                               !input_blocked) ? ord.cells[j] : '0;
     assign sched.need[j] = need_q[j];
-    assign sched.need_second[j] = '0;
+    assign sched.need_second[j] = second_q[j];
   end
 
   // credit waits, claims and stall reports

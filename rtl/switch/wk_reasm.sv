@@ -23,7 +23,7 @@ module wk_reasm
   localparam int QUEUE_W = (QUEUES > 1) ? $clog2(QUEUES) : 1;
   localparam int CELLS_W = POOL_CELL_W + 1;
 
-  // the crossbar registers beat 0 of a cell granted in phase 0 into the next phase 0
+  // phase 0 here is the cycle in which beat 0 of a granted cell leaves the crossbar
   localparam int ARRIVE_DELAY = XBAR_SEL_DELAY + 1;
 
   // a granted cell is finished with by phase 3 of the timeslot after its arrival
@@ -36,8 +36,8 @@ module wk_reasm
   logic [PHASE_W-1:0] phase_q;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) phase_q <= '0;
-    else if (xcfg.sel_valid[OUTPUT]) phase_q <= PHASE_W'(1);
+    if (!rst_n) phase_q <= PHASE_W'(CELL_BEATS - XBAR_SEL_DELAY - 1);
+    else if (xcfg.sel_valid[OUTPUT]) phase_q <= PHASE_W'(CELL_BEATS - XBAR_SEL_DELAY);
     else phase_q <= phase_q + 1'b1;
   end
 
@@ -66,8 +66,18 @@ module wk_reasm
   wk_mps_e                beat_split_q;
   logic                   beat_uerr_q;
   logic    [  PORT_W-1:0] beat_src_q;
+  logic                   second_start;
+  logic                   second_cell_q;
+  logic                   second_valid_q;
+  logic    [  BEAT_W-1:0] second_data_q;
+  logic                   second_sop_q;
+  logic                   second_eop_q;
+  logic    [NBYTES_W-1:0] second_nbytes_q;
+  wk_mps_e                second_split_q;
+  logic                   second_uerr_q;
 
-  assign cell_start = cell_in.cell_valid[0];
+  assign cell_start   = cell_in.cell_valid[0];
+  assign second_start = cell_in.cell_valid[1];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -77,6 +87,25 @@ module wk_reasm
       beat_cell_q  <= cell_in.cell_valid[0];
       beat_valid_q <= cell_in.cell_valid[0] && cell_in.valid[0];
     end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      second_cell_q  <= 1'b0;
+      second_valid_q <= 1'b0;
+    end else begin
+      second_cell_q  <= cell_in.cell_valid[1];
+      second_valid_q <= cell_in.cell_valid[1] && cell_in.valid[1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    second_data_q   <= cell_in.data[1];
+    second_sop_q    <= cell_in.sop[1];
+    second_eop_q    <= cell_in.eop[1];
+    second_nbytes_q <= cell_in.nbytes[1];
+    second_split_q  <= cell_in.split[1];
+    second_uerr_q   <= cell_in.uerr[1];
   end
 
   always_ff @(posedge clk) begin
@@ -90,50 +119,54 @@ module wk_reasm
   end
 
   // arrival and reassembly contexts
-  logic                        reinit;
-  logic                        alloc;
-  logic      [POOL_CELL_W-1:0] free_head;
-  logic      [    CELLS_W-1:0] free_count;
-  logic                        bank0_write;
-  logic                        bank1_write;
-  logic      [POOL_CELL_W-1:0] write_cell;
-  logic      [   2*BEAT_W-1:0] write_data;
-  logic                        side_write;
-  logic      [POOL_CELL_W-1:0] side_cell;
-  logic      [            1:0] side_beat;
-  logic      [            6:0] side_value;
-  wk_mps_e                     side_split;
-  logic                        class_write;
-  logic      [POOL_CELL_W-1:0] class_cell;
-  wk_class_e                   class_value;
-  logic                        chain_valid;
-  logic      [POOL_CELL_W-1:0] chain_tail;
-  logic      [POOL_CELL_W-1:0] chain_cell;
-  logic                        done_valid;
-  logic                        done_drop;
-  logic      [POOL_CELL_W-1:0] done_first;
-  logic      [POOL_CELL_W-1:0] done_last;
-  logic      [    CELLS_W-1:0] done_cells;
-  logic      [     PORT_W-1:0] done_src;
+  logic                                         reinit;
+  logic                                         alloc;
+  logic                                         alloc_second;
+  logic      [POOL_CELL_W-1:0]                  free_head;
+  logic      [POOL_CELL_W-1:0]                  free_second;
+  logic      [    CELLS_W-1:0]                  free_count;
+  logic                                         bank0_write;
+  logic      [POOL_CELL_W-1:0]                  bank0_cell;
+  logic      [   2*BEAT_W-1:0]                  bank0_data;
+  logic                                         bank1_write;
+  logic      [POOL_CELL_W-1:0]                  bank1_cell;
+  logic      [   2*BEAT_W-1:0]                  bank1_data;
+  logic      [            1:0]                  side_write;
+  logic      [            1:0][POOL_CELL_W-1:0] side_cell;
+  logic      [            1:0]                  side_beat;
+  logic      [            1:0][            6:0] side_value;
+  wk_mps_e   [            1:0]                  side_split;
+  logic                                         class_write;
+  logic      [POOL_CELL_W-1:0]                  class_cell;
+  wk_class_e                                    class_value;
+  logic                                         chain_valid;
+  logic      [POOL_CELL_W-1:0]                  chain_tail;
+  logic      [POOL_CELL_W-1:0]                  chain_cell;
+  logic                                         done_valid;
+  logic                                         done_drop;
+  logic      [POOL_CELL_W-1:0]                  done_first;
+  logic      [POOL_CELL_W-1:0]                  done_last;
+  logic      [    CELLS_W-1:0]                  done_cells;
+  logic      [     PORT_W-1:0]                  done_src;
   // verilator lint_off UNUSEDSIGNAL
   // the class of a completed unit only picks a release queue at output 8
-  wk_class_e                   done_cls;
+  wk_class_e                                    done_cls;
   // verilator lint_on UNUSEDSIGNAL
-  logic      [            2:0] done_tlps;
-  logic                        drop_valid;
-  logic                        drop_unit;
-  logic      [POOL_CELL_W-1:0] drop_first;
-  logic      [POOL_CELL_W-1:0] drop_last;
-  logic      [    CELLS_W-1:0] drop_cells;
-  logic      [     PORT_W-1:0] drop_src;
-  wk_class_e                   drop_cls;
-  logic                        drop_contained;
-  wk_class_e [  NUM_PORTS-1:0] context_cls;
-  logic                        context_drop;
-  logic      [     PORT_W-1:0] context_port;
-  logic      [  NUM_PORTS-1:0] context_busy;
-  logic                        drop_pending;
-  logic                        protocol_error;
+  logic      [            2:0]                  done_tlps;
+  logic                                         drop_valid;
+  logic                                         drop_unit;
+  logic      [POOL_CELL_W-1:0]                  drop_first;
+  logic      [POOL_CELL_W-1:0]                  drop_last;
+  logic      [    CELLS_W-1:0]                  drop_cells;
+  logic      [     PORT_W-1:0]                  drop_src;
+  wk_class_e                                    drop_cls;
+  logic                                         drop_contained;
+  wk_class_e [  NUM_PORTS-1:0]                  context_cls;
+  logic                                         context_drop;
+  logic      [     PORT_W-1:0]                  context_port;
+  logic      [  NUM_PORTS-1:0]                  context_busy;
+  logic                                         drop_pending;
+  logic                                         protocol_error;
 
   wk_reasm_arrive u_arrive (
       .clk           (clk),
@@ -150,13 +183,26 @@ module wk_reasm
       .beat_split    (beat_split_q),
       .beat_uerr     (beat_uerr_q),
       .beat_src      (beat_src_q),
+      .second_start  (second_start),
+      .second_cell   (second_cell_q),
+      .second_valid  (second_valid_q),
+      .second_data   (second_data_q),
+      .second_sop    (second_sop_q),
+      .second_eop    (second_eop_q),
+      .second_nbytes (second_nbytes_q),
+      .second_split  (second_split_q),
+      .second_uerr   (second_uerr_q),
       .alloc         (alloc),
+      .alloc_second  (alloc_second),
       .free_head     (free_head),
+      .free_second   (free_second),
       .free_count    (free_count),
       .bank0_write   (bank0_write),
+      .bank0_cell    (bank0_cell),
+      .bank0_data    (bank0_data),
       .bank1_write   (bank1_write),
-      .write_cell    (write_cell),
-      .write_data    (write_data),
+      .bank1_cell    (bank1_cell),
+      .bank1_data    (bank1_data),
       .side_write    (side_write),
       .side_cell     (side_cell),
       .side_beat     (side_beat),
@@ -214,7 +260,9 @@ module wk_reasm
       .rst_n        (rst_n),
       .reinit       (reinit),
       .alloc        (alloc),
+      .alloc_second (alloc_second),
       .free_head    (free_head),
+      .free_second  (free_second),
       .free_count   (free_count),
       .chain_valid  (chain_valid),
       .chain_tail   (chain_tail),
@@ -324,8 +372,8 @@ module wk_reasm
       .rst_n     (rst_n),
       .req       (bank0_write || read0),
       .we        (bank0_write),
-      .addr      (bank0_write ? write_cell : read_cell),
-      .wdata     (write_data),
+      .addr      (bank0_write ? bank0_cell : read_cell),
+      .wdata     (bank0_data),
       .rvalid    (rvalid0),
       .rdata     (rdata0),
       .rd_sbe    (sbe0),
@@ -345,8 +393,8 @@ module wk_reasm
       .rst_n     (rst_n),
       .req       (bank1_write || read1),
       .we        (bank1_write),
-      .addr      (bank1_write ? write_cell : read_cell),
-      .wdata     (write_data),
+      .addr      (bank1_write ? bank1_cell : read_cell),
+      .wdata     (bank1_data),
       .rvalid    (rvalid1),
       .rdata     (rdata1),
       .rd_sbe    (sbe1),
@@ -369,11 +417,12 @@ module wk_reasm
   logic [CELLS_W-1:0] available_q;
   logic [CELLS_W-1:0] freed;
 
+  // a taken cell and a discarded unit can return in the same cycle
   always_comb begin
     freed = '0;
     if (discard_valid) freed = done_cells;
-    else if (take_valid) freed = CELLS_W'(1);
-    else if (drop_valid) freed = drop_cells;
+    if (take_valid) freed = freed + CELLS_W'(1);
+    else if (drop_valid) freed = freed + drop_cells;
   end
 
   always_ff @(posedge clk) begin

@@ -8,15 +8,17 @@ module wk_reasm_list
     input logic rst_n,
     input logic reinit,
 
-    // phase 0: a cell arrives, and a cell joins its context's chain
+    // phase 0: the cells of a grant arrive, phase 0 and 1: each joins its context's chain
     input  logic                   alloc,
+    input  logic                   alloc_second,
     output logic [POOL_CELL_W-1:0] free_head,
+    output logic [POOL_CELL_W-1:0] free_second,
     output logic [  POOL_CELL_W:0] free_count,
     input  logic                   chain_valid,
     input  logic [POOL_CELL_W-1:0] chain_tail,
     input  logic [POOL_CELL_W-1:0] chain_cell,
 
-    // phase 1: a completed unit is released or discarded
+    // phase 1 and 2: a completed unit is released or discarded
     input logic                   release_valid,
     input logic [    QUEUE_W-1:0] release_queue,
     input logic [POOL_CELL_W-1:0] release_first,
@@ -42,72 +44,95 @@ module wk_reasm_list
     output logic                               collision
 );
 
-  // next-cell links, one write and one read per cycle
-  logic [ POOL_CELLS-1:0][POOL_CELL_W-1:0] link_q;
-  logic [POOL_CELL_W-1:0]                  free_tail_q;
-  logic [     QUEUES-1:0][POOL_CELL_W-1:0] queue_tail_q;
+  typedef struct packed {
+    logic                   valid;
+    logic [POOL_CELL_W-1:0] first;
+    logic [POOL_CELL_W-1:0] last;
+    logic [POOL_CELL_W:0]   cells;
+  } chain_t;
 
-  logic                                    link_we;
-  logic [POOL_CELL_W-1:0]                  link_addr;
-  logic [POOL_CELL_W-1:0]                  link_data;
-  logic [POOL_CELL_W-1:0]                  read_addr;
-  logic [POOL_CELL_W-1:0]                  read_data;
+  // next-cell links, two writes and two chained reads per cycle
+  logic   [ POOL_CELLS-1:0][POOL_CELL_W-1:0] link_q;
+  logic   [POOL_CELL_W-1:0]                  free_tail_q;
+  logic   [     QUEUES-1:0][POOL_CELL_W-1:0] queue_tail_q;
 
-  // chains returned to the free list
-  logic                                    give_valid;
-  logic [POOL_CELL_W-1:0]                  give_first;
-  logic [POOL_CELL_W-1:0]                  give_last;
-  logic [  POOL_CELL_W:0]                  give_cells;
+  logic   [            1:0]                  link_we;
+  logic   [            1:0][POOL_CELL_W-1:0] link_addr;
+  logic   [            1:0][POOL_CELL_W-1:0] link_data;
+  logic   [POOL_CELL_W-1:0]                  read_addr;
+  logic   [POOL_CELL_W-1:0]                  read_data;
+  logic   [POOL_CELL_W-1:0]                  read_next;
+
+  // chains returned to the free list, a taken cell together with a discarded unit
+  chain_t [            1:0]                  give;
+  logic                                      queue_link;
 
   always_comb begin
-    give_valid = 1'b1;
-    give_first = drop_first;
-    give_last  = drop_last;
-    give_cells = drop_cells;
+    give = '0;
+    if (take_valid) give[0] = '{valid: 1'b1, first: take_cell, last: take_cell, cells: 1};
+    else if (drop_valid)
+      give[0] = '{valid: 1'b1, first: drop_first, last: drop_last, cells: drop_cells};
     if (discard_valid) begin
-      give_first = discard_first;
-      give_last  = discard_last;
-      give_cells = discard_cells;
-    end else if (take_valid) begin
-      give_first = take_cell;
-      give_last  = take_cell;
-      give_cells = (POOL_CELL_W + 1)'(1);
-    end else if (!drop_valid) begin
-      give_valid = 1'b0;
+      give[1] = '{valid: 1'b1, first: discard_first, last: discard_last, cells: discard_cells};
+    end
+    if (!give[0].valid) begin
+      give[0] = give[1];
+      give[1] = '0;
     end
   end
 
-  assign collision = $countones(
-      {chain_valid, release_valid, discard_valid, take_valid, drop_valid}
-  ) > 1 || (alloc && give_valid);
+  assign collision = (release_valid && discard_valid) || (take_valid && drop_valid) ||
+      (chain_valid && (take_valid || drop_valid)) || (alloc_second && !alloc) ||
+      (alloc && give[0].valid);
 
+  // a release into a queue that the taken cell leaves empty starts the queue afresh
+  assign queue_link = release_valid && queue_valid[release_queue] &&
+      !(take_valid && take_queue == release_queue && take_cell == queue_tail_q[release_queue]);
+
+  // Port 0 takes a chain, a queue link or the join of two returned chains, and
+  // port 1 the free-list tail or a queue link beside a chain.
   always_comb begin
-    link_we   = 1'b0;
-    link_addr = chain_tail;
-    link_data = chain_cell;
+    link_we   = '0;
+    link_addr = '0;
+    link_data = '0;
     if (chain_valid) begin
-      link_we = 1'b1;
-    end else if (release_valid) begin
-      link_we   = queue_valid[release_queue];
-      link_addr = queue_tail_q[release_queue];
-      link_data = release_first;
-    end else if (give_valid) begin
-      link_we   = free_count != '0;
-      link_addr = free_tail_q;
-      link_data = give_first;
+      link_we[0]   = 1'b1;
+      link_addr[0] = chain_tail;
+      link_data[0] = chain_cell;
+    end else if (queue_link) begin
+      link_we[0]   = 1'b1;
+      link_addr[0] = queue_tail_q[release_queue];
+      link_data[0] = release_first;
+    end else if (give[1].valid) begin
+      link_we[0]   = 1'b1;
+      link_addr[0] = give[0].last;
+      link_data[0] = give[1].first;
+    end
+    if (chain_valid && queue_link) begin
+      link_we[1]   = 1'b1;
+      link_addr[1] = queue_tail_q[release_queue];
+      link_data[1] = release_first;
+    end else if (give[0].valid) begin
+      link_we[1]   = free_count != '0;
+      link_addr[1] = free_tail_q;
+      link_data[1] = give[0].first;
     end
   end
 
-  assign read_addr = alloc ? free_head : take_cell;
-  assign read_data = link_q[read_addr];
+  assign read_addr   = alloc ? free_head : take_cell;
+  assign read_data   = link_q[read_addr];
+  assign read_next   = link_q[read_data];
+  assign free_second = read_data;
 
   always_ff @(posedge clk) begin
     if (!rst_n || reinit) begin
       for (int index = 0; index < POOL_CELLS; index++) begin
         link_q[index] <= POOL_CELL_W'(index + 1);
       end
-    end else if (link_we) begin
-      link_q[link_addr] <= link_data;
+    end else begin
+      for (int port = 0; port < 2; port++) begin
+        if (link_we[port]) link_q[link_addr[port]] <= link_data[port];
+      end
     end
   end
 
@@ -117,15 +142,13 @@ module wk_reasm_list
       free_head   <= '0;
       free_tail_q <= POOL_CELL_W'(POOL_CELLS - 1);
       free_count  <= (POOL_CELL_W + 1)'(POOL_CELLS);
-    end else begin
-      if (alloc) begin
-        free_head  <= read_data;
-        free_count <= free_count - 1'b1;
-      end else if (give_valid) begin
-        if (free_count == '0) free_head <= give_first;
-        free_tail_q <= give_last;
-        free_count  <= free_count + give_cells;
-      end
+    end else if (alloc) begin
+      free_head  <= alloc_second ? read_next : read_data;
+      free_count <= free_count - (POOL_CELL_W + 1)'(1) - (POOL_CELL_W + 1)'(alloc_second);
+    end else if (give[0].valid) begin
+      if (free_count == '0) free_head <= give[0].first;
+      free_tail_q <= give[1].valid ? give[1].last : give[0].last;
+      free_count  <= free_count + give[0].cells + give[1].cells;
     end
   end
 
@@ -135,13 +158,18 @@ module wk_reasm_list
       queue_head   <= '0;
       queue_tail_q <= '0;
       queue_valid  <= '0;
-    end else if (release_valid) begin
-      if (!queue_valid[release_queue]) queue_head[release_queue] <= release_first;
-      queue_tail_q[release_queue] <= release_last;
-      queue_valid[release_queue]  <= 1'b1;
-    end else if (take_valid) begin
-      if (take_cell == queue_tail_q[take_queue]) queue_valid[take_queue] <= 1'b0;
-      else queue_head[take_queue] <= read_data;
+    end else begin
+      if (take_valid) begin
+        if (take_cell == queue_tail_q[take_queue]) queue_valid[take_queue] <= 1'b0;
+        else queue_head[take_queue] <= read_data;
+      end
+      if (release_valid) begin
+        if (!queue_valid[release_queue] || !queue_link) begin
+          queue_head[release_queue] <= release_first;
+        end
+        queue_tail_q[release_queue] <= release_last;
+        queue_valid[release_queue]  <= 1'b1;
+      end
     end
   end
 

@@ -13,7 +13,7 @@ module wk_reasm_quota
   // credits each, so a partial tlp at output 8 can always complete
   localparam logic [NUM_CLASSES-1:0][HDR_CREDIT_W-1:0] QUOTA_HDR = {8'd16, 8'd16, 8'd16};
   localparam logic [NUM_CLASSES-1:0][DATA_CREDIT_W-1:0] QUOTA_DATA = {12'd288, 12'd16, 12'd288};
-  localparam int RSV_DEPTH = 4;
+  localparam int RSV_DEPTH = 8;
   localparam int KEPT_DEPTH = 16;
 
   // reservations per input until the reassembly completes the unit

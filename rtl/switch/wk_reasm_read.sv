@@ -9,17 +9,17 @@ module wk_reasm_read
     input logic               rst_n,
     input logic [PHASE_W-1:0] phase,
 
-    // per-beat sideband of arriving cells
-    input logic                        side_write,
-    input logic      [POOL_CELL_W-1:0] side_cell,
-    input logic      [            1:0] side_beat,
-    input logic      [            6:0] side_value,
-    input wk_mps_e                     side_split,
-    input logic                        class_write,
-    input logic      [POOL_CELL_W-1:0] class_cell,
-    input wk_class_e                   class_value,
+    // per-beat sideband of arriving cells, one beat a cycle per lane
+    input logic      [            1:0]                  side_write,
+    input logic      [            1:0][POOL_CELL_W-1:0] side_cell,
+    input logic      [            1:0]                  side_beat,
+    input logic      [            1:0][            6:0] side_value,
+    input wk_mps_e   [            1:0]                  side_split,
+    input logic                                         class_write,
+    input logic      [POOL_CELL_W-1:0]                  class_cell,
+    input wk_class_e                                    class_value,
 
-    // units released in phase 1, their input feeds the ordering stamps of output 8
+    // units released in phase 1 or 2, their input feeds the ordering stamps of output 8
     // verilator lint_off UNUSEDSIGNAL
     input logic                   release_valid,
     input logic [POOL_CELL_W-1:0] release_first,
@@ -134,9 +134,11 @@ module wk_reasm_read
   end
 
   always_ff @(posedge clk) begin
-    if (side_write) begin
-      side_q[side_cell][side_beat] <= side_value;
-      if (side_beat == 2'd0) split_q[side_cell] <= side_split;
+    for (int lane = 0; lane < 2; lane++) begin
+      if (side_write[lane]) begin
+        side_q[side_cell[lane]][side_beat] <= side_value[lane];
+        if (side_beat == 2'd0) split_q[side_cell[lane]] <= side_split[lane];
+      end
     end
   end
 

@@ -76,6 +76,7 @@ module wk_voq
 
   // head side
   logic                                                           take_valid;
+  logic                                                           take_two;
   logic        [          SQ_W-1:0]                               take_sq;
   wk_take_e                                                       take_kind;
   wk_mps_e                                                        take_split;
@@ -102,8 +103,13 @@ module wk_voq
   logic        [        PORT_W-1:0]                               grant_voq;
   logic        [          SQ_W-1:0]                               grant_sq;
   logic                                                           second_unoffered;
+  logic                                                           grant_pair;
+  wk_mps_e                                                        grant_split;
   logic        [               1:0]                               send_read;
-  logic        [    VOQ_CELL_W-1:0]                               send_addr;
+  logic        [               1:0][ VOQ_CELL_W-1:0]              send_addr;
+  logic                                                           link_busy;
+  logic        [    VOQ_CELL_W-1:0]                               second_cell;
+  logic                                                           second_dbe;
   logic                                                           send_free;
   logic        [    VOQ_CELL_W-1:0]                               send_free_cell;
 
@@ -206,7 +212,7 @@ module wk_voq
       .scrub     (scrub[2])
   );
 
-  // sent cells come back in phase 3, which the flush leaves free
+  // sent cells come back in phases 3 and 1, which the flush leaves free
   assign pool_push = send_free || flush_free;
   assign pool_push_cell = send_free ? send_free_cell : flush_free_cell;
 
@@ -279,6 +285,7 @@ module wk_voq
       .desc_addr      (desc_addr),
       .desc_data      (desc_data),
       .take_valid     (take_valid),
+      .take_two       (take_two),
       .take_sq        (take_sq),
       .take_kind      (take_kind),
       .take_split     (take_split),
@@ -291,6 +298,9 @@ module wk_voq
       .head_split     (head_split),
       .head_corrupt   (head_corrupt),
       .head_busy      (head_busy),
+      .link_busy      (link_busy),
+      .second_cell    (second_cell),
+      .second_dbe     (second_dbe),
       .unit_count     (unit_count),
       .cells          (ord.cells),
       .sel_cls        (ord.sel_cls),
@@ -340,14 +350,19 @@ module wk_voq
   assign grant = sched.grant_valid && sched.phase == 2'd0 && grant_voq < PORT_W'(NUM_PORTS) &&
       !flushing[grant_voq] && head_valid[grant_sq] && !head_busy[grant_sq];
 
-  // a second cell granted where none was offered would leave its reservation behind
+  // The second cell of a grant is the next cell of the head unit. One granted
+  // where none was offered would leave its reservation behind.
+  assign grant_pair = grant && sched.grant_two && head_left[grant_sq] > CELLS_W'(1);
   assign second_unoffered = sched.grant_valid && sched.grant_two && sched.phase == 2'd0 &&
-      grant_voq < PORT_W'(NUM_PORTS) && !sched.need_second[grant_voq].valid;
+      grant_voq < PORT_W'(NUM_PORTS) &&
+      (!sched.need_second[grant_voq].valid || (grant && !grant_pair));
 
   assign take_valid = grant || flush_take;
+  assign take_two = grant_pair;
   assign take_sq = grant ? grant_sq : flush_sq;
   assign take_kind = grant ? TAKE_SEND : flush_kind;
   assign take_split = ord.sel_split[grant_voq];
+  assign grant_split = head_started[grant_sq] ? head_split[grant_sq] : ord.sel_split[grant_voq];
 
   wk_voq_send #(
       .INPUT(INPUT)
@@ -357,16 +372,19 @@ module wk_voq
       .reinit       (reinit),
       .phase        (sched.phase),
       .grant        (grant),
+      .grant_two    (grant_pair),
       .grant_cell   (head_cur[grant_sq]),
-      .grant_single (head_unit[grant_sq].cells == CELLS_W'(1)),
-      .grant_valid  (head_unit[grant_sq].beat_valid),
-      .grant_sop    (head_unit[grant_sq].beat_sop),
-      .grant_eop    (head_unit[grant_sq].beat_eop),
-      .grant_bytes  (head_unit[grant_sq].beat_bytes),
-      .grant_first  (!head_started[grant_sq]),
-      .grant_last   (head_left[grant_sq] == CELLS_W'(1)),
-      .grant_split  (head_started[grant_sq] ? head_split[grant_sq] : ord.sel_split[grant_voq]),
-      .grant_corrupt(head_corrupt[grant_sq]),
+      .grant_single ({1'b0, head_unit[grant_sq].cells == CELLS_W'(1)}),
+      .grant_valid  ({2{head_unit[grant_sq].beat_valid}}),
+      .grant_sop    ({2{head_unit[grant_sq].beat_sop}}),
+      .grant_eop    ({2{head_unit[grant_sq].beat_eop}}),
+      .grant_bytes  ({2{head_unit[grant_sq].beat_bytes}}),
+      .grant_first  ({1'b0, !head_started[grant_sq]}),
+      .grant_last   ({head_left[grant_sq] == CELLS_W'(2), head_left[grant_sq] == CELLS_W'(1)}),
+      .grant_split  ({2{grant_split}}),
+      .grant_corrupt({2{head_corrupt[grant_sq]}}),
+      .second_cell  (second_cell),
+      .second_dbe   (second_dbe),
       .read_req     (send_read),
       .read_addr    (send_addr),
       .read_data    (bank_rdata),
@@ -389,13 +407,13 @@ module wk_voq
       .head_valid  (head_valid),
       .head_unit   (head_unit),
       .head_cur    (head_cur),
-      .head_busy   (head_busy),
+      .head_busy   (head_busy | {NUM_SQ{link_busy}}),
       .head_corrupt(head_corrupt),
       .unit_count  (unit_count),
       .take_valid  (flush_take),
       .take_sq     (flush_sq),
       .take_kind   (flush_kind),
-      .pool_room   (pool_room && sched.phase != 2'd3),
+      .pool_room   (pool_room && sched.phase != 2'd3 && sched.phase != 2'd1),
       .free_valid  (flush_free),
       .free_cell   (flush_free_cell),
       .read_req    (flush_read),
@@ -422,8 +440,8 @@ module wk_voq
   assign contain.discard_pulse[INPUT] = discard.valid;
   assign discard_idle = discard_q == '0;
 
-  // Bank 0 serves the crossbar in phase 1 and bank 1 in phase 3. Writes take
-  // the other cycles, and the flush reads only when no write waits.
+  // Bank 0 serves the crossbar in phases 1 and 2 and bank 1 in phases 3 and 0.
+  // Writes take the other cycles, and the flush reads only when no write waits.
   for (genvar b = 0; b < 2; b++) begin : g_bank
     logic xbar_read;
     logic write;
@@ -464,7 +482,7 @@ module wk_voq
 
     assign bank_req[b] = xbar_read || write || walker_read;
     assign bank_we[b] = write;
-    assign bank_addr[b] = xbar_read ? send_addr :
+    assign bank_addr[b] = xbar_read ? send_addr[b] :
         (write ? fifo_out_data[b][FIFO_W-1-:VOQ_CELL_W] : flush_read_addr);
     assign bank_wdata[b] = fifo_out_data[b][BANK_W-1:0];
 

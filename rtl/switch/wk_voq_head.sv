@@ -20,24 +20,28 @@ module wk_voq_head
     input logic     [VOQ_CELL_W-1:0] desc_addr,
     input wk_unit_t                  desc_data,
 
-    // one cell leaves a head unit
+    // one cell, or two of one unit, leave a head unit
     input  logic                  take_valid,
+    input  logic                  take_two,
     input  logic     [  SQ_W-1:0] take_sq,
     input  wk_take_e              take_kind,
     input  wk_mps_e               take_split,
     output logic     [NUM_SQ-1:0] completing,
 
     // head units
-    output logic     [   NUM_SQ-1:0]                 head_valid,
-    output wk_unit_t [   NUM_SQ-1:0]                 head_unit,
-    output logic     [   NUM_SQ-1:0][VOQ_CELL_W-1:0] head_cur,
-    output logic     [   NUM_SQ-1:0][   CELLS_W-1:0] head_left,
-    output logic     [   NUM_SQ-1:0]                 head_started,
-    output wk_mps_e  [   NUM_SQ-1:0]                 head_split,
-    output logic     [   NUM_SQ-1:0]                 head_corrupt,
-    output logic     [   NUM_SQ-1:0]                 head_busy,
-    output logic     [   NUM_SQ-1:0][   UNITS_W-1:0] unit_count,
-    output logic     [NUM_PORTS-1:0][  WEIGHT_W-1:0] cells,
+    output logic     [    NUM_SQ-1:0]                 head_valid,
+    output wk_unit_t [    NUM_SQ-1:0]                 head_unit,
+    output logic     [    NUM_SQ-1:0][VOQ_CELL_W-1:0] head_cur,
+    output logic     [    NUM_SQ-1:0][   CELLS_W-1:0] head_left,
+    output logic     [    NUM_SQ-1:0]                 head_started,
+    output wk_mps_e  [    NUM_SQ-1:0]                 head_split,
+    output logic     [    NUM_SQ-1:0]                 head_corrupt,
+    output logic     [    NUM_SQ-1:0]                 head_busy,
+    output logic                                      link_busy,
+    output logic     [VOQ_CELL_W-1:0]                 second_cell,
+    output logic                                      second_dbe,
+    output logic     [    NUM_SQ-1:0][   UNITS_W-1:0] unit_count,
+    output logic     [ NUM_PORTS-1:0][  WEIGHT_W-1:0] cells,
 
     // ordering engine
     input  wk_class_e [ NUM_PORTS-1:0]             sel_cls,
@@ -69,87 +73,106 @@ module wk_voq_head
 
   localparam int VOQ_W = PORT_W;
 
-  logic      [    NUM_SQ-1:0]                 valid_q;
-  wk_unit_t  [    NUM_SQ-1:0]                 unit_q;
-  logic      [    NUM_SQ-1:0][VOQ_CELL_W-1:0] cur_q;
-  logic      [    NUM_SQ-1:0][   CELLS_W-1:0] left_q;
-  logic      [    NUM_SQ-1:0]                 started_q;
-  wk_mps_e   [    NUM_SQ-1:0]                 split_q;
-  logic      [    NUM_SQ-1:0]                 corrupt_q;
-  logic      [    NUM_SQ-1:0]                 link_wait_q;
-  logic      [    NUM_SQ-1:0]                 load_wait_q;
-  logic      [    NUM_SQ-1:0]                 load_sent_q;
-  logic      [    NUM_SQ-1:0][VOQ_CELL_W-1:0] load_addr_q;
-  logic      [    NUM_SQ-1:0][   UNITS_W-1:0] units_q;
-  logic      [ NUM_PORTS-1:0][  WEIGHT_W-1:0] cells_q;
-  logic      [    NUM_SQ-1:0]                 new_q;
+  logic      [   NUM_SQ-1:0]                 valid_q;
+  wk_unit_t  [   NUM_SQ-1:0]                 unit_q;
+  logic      [   NUM_SQ-1:0][VOQ_CELL_W-1:0] cur_q;
+  logic      [   NUM_SQ-1:0][   CELLS_W-1:0] left_q;
+  logic      [   NUM_SQ-1:0]                 started_q;
+  wk_mps_e   [   NUM_SQ-1:0]                 split_q;
+  logic      [   NUM_SQ-1:0]                 corrupt_q;
+  logic      [   NUM_SQ-1:0]                 link_wait_q;
+  logic      [   NUM_SQ-1:0]                 load_wait_q;
+  logic      [   NUM_SQ-1:0]                 load_sent_q;
+  logic      [   NUM_SQ-1:0][VOQ_CELL_W-1:0] load_addr_q;
+  logic      [   NUM_SQ-1:0][   UNITS_W-1:0] units_q;
+  logic      [NUM_PORTS-1:0][  WEIGHT_W-1:0] cells_q;
+  logic      [   NUM_SQ-1:0]                 new_q;
 
   // successor of each voq's selected head
-  logic      [ NUM_PORTS-1:0]                 succ_valid_q;
-  wk_class_e [ NUM_PORTS-1:0]                 succ_cls_q;
-  wk_unit_t  [ NUM_PORTS-1:0]                 succ_q;
-  logic      [ NUM_PORTS-1:0]                 succ_corrupt_q;
-  logic      [     VOQ_W-1:0]                 prefetch_ptr_q;
+  logic      [NUM_PORTS-1:0]                 succ_valid_q;
+  wk_class_e [NUM_PORTS-1:0]                 succ_cls_q;
+  wk_unit_t  [NUM_PORTS-1:0]                 succ_q;
+  logic      [NUM_PORTS-1:0]                 succ_corrupt_q;
+  logic      [    VOQ_W-1:0]                 prefetch_ptr_q;
 
-  // memory requests in flight
-  logic                                       link_read_q;
-  logic      [      SQ_W-1:0]                 link_read_sq_q;
-  logic      [VOQ_CELL_W-1:0]                 link_read_addr_q;
-  logic      [           1:0]                 link_pipe_q;
-  logic      [           1:0][      SQ_W-1:0] link_pipe_sq_q;
-  logic      [           1:0]                 desc_pipe_q;
-  logic      [           1:0]                 desc_pipe_load_q;
-  logic      [           1:0][      SQ_W-1:0] desc_pipe_sq_q;
-  logic      [           1:0][     VOQ_W-1:0] desc_pipe_voq_q;
-  logic                                       prefetch_cancel_q;
-  logic      [      SQ_W-1:0]                 prefetch_sq_q;
+  // link reads in flight, each returns the next cell of the head's current cell
+  // or, for a two-cell take, of its second cell
+  typedef enum logic [1:0] {
+    LINK_CUR    = 2'd0,
+    LINK_CHAIN  = 2'd1,
+    LINK_SECOND = 2'd2
+  } wk_link_e;
+
+  logic                                 link_read;
+  logic     [VOQ_CELL_W-1:0]            link_read_addr;
+  logic     [      SQ_W-1:0]            link_read_sq;
+  wk_link_e                             link_read_kind;
+  logic     [           1:0]            link_pipe_q;
+  logic     [           1:0][ SQ_W-1:0] link_pipe_sq_q;
+  wk_link_e [           1:0]            link_pipe_kind_q;
+  logic                                 link_back;
+  logic                                 cur_back;
+  logic     [    NUM_SQ-1:0]            cur_back_here;
+  logic     [           1:0]            desc_pipe_q;
+  logic     [           1:0]            desc_pipe_load_q;
+  logic     [           1:0][ SQ_W-1:0] desc_pipe_sq_q;
+  logic     [           1:0][VOQ_W-1:0] desc_pipe_voq_q;
+  logic                                 prefetch_cancel_q;
+  logic     [      SQ_W-1:0]            prefetch_sq_q;
 
   // memory ports
-  logic                                       link_ram_req;
-  logic                                       link_ram_we;
-  logic      [VOQ_CELL_W-1:0]                 link_ram_addr;
-  logic      [    LINK_W-1:0]                 link_ram_wdata;
-  logic                                       link_ram_rvalid;
+  logic                                 link_ram_req;
+  logic                                 link_ram_we;
+  logic     [VOQ_CELL_W-1:0]            link_ram_addr;
+  logic     [    LINK_W-1:0]            link_ram_wdata;
+  logic                                 link_ram_rvalid;
   // verilator lint_off UNUSEDSIGNAL
   // memory words are wider than a link or a unit
-  logic      [    LINK_W-1:0]                 link_ram_rdata;
-  logic      [    DESC_W-1:0]                 desc_ram_rdata;
+  logic     [    LINK_W-1:0]            link_ram_rdata;
+  logic     [    DESC_W-1:0]            desc_ram_rdata;
   // verilator lint_on UNUSEDSIGNAL
-  logic                                       link_ram_sbe;
-  logic                                       link_ram_dbe;
-  logic                                       desc_ram_req;
-  logic                                       desc_ram_we;
-  logic      [VOQ_CELL_W-1:0]                 desc_ram_addr;
-  logic      [    DESC_W-1:0]                 desc_ram_wdata;
-  logic                                       desc_ram_rvalid;
-  logic                                       desc_ram_sbe;
-  logic                                       desc_ram_dbe;
-  logic      [VOQ_CELL_W-1:0]                 link_scrub_addr;
-  logic      [VOQ_CELL_W-1:0]                 desc_scrub_addr;
+  logic                                 link_ram_sbe;
+  logic                                 link_ram_dbe;
+  logic                                 desc_ram_req;
+  logic                                 desc_ram_we;
+  logic     [VOQ_CELL_W-1:0]            desc_ram_addr;
+  logic     [    DESC_W-1:0]            desc_ram_wdata;
+  logic                                 desc_ram_rvalid;
+  logic                                 desc_ram_sbe;
+  logic                                 desc_ram_dbe;
+  logic     [VOQ_CELL_W-1:0]            link_scrub_addr;
+  logic     [VOQ_CELL_W-1:0]            desc_scrub_addr;
 
   // arbitration results
-  logic                                       load_issue;
-  logic      [      SQ_W-1:0]                 load_sq;
-  logic                                       prefetch_issue;
-  logic      [     VOQ_W-1:0]                 prefetch_voq;
-  logic      [      SQ_W-1:0]                 prefetch_sq;
-  logic                                       desc_back;
-  wk_unit_t                                   desc_back_unit;
-  logic                                       take_last;
+  logic                                 load_issue;
+  logic     [      SQ_W-1:0]            load_sq;
+  logic                                 prefetch_issue;
+  logic     [     VOQ_W-1:0]            prefetch_voq;
+  logic     [      SQ_W-1:0]            prefetch_sq;
+  logic                                 desc_back;
+  wk_unit_t                             desc_back_unit;
+  logic                                 take_last;
+  logic     [   CELLS_W-1:0]            take_count;
+
+  // the current cell that returns this cycle is used at once, for a grant in the same cycle
+  for (genvar s = 0; s < NUM_SQ; s++) begin : g_head
+    assign cur_back_here[s] = cur_back && link_pipe_sq_q[1] == SQ_W'(s);
+    assign head_cur[s] = cur_back_here[s] ? link_ram_rdata[VOQ_CELL_W-1:0] : cur_q[s];
+    assign head_corrupt[s] = corrupt_q[s] || (cur_back_here[s] && link_ram_dbe);
+    assign head_busy[s] = (link_wait_q[s] && !cur_back_here[s]) || load_wait_q[s];
+  end
 
   assign head_valid   = valid_q;
   assign head_unit    = unit_q;
-  assign head_cur     = cur_q;
   assign head_left    = left_q;
   assign head_started = started_q;
   assign head_split   = split_q;
-  assign head_corrupt = corrupt_q;
-  assign head_busy    = link_wait_q | load_wait_q;
   assign unit_count   = units_q;
   assign cells        = cells_q;
   assign head_new     = new_q;
 
-  assign take_last    = left_q[take_sq] == CELLS_W'(1);
+  assign take_count   = CELLS_W'(1) + CELLS_W'(take_two);
+  assign take_last    = left_q[take_sq] == take_count;
 
   always_comb begin
     completing = '0;
@@ -161,6 +184,7 @@ module wk_voq_head
     assign summary[s] = '{
             valid: valid_q[s],
             cont: started_q[s],
+            pair: left_q[s] > CELLS_W'(1),
             stamp: unit_q[s].tag.stamp,
             arrival: unit_q[s].arrival,
             relax: unit_q[s].relax,
@@ -208,7 +232,9 @@ module wk_voq_head
         if (append_valid && append_sq / SQ_W'(NUM_CLASSES) == SQ_W'(j)) begin
           count = count + WEIGHT_W'(append_unit.cells);
         end
-        if (take_valid && take_sq / SQ_W'(NUM_CLASSES) == SQ_W'(j)) count = count - 1'b1;
+        if (take_valid && take_sq / SQ_W'(NUM_CLASSES) == SQ_W'(j)) begin
+          count = count - WEIGHT_W'(take_count);
+        end
         cells_q[j] <= count;
       end
 
@@ -228,19 +254,23 @@ module wk_voq_head
         remaining = units_q[s] - UNITS_W'(end_here);
         units_q[s] <= remaining + UNITS_W'(append_here);
 
-        // a cell of the head leaves
-        if (take_here) begin
-          left_q[s] <= left_q[s] - 1'b1;
-          started_q[s] <= 1'b1;
-          if (!started_q[s]) split_q[s] <= take_split;
-          if (!take_last) link_wait_q[s] <= 1'b1;
-        end
-
-        // next cell of a long tlp
-        if (link_pipe_q[1] && link_pipe_sq_q[1] == SQ_W'(s) && link_wait_q[s]) begin
+        // next cell of a long tlp, which a take in the same cycle reads on from
+        if (cur_back_here[s] && link_wait_q[s]) begin
           cur_q[s] <= link_ram_rdata[VOQ_CELL_W-1:0];
           link_wait_q[s] <= 1'b0;
           if (link_ram_dbe) corrupt_q[s] <= 1'b1;
+        end
+        if (link_back && link_pipe_kind_q[1] == LINK_CHAIN && link_pipe_sq_q[1] == SQ_W'(s) &&
+            link_ram_dbe) begin
+          corrupt_q[s] <= 1'b1;
+        end
+
+        // cells of the head leave
+        if (take_here) begin
+          left_q[s] <= left_q[s] - take_count;
+          started_q[s] <= 1'b1;
+          if (!started_q[s]) split_q[s] <= take_split;
+          if (!take_last) link_wait_q[s] <= 1'b1;
         end
 
         // next head unit
@@ -375,24 +405,46 @@ module wk_voq_head
     desc_pipe_voq_q[1]  <= desc_pipe_voq_q[0];
   end
 
-  // link reads follow a take by one cycle, chain writes use the other cycles
-  always_ff @(posedge clk) begin
-    if (!rst_n || reinit) begin
-      link_read_q <= 1'b0;
-      link_pipe_q <= '0;
-    end else begin
-      link_read_q <= take_valid && !take_last;
-      link_pipe_q <= {link_pipe_q[0], link_read_q};
+  // A take reads the link of its current cell in the take cycle. A two-cell
+  // take that does not end its unit reads the link of its second cell when
+  // that returns, two cycles later, and the flush is held off in that cycle.
+  // Chain writes use the other cycles.
+  assign link_back = link_ram_rvalid && link_pipe_q[1];
+  assign cur_back  = link_back && link_pipe_kind_q[1] == LINK_CUR;
+  assign link_busy = link_back && link_pipe_kind_q[1] == LINK_CHAIN;
+
+  always_comb begin
+    link_read      = 1'b0;
+    link_read_addr = head_cur[take_sq];
+    link_read_sq   = take_sq;
+    link_read_kind = take_two ? (take_last ? LINK_SECOND : LINK_CHAIN) : LINK_CUR;
+    if (link_busy) begin
+      link_read      = 1'b1;
+      link_read_addr = link_ram_rdata[VOQ_CELL_W-1:0];
+      link_read_sq   = link_pipe_sq_q[1];
+      link_read_kind = LINK_CUR;
+    end else if (take_valid && (take_two || !take_last)) begin
+      link_read = 1'b1;
     end
-    link_read_sq_q   <= take_sq;
-    link_read_addr_q <= cur_q[take_sq];
-    link_pipe_sq_q   <= {link_pipe_sq_q[0], link_read_sq_q};
   end
 
-  assign link_ack = link_req && !link_read_q;
-  assign link_ram_req = link_read_q || link_req;
-  assign link_ram_we = !link_read_q;
-  assign link_ram_addr = link_read_q ? link_read_addr_q : link_addr;
+  always_ff @(posedge clk) begin
+    if (!rst_n || reinit) begin
+      link_pipe_q <= '0;
+    end else begin
+      link_pipe_q <= {link_pipe_q[0], link_read};
+    end
+    link_pipe_sq_q   <= {link_pipe_sq_q[0], link_read_sq};
+    link_pipe_kind_q <= {link_pipe_kind_q[0], link_read_kind};
+  end
+
+  assign second_cell = link_ram_rdata[VOQ_CELL_W-1:0];
+  assign second_dbe = link_back && link_pipe_kind_q[1] != LINK_CUR && link_ram_dbe;
+
+  assign link_ack = link_req && !link_read;
+  assign link_ram_req = link_read || link_req;
+  assign link_ram_we = !link_read;
+  assign link_ram_addr = link_read ? link_read_addr : link_addr;
   assign link_ram_wdata = LINK_W'(link_data);
   assign link_dbe = link_ram_rvalid && link_ram_dbe;
 

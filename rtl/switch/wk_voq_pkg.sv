@@ -60,10 +60,11 @@ package wk_voq_pkg;
 
   localparam int UNIT_W = $bits(wk_unit_t);
 
-  // head summary that the ordering engine reads
+  // head summary that the ordering engine reads, pair when two cells of the unit are left
   typedef struct packed {
     logic                                valid;
     logic                                cont;
+    logic                                pair;
     logic [STAMP_W-1:0]                  stamp;
     logic [STAMP_W-1:0]                  arrival;
     logic                                relax;

@@ -9,26 +9,31 @@ module wk_voq_send
     input logic               reinit,
     input logic [PHASE_W-1:0] phase,
 
-    // granted cell, in the grant cycle
-    input logic                          grant,
-    input logic    [VOQ_CELL_W-1:0]      grant_cell,
-    input logic                          grant_single,
-    input logic    [CELL_BEATS-1:0]      grant_valid,
-    input logic    [CELL_BEATS-1:0]      grant_sop,
-    input logic    [CELL_BEATS-1:0]      grant_eop,
-    input logic    [CELL_BEATS-1:0][3:0] grant_bytes,
-    input logic                          grant_first,
-    input logic                          grant_last,
-    input wk_mps_e                       grant_split,
-    input logic                          grant_corrupt,
+    // granted cells, in the grant cycle
+    input logic                                          grant,
+    input logic                                          grant_two,
+    input logic    [VOQ_CELL_W-1:0]                      grant_cell,
+    input logic    [           1:0]                      grant_single,
+    input logic    [           1:0][CELL_BEATS-1:0]      grant_valid,
+    input logic    [           1:0][CELL_BEATS-1:0]      grant_sop,
+    input logic    [           1:0][CELL_BEATS-1:0]      grant_eop,
+    input logic    [           1:0][CELL_BEATS-1:0][3:0] grant_bytes,
+    input logic    [           1:0]                      grant_first,
+    input logic    [           1:0]                      grant_last,
+    input wk_mps_e [           1:0]                      grant_split,
+    input logic    [           1:0]                      grant_corrupt,
+
+    // address of the second cell, two cycles after the grant
+    input logic [VOQ_CELL_W-1:0] second_cell,
+    input logic                  second_dbe,
 
     // crossbar reads of the two banks
-    output logic [           1:0]             read_req,
-    output logic [VOQ_CELL_W-1:0]             read_addr,
-    input  logic [           1:0][BANK_W-1:0] read_data,
-    input  logic [           1:0]             read_dbe,
+    output logic [1:0]                 read_req,
+    output logic [1:0][VOQ_CELL_W-1:0] read_addr,
+    input  logic [1:0][    BANK_W-1:0] read_data,
+    input  logic [1:0]                 read_dbe,
 
-    // cell sent, back to the free pool
+    // cells sent, back to the free pool
     output logic                  free_valid,
     output logic [VOQ_CELL_W-1:0] free_cell,
 
@@ -45,111 +50,180 @@ module wk_voq_send
     logic                       corrupt;
   } wk_send_t;
 
-  wk_send_t                  read_q;
-  wk_send_t                  out_q;
-  wk_send_t                  granted;
-  logic     [VOQ_CELL_W-1:0] cell_q;
-  logic     [    BEAT_W-1:0] high0_q;
-  logic     [    BEAT_W-1:0] high1_q;
-  logic                      uerr0_q;
-  logic                      uerr1_q;
-  logic     [           1:0] beat;
-  logic                      uerr;
+  wk_send_t [           1:0]                 read_q;
+  wk_send_t [           1:0]                 out_q;
+  wk_send_t [           1:0]                 granted;
+  logic     [           1:0][VOQ_CELL_W-1:0] cell_q;
+  logic     [VOQ_CELL_W-1:0]                 second_free_q;
+  logic                                      second_free_valid_q;
+  logic     [           1:0][    BEAT_W-1:0] low_q;
+  logic     [           1:0][    BEAT_W-1:0] high_q;
+  logic     [           1:0]                 low_uerr_q;
+  logic     [           1:0][    BEAT_W-1:0] second_high_q;
+  logic     [           1:0]                 second_uerr_q;
+  logic     [           1:0]                 lane_uerr;
+  logic     [           1:0][    BEAT_W-1:0] lane_data;
 
   // a long tlp shows its beat pattern only in its last cell
   always_comb begin
-    granted.valid   = grant;
-    granted.split   = grant_split;
-    granted.corrupt = grant_corrupt;
-    if (grant_single || grant_last) begin
-      granted.beat_valid = grant_valid;
-      granted.beat_sop   = grant_sop;
-      granted.beat_eop   = grant_eop;
-      granted.beat_bytes = grant_bytes;
-    end else begin
-      granted.beat_valid = '1;
-      granted.beat_sop   = '0;
-      granted.beat_eop   = '0;
-      granted.beat_bytes = '0;
+    for (int lane = 0; lane < 2; lane++) begin
+      granted[lane].valid   = grant && (lane == 0 || grant_two);
+      granted[lane].split   = grant_split[lane];
+      granted[lane].corrupt = grant_corrupt[lane];
+      if (grant_single[lane] || grant_last[lane]) begin
+        granted[lane].beat_valid = grant_valid[lane];
+        granted[lane].beat_sop   = grant_sop[lane];
+        granted[lane].beat_eop   = grant_eop[lane];
+        granted[lane].beat_bytes = grant_bytes[lane];
+      end else begin
+        granted[lane].beat_valid = '1;
+        granted[lane].beat_sop   = '0;
+        granted[lane].beat_eop   = '0;
+        granted[lane].beat_bytes = '0;
+      end
+      if (!grant_single[lane] && grant_first[lane]) granted[lane].beat_sop = 4'b0001;
     end
-    if (!grant_single && grant_first) granted.beat_sop = 4'b0001;
   end
 
-  // grant in phase 0, bank 0 read in phase 1, bank 1 read in phase 3,
-  // beats on the crossbar in phases 3, 0, 1 and 2
+  // Grant in phase 0. The first cell reads bank 0 in phase 1 and bank 1 in
+  // phase 3, the second bank 0 in phase 2 and bank 1 in the next phase 0.
+  // Both lanes put beats 0 to 3 on the crossbar in phases 0 to 3 of the next timeslot.
   always_ff @(posedge clk) begin
     if (!rst_n || reinit) begin
-      read_q.valid <= 1'b0;
-      out_q.valid  <= 1'b0;
+      read_q[0].valid <= 1'b0;
+      read_q[1].valid <= 1'b0;
+      out_q[0].valid  <= 1'b0;
+      out_q[1].valid  <= 1'b0;
     end else begin
-      if (phase == 2'd0) read_q.valid <= grant;
-      if (phase == 2'd2) out_q.valid <= read_q.valid;
+      if (phase == 2'd0) begin
+        read_q[0].valid <= granted[0].valid;
+        read_q[1].valid <= granted[1].valid;
+      end
+      if (phase == 2'd3) begin
+        out_q[0].valid <= read_q[0].valid;
+        out_q[1].valid <= read_q[1].valid;
+      end
     end
     if (phase == 2'd0 && grant) begin
-      read_q <= granted;
-      cell_q <= grant_cell;
+      read_q[0] <= granted[0];
+      read_q[1] <= granted[1];
+      cell_q[0] <= grant_cell;
     end
-    if (phase == 2'd2) out_q <= read_q;
+    if (phase == 2'd2) begin
+      cell_q[1] <= second_cell;
+      if (second_dbe) read_q[1].corrupt <= 1'b1;
+    end
+    if (phase == 2'd3) begin
+      out_q[0] <= read_q[0];
+      out_q[1] <= read_q[1];
+    end
   end
 
-  assign read_req[0] = read_q.valid && phase == 2'd1;
-  assign read_req[1] = read_q.valid && phase == 2'd3;
-  assign read_addr   = cell_q;
+  always_comb begin
+    read_req  = '0;
+    read_addr = cell_q;
+    unique case (phase)
+      2'd1: read_req[0] = read_q[0].valid;
+      2'd2: begin
+        read_req[0]  = read_q[1].valid;
+        read_addr[0] = second_cell;
+      end
+      2'd3: read_req[1] = read_q[0].valid;
+      default: read_req[1] = out_q[1].valid;
+    endcase
+    if (phase == 2'd3) read_addr[1] = cell_q[0];
+  end
 
-  // a cell from a corrupted queue entry is flagged and never reused
-  assign free_valid  = read_q.valid && phase == 2'd3 && !read_q.corrupt;
-  assign free_cell   = cell_q;
+  // The first cell returns in phase 3 and the second in phase 1, so the flush
+  // frees cells only in phases 0 and 2. A cell from a corrupted queue entry is
+  // flagged and never reused.
+  always_ff @(posedge clk) begin
+    if (!rst_n || reinit) begin
+      second_free_valid_q <= 1'b0;
+    end else if (phase == 2'd0) begin
+      second_free_valid_q <= out_q[1].valid && !out_q[1].corrupt;
+    end
+    if (phase == 2'd0) second_free_q <= cell_q[1];
+  end
 
+  always_comb begin
+    free_valid = 1'b0;
+    free_cell  = cell_q[0];
+    if (phase == 2'd3) begin
+      free_valid = read_q[0].valid && !read_q[0].corrupt;
+    end else if (phase == 2'd1) begin
+      free_valid = second_free_valid_q;
+      free_cell  = second_free_q;
+    end
+  end
+
+  // bank words, held until their beats are due
   always_ff @(posedge clk) begin
     if (phase == 2'd3) begin
-      high0_q <= read_data[0][BEAT_W+:BEAT_W];
-      uerr0_q <= read_dbe[0];
+      low_q[0]      <= read_data[0][BEAT_W-1:0];
+      high_q[0]     <= read_data[0][BEAT_W+:BEAT_W];
+      low_uerr_q[0] <= read_dbe[0];
+    end
+    if (phase == 2'd0) begin
+      second_high_q[0] <= read_data[0][BEAT_W+:BEAT_W];
+      second_uerr_q[0] <= read_dbe[0];
     end
     if (phase == 2'd1) begin
-      high1_q <= read_data[1][BEAT_W+:BEAT_W];
-      uerr1_q <= read_dbe[1];
+      low_q[1]      <= read_data[1][BEAT_W-1:0];
+      high_q[1]     <= read_data[1][BEAT_W+:BEAT_W];
+      low_uerr_q[1] <= read_dbe[1];
+    end
+    if (phase == 2'd2) begin
+      second_high_q[1] <= read_data[1][BEAT_W+:BEAT_W];
+      second_uerr_q[1] <= read_dbe[1];
     end
   end
 
-  assign beat = phase + 2'd1;
-
   always_comb begin
-    unique case (beat)
-      2'd0: uerr = read_dbe[0];
-      2'd1: uerr = uerr0_q;
-      2'd2: uerr = read_dbe[1];
-      default: uerr = uerr1_q;
+    unique case (phase)
+      2'd0: begin
+        lane_data[0] = low_q[0];
+        lane_uerr[0] = low_uerr_q[0];
+        lane_data[1] = read_data[0][BEAT_W-1:0];
+        lane_uerr[1] = read_dbe[0];
+      end
+      2'd1: begin
+        lane_data[0] = high_q[0];
+        lane_uerr[0] = low_uerr_q[0];
+        lane_data[1] = second_high_q[0];
+        lane_uerr[1] = second_uerr_q[0];
+      end
+      2'd2: begin
+        lane_data[0] = low_q[1];
+        lane_uerr[0] = low_uerr_q[1];
+        lane_data[1] = read_data[1][BEAT_W-1:0];
+        lane_uerr[1] = read_dbe[1];
+      end
+      default: begin
+        lane_data[0] = high_q[1];
+        lane_uerr[0] = low_uerr_q[1];
+        lane_data[1] = second_high_q[1];
+        lane_uerr[1] = second_uerr_q[1];
+      end
     endcase
   end
 
   always_comb begin
-    cell_out.cell_valid = '0;
-    cell_out.valid = '0;
-    cell_out.sop = '0;
-    cell_out.eop = '0;
-    cell_out.nbytes = '0;
-    cell_out.split = '{default: MPS_128};
-    cell_out.uerr = '0;
-    cell_out.data = '0;
     cell_out.src_port = PORT_W'(INPUT);
-
-    cell_out.cell_valid[0] = out_q.valid;
-    cell_out.valid[0] = out_q.valid && out_q.beat_valid[beat];
-    cell_out.sop[0] = cell_out.valid[0] && out_q.beat_sop[beat];
-    cell_out.eop[0] = cell_out.valid[0] && out_q.beat_eop[beat];
-    if (cell_out.valid[0]) begin
-      cell_out.nbytes[0] = (out_q.beat_eop[beat] && out_q.beat_bytes[beat] != '0) ?
-          NBYTES_W'(out_q.beat_bytes[beat]) : NBYTES_W'(BEAT_BYTES);
+    for (int lane = 0; lane < 2; lane++) begin
+      cell_out.cell_valid[lane] = out_q[lane].valid;
+      cell_out.valid[lane] = out_q[lane].valid && out_q[lane].beat_valid[phase];
+      cell_out.sop[lane] = cell_out.valid[lane] && out_q[lane].beat_sop[phase];
+      cell_out.eop[lane] = cell_out.valid[lane] && out_q[lane].beat_eop[phase];
+      cell_out.nbytes[lane] = '0;
+      if (cell_out.valid[lane]) begin
+        cell_out.nbytes[lane] = (out_q[lane].beat_eop[phase] && out_q[lane].beat_bytes[phase] != '0) ?
+            NBYTES_W'(out_q[lane].beat_bytes[phase]) : NBYTES_W'(BEAT_BYTES);
+      end
+      cell_out.split[lane] = out_q[lane].split;
+      cell_out.uerr[lane]  = out_q[lane].valid && (lane_uerr[lane] || out_q[lane].corrupt);
+      cell_out.data[lane]  = out_q[lane].valid ? lane_data[lane] : '0;
     end
-    cell_out.split[0] = out_q.split;
-    cell_out.uerr[0]  = out_q.valid && (uerr || out_q.corrupt);
-    unique case (beat)
-      2'd0: cell_out.data[0] = read_data[0][BEAT_W-1:0];
-      2'd1: cell_out.data[0] = high0_q;
-      2'd2: cell_out.data[0] = read_data[1][BEAT_W-1:0];
-      default: cell_out.data[0] = high1_q;
-    endcase
-    if (!out_q.valid) cell_out.data[0] = '0;
   end
 
 endmodule

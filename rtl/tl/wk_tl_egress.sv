@@ -16,7 +16,7 @@ module wk_tl_egress
     wk_err_if.src             err
 );
 
-  localparam int RSV_DEPTH = 4;
+  localparam int RSV_DEPTH = 8;
 
   typedef struct packed {
     logic [BEAT_W-1:0]   data;
