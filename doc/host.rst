@@ -30,6 +30,10 @@ Ports
    * - ``clk``, ``rst_n``
      - in
      - Core clock and synchronous active-low reset
+   * - ``enable``
+     - in
+     - Every memory of the block is initialized. The subordinate accepts no
+       address or write data before it
    * - ``s_axi_*``
      - sub
      - AXI4 subordinate for CPU requests, 8-bit IDs, named as on ``wk_rc``
@@ -117,14 +121,17 @@ of 0xFFFF_FFFF in every dword of every beat.
      - Configuration write. OKAY on SC, SLVERR on any other status,
        poisoned completion or timeout
      - Configuration read. Data on SC, all ones with OKAY otherwise
-   * - ECAM, bus in no root port's range, Type 0 to a device other than 0,
-       or a blocked port
+   * - ECAM, bus in no root port's range
+     - Ignored, OKAY
+     - All ones, OKAY
+   * - ECAM, Type 0 to a device other than 0, or a blocked port
      - SLVERR
      - All ones, OKAY
    * - ECAM bus 0, register window
      - ``wk_cfg`` write, SLVERR when ``rsp_err``
      - ``wk_cfg`` read, SLVERR and all ones when ``rsp_err``
-   * - ECAM or register window, burst of more than one beat
+   * - ECAM or register window, burst of more than one beat or AXI size
+       above 4 bytes
      - SLVERR, nothing written
      - SLVERR, all ones
    * - Unmapped
@@ -140,8 +147,11 @@ CPU writes
 ----------
 
 Bursts are taken in AW order and their memory writes enter input 8 in that
-order. Write responses are returned in AW order, which also keeps every ID in
-order.
+order. Write responses of one ID are returned in AW order. A response of
+another ID may pass them once its own burst is done, so a configuration write
+that waits for its completion holds back only the responses of its own ID.
+Among responses that are ready together, the lowest of the 16 response
+entries goes first.
 
 Each W beat stands for the 16-byte block that its beat address falls in. The
 dwords of the burst that have at least one strobe set are taken in beat
@@ -198,7 +208,8 @@ A memory read covers whole dwords, with First and Last DW BE marking the
 first and last byte wanted. It uses a 3 DW header below 4 GB and a 4 DW
 header above. Its tag comes
 from the tracker, with byte count and lower address of the first
-completion.
+completion. The bytes of an R beat outside the bytes of its read, including
+the unwanted bytes of the first and last dword, are returned as zero.
 
 R data for one ID returns in AR order. The oldest outstanding read of an ID
 streams its completion data to R as it arrives. A read that is issued behind
@@ -272,10 +283,9 @@ Output 8 releases whole TLPs with ``meta.cls`` and starts a TLP of a class
 only while ``host_ready`` is set for it. Posted is always ready. Non-posted
 is ready while the bridge's queue of 16 read requests has at least 4 free
 entries. Completion is ready while at most 4 beats wait for the completion
-path. Output 8 does not name the input that sent a TLP, so the bridge takes
-the root port from the requester ID of a request, or from the completer ID
-of a completion. A bus in port p's secondary to subordinate range, or bus 0
-device p + 1, gives port p, and any other ID gives 8.
+path. Output 8 names the input that sent each TLP in ``meta.src``, and the
+bridge takes the source port from it, never from a requester or completer ID,
+because a device may send before its bus number is programmed.
 
 Posted memory writes become one AXI write burst each, with AWID equal to
 the input, 16-byte aligned AWADDR, 16-byte beats, INCR, and strobes from the
@@ -290,7 +300,8 @@ it waits only for those writes whose requester ID has the same order hash
 request from input i waits in the same way before its data reaches R or the
 read buffer, with IDO comparing its completer ID.
 
-Reads use ARID 16, so their data returns in request order. A read is split
+A read from root port i uses ARID 16 + i. The bridge expects the data of
+its reads in AR order, also across ARIDs. A read is split
 into bursts at 4 KB boundaries, which keeps every burst within 256 beats.
 The data returns as completions to the requester's port, cut at every
 address that is a multiple of that port's MPS. Each completion is therefore
@@ -428,10 +439,10 @@ The bridge follows ``rst_n`` alone. Reset loses every burst in progress on
 both AXI interfaces, every read slot, the read buffer contents and the
 credits of input 8, which restart at their full values. While ``rst_n`` is
 low every ready and every valid of the bridge is low, and they stay low in
-the first cycle after it. The read address channel stays closed for 512
-more cycles while every word of the read buffer is written once, so that the
-scrubber never meets a word that was never written. A request accepted in
-the first cycle the channels open is carried out normally. Completions of
+the first cycle after it. The subordinate's address and write data channels
+then stay closed until ``enable`` is asserted, and the read address channel
+also until the read buffer has been initialized. A request accepted in the
+first cycle the channels open is carried out normally. Completions of
 requests sent before the reset find no tag and are dropped as unexpected.
 
 Error events

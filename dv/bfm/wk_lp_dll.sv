@@ -63,6 +63,7 @@ module wk_lp_dll
 
   // receive side
   logic [11:0] next_rcv;
+  bytes_t first_sent[int];
   bit nak_scheduled;
   bit nak_due;
   bit ack_pending;
@@ -102,6 +103,7 @@ module wk_lp_dll
     next_seq = 12'd0;
     ackd_seq = 12'd4095;
     next_rcv = 12'd0;
+    first_sent.delete();
     unacked.delete();
     replay_pos = -1;
     replay_timer = 0;
@@ -138,16 +140,18 @@ module wk_lp_dll
     packet.bytes = dllp_packet(word, bad);
     packet.dllp = 1'b1;
     packet.nullified = 1'b0;
+    packet.tlp = null;
     port_state.to_block.push_back(packet);
     if (may_fault && port_state.dup_dllp_pct > 0 && $urandom_range(99) < port_state.dup_dllp_pct)
       port_state.to_block.push_back(packet);
   endfunction
 
-  function automatic void send_tlp_packet(wk_lp_port port_state, bytes_t bytes);
+  function automatic void send_tlp_packet(wk_lp_port port_state, bytes_t bytes, wk_tlp tlp = null);
     packet_t packet;
     packet.bytes = bytes;
     packet.dllp = 1'b0;
     packet.nullified = 1'b0;
+    packet.tlp = tlp;
     port_state.to_block.push_back(packet);
   endfunction
 
@@ -267,21 +271,30 @@ module wk_lp_dll
       port_state.nullified_received++;
       return;
     end
+    seq = {bytes[0][3:0], bytes[1]};
+
+    // a tlp sent again before it was accepted must repeat its first transmission bit for bit
+    if (sent == lcrc) begin
+      if (!first_sent.exists(seq)) first_sent[seq] = bytes;
+      else if (first_sent[seq] != bytes)
+        error($sformatf("port %0d: sequence number %0d sent again with other bytes", port, seq));
+    end
+
     if (sent != lcrc || port_state.corrupt_rx > 0) begin
-      if (port_state.corrupt_rx > 0) port_state.corrupt_rx--;
-      else error($sformatf("port %0d: block sent a tlp with a bad lcrc", port));
+      if (sent != lcrc) error($sformatf("port %0d: block sent a tlp with a bad lcrc", port));
+      else port_state.corrupt_rx--;
       if (!nak_scheduled) begin
         nak_scheduled = 1'b1;
         nak_due = 1'b1;
       end
       return;
     end
-    seq = {bytes[0][3:0], bytes[1]};
     distance = modulo(int'(next_rcv) - int'(seq), 4096);
     if (seq == next_rcv) begin
       wk_tlp tlp = new();
       int c;
       int need;
+      first_sent.delete(seq);
       for (int i = 2; i < bytes.size() - 4; i++) tlp.b.push_back(bytes[i]);
       tlp.port = port;
       tlp.seen = cycle;
@@ -328,7 +341,7 @@ module wk_lp_dll
     int need;
     if (replay_pos >= 0) begin
       if (replay_pos < unacked.size()) begin
-        send_tlp_packet(port_state, unacked[replay_pos].packet);
+        send_tlp_packet(port_state, unacked[replay_pos].packet, unacked[replay_pos].tlp);
         replay_pos++;
         port_state.tlps_replayed++;
         if (replay_pos >= unacked.size()) replay_pos = -1;
@@ -361,11 +374,12 @@ module wk_lp_dll
     tlp.seen = cycle;
     log_link(EV_INGRESS, port, tlp);
     port_state.tlps_sent++;
+    if (tlp.kind() == KIND_CPL && tlp.final_completion()) port_state.final_cpls_sent++;
     if (port_state.corrupt_tx > 0) begin
       bytes_t bad = tlp_packet(entry.seq, tlp.b, 1'b1, 1'b0);
       port_state.corrupt_tx--;
       send_tlp_packet(port_state, bad);
-    end else send_tlp_packet(port_state, entry.packet);
+    end else send_tlp_packet(port_state, entry.packet, tlp);
     return 1'b1;
   endfunction
 

@@ -106,9 +106,11 @@ module wk_host_tb;
   wk_scrub_if scrub ();
   wk_err_if err ();
 
+  // the block enables the bridge once all of its memories are initialized, here only the read buffer
   wk_host_bridge dut (
       .clk          (clk),
       .rst_n        (rst_n),
+      .enable       (scrub.init_done),
       .s_axi_awid   (s_axi_awid),
       .s_axi_awaddr (s_axi_awaddr),
       .s_axi_awlen  (s_axi_awlen),
@@ -597,12 +599,17 @@ module wk_host_tb;
                ));
         for (int k = 0; k < 16; k++) begin
           logic [7:0] want;
+          logic       zeroed;
           unique case (expect_r.kind)
             READ_MEM: want = mem_byte({addr[63:4], 4'(k)});
             READ_REPLICATE: want = expect_r.dw[8*(k%4)+:8];
             default: want = 8'hFF;
           endcase
-          if ((lanes[k] || expect_r.kind == READ_ERROR) && s_axi_rdata[8*k+:8] !== want)
+          // bytes outside a full-width incrementing read are zero
+          zeroed = expect_r.kind == READ_MEM && expect_r.size == 4 && expect_r.burst == 2'b01 &&
+              !lanes[k];
+          if (zeroed) want = 8'h00;
+          if ((lanes[k] || expect_r.kind == READ_ERROR || zeroed) && s_axi_rdata[8*k+:8] !== want)
             fail($sformatf(
                  "id %0d addr %h beat %0d byte %0d is %h, expected %h",
                  s_axi_rid,
@@ -989,6 +996,7 @@ module wk_host_tb;
           reasm_tlp = reasm_q[k].tlp;
           reasm_tlp.meta.dest = PORT_W'(HOST_PORT);
           reasm_tlp.meta.cls = class_of(reasm_tlp);
+          reasm_tlp.meta.src = PORT_W'(reasm_q[k].port);
           reasm_tlp.port = reasm_q[k].port;
           reasm_q.delete(k);
           reasm_busy = 1'b1;
@@ -1266,6 +1274,8 @@ module wk_host_tb;
         first    = (want.bursts == 0) ? want.addr : {want.addr[63:12] + 1'b1, 12'd0};
         last     = want.addr + 64'(4 * want.dwords) - 1;
         page_end = {first[63:12], 12'hFFF};
+        if (int'(m_axi_arid) != 16 + want.src)
+          fail($sformatf("manager read id %0d for a read from input %0d", m_axi_arid, want.src));
         if (want.bursts == 0 && !want.ido && b_count[want.src] < want.snapshot)
           fail($sformatf(
                "read from input %0d issued before its earlier writes were answered", want.src));
@@ -1794,7 +1804,8 @@ module wk_host_tb;
              32'hFFFF_FFFF);
     cpu_read(8'd3, ecam_addr(sec_bus_of(1), 5'd3, 0, 12'h0), 0, 2, 2'b01, READ_REPLICATE, 2'b00,
              32'hFFFF_FFFF);
-    single_write(8'd3, ecam_addr(8'hF0, 0, 0, 12'h4), 32'h1, 4'hF, EXPECT_NONE, 2'b10);
+    single_write(8'd3, ecam_addr(8'hF0, 0, 0, 12'h4), 32'h1, 4'hF, EXPECT_NONE, 2'b00);
+    single_write(8'd3, ecam_addr(sec_bus_of(1), 5'd3, 0, 12'h4), 32'h1, 4'hF, EXPECT_NONE, 2'b10);
     cpu_read(8'd3, ecam_addr(sec_bus_of(1), 0, 0, 12'h0), 1, 4, 2'b01, READ_ERROR, 2'b10);
     // register window and bus 0 configuration space
     single_write(8'd4, REG_BASE + 64'h20, 32'hCAFE_F00D, 4'hF, EXPECT_NONE, 2'b00);
@@ -1805,6 +1816,9 @@ module wk_host_tb;
     single_write(8'd4, REG_BASE + 64'h8000, 32'h1, 4'hF, EXPECT_NONE, 2'b10);
     cpu_read(8'd4, REG_BASE + 64'h8004, 0, 2, 2'b01, READ_ERROR, 2'b10);
     cpu_read(8'd4, REG_BASE + 64'h24, 1, 2, 2'b01, READ_ERROR, 2'b10);
+    // wider than one dword
+    cpu_read(8'd4, REG_BASE + 64'h20, 0, 3, 2'b01, READ_ERROR, 2'b10);
+    cpu_read(8'd4, ecam_addr(0, 5'd2, 0, 12'h18), 0, 3, 2'b01, READ_ERROR, 2'b10);
     // ordinary traffic to the other ports carries on
     for (int k = 0; k < 20; k++) begin
       random_read(8'd5, k % 6, 15);
@@ -1846,6 +1860,25 @@ module wk_host_tb;
     drain();
     ep_poison = 1'b0;
     if (err_count[ERR_POISONED] != 1) fail("poisoned completion not reported");
+  endtask
+
+  // a configuration write that waits long for its completion holds back only its own id
+  task automatic test_b_order();
+    int waited;
+    ep_delay = 1500;
+    single_write(8'd1, ecam_addr(sec_bus_of(2), 0, 0, 12'h100), 32'h1234, 4'hF, EXPECT_CFG, 2'b00,
+                 2);
+    wait_cycles(50);
+    single_write(8'd2, mem_addr(3, 32'h80), 32'h5678, 4'hF, EXPECT_MEM, 2'b00, 3);
+    single_write(8'd1, mem_addr(3, 32'hC0), 32'h9ABC, 4'hF, EXPECT_MEM, 2'b00, 3);
+    waited = 0;
+    while (exp_b[2].size() != 0 && waited < 1000) begin
+      wait_cycles(1);
+      waited++;
+    end
+    if (exp_b[2].size() != 0) fail("write of id 2 waited behind a configuration write of id 1");
+    if (exp_b[1].size() != 2) fail("write responses of id 1 left out of order or too early");
+    drain();
   endtask
 
   task automatic test_timeout();
@@ -1918,6 +1951,12 @@ module wk_host_tb;
       wait_cycles(20);
       random_read(8'(port), port, 3);
       wait_cycles(400);
+    end
+    drain();
+    // requester ids that no bus range claims, as before enumeration, still take their input's id
+    for (int port = 0; port < NUM_ROOT_PORTS; port++) begin
+      dma_write(port, 64'h0000_0001_9000_0000 + 64'(port) * 64'h1000, 8, 4'hF, 4'hF, 16'h0000,
+                1'b0);
     end
     drain();
   endtask
@@ -2113,6 +2152,7 @@ module wk_host_tb;
     unique case (test_name)
       "wr_split": test_wr_split();
       "b_timing": test_b_timing();
+      "b_order": test_b_order();
       "rd_order": test_rd_order();
       "rd_buffer": test_rd_buffer();
       "rd_many": test_rd_many();

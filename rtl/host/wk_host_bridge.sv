@@ -4,6 +4,7 @@ module wk_host_bridge
 (
     input logic clk,
     input logic rst_n,
+    input logic enable,
 
     // axi4 subordinate for cpu requests
     input  logic [AXI_SUB_ID_W-1:0] s_axi_awid,
@@ -172,6 +173,7 @@ module wk_host_bridge
       .s_axi_bresp  (s_axi_bresp),
       .s_axi_bvalid (s_axi_bvalid),
       .s_axi_bready (s_axi_bready),
+      .enable       (enable),
       .dec_addr     (wr_dec_addr),
       .dec          (wr_dec),
       .req_valid    (wr_req_valid),
@@ -220,7 +222,7 @@ module wk_host_bridge
       .s_axi_arburst     (s_axi_arburst),
       .s_axi_arvalid     (s_axi_arvalid),
       .s_axi_arready     (s_axi_arready),
-      .enable            (rdbuf_ready),
+      .enable            (rdbuf_ready && enable),
       .dec_addr          (rd_dec_addr),
       .dec               (rd_dec),
       .alloc_valid       (alloc_valid),
@@ -352,8 +354,6 @@ module wk_host_bridge
       .in_eop           (from_reasm.eop),
       .in_meta          (from_reasm.meta),
       .np_room          (np_room),
-      .sec_bus          (sec_bus),
-      .sub_bus          (sub_bus),
       .m_axi_awid       (m_axi_awid),
       .m_axi_awaddr     (m_axi_awaddr),
       .m_axi_awlen      (m_axi_awlen),
@@ -481,8 +481,6 @@ module wk_host_bridge
       .room               (cpl_room),
       .b_seq              (b_seq),
       .b_seq_hash         (b_seq_hash),
-      .sec_bus            (sec_bus),
-      .sub_bus            (sub_bus),
       .lookup_valid       (tag.lookup_valid),
       .lookup_ready       (tag.lookup_ready),
       .lookup_tag         (tag.lookup_tag),

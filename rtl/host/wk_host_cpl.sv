@@ -21,10 +21,6 @@ module wk_host_cpl
     input logic [NUM_PORTS-1:0][ ORDER_SEQ_W-1:0]                  b_seq,
     input logic [NUM_PORTS-1:0][ORDER_HASHES-1:0][ORDER_SEQ_W-1:0] b_seq_hash,
 
-    // bus ranges of the root ports
-    input logic [NUM_ROOT_PORTS-1:0][7:0] sec_bus,
-    input logic [NUM_ROOT_PORTS-1:0][7:0] sub_bus,
-
     // completion lookup and tag end events
     output logic                    lookup_valid,
     input  logic                    lookup_ready,
@@ -168,6 +164,8 @@ module wk_host_cpl
   logic          [             1:0] lane_q;
   logic          [     BEATS_W-1:0] first_q;
   logic          [      BEAT_W-1:0] hdr;
+  logic          [      BEAT_W-1:0] window;
+  logic          [  BEAT_BYTES-1:0] in_range;
   logic          [      BEAT_W-1:0] chunk;
   logic          [     BEATS_W-1:0] index;
   logic          [     BEATS_W-1:0] rel;
@@ -189,7 +187,7 @@ module wk_host_cpl
     lookup_byte_count   = cpl_byte_count(cpl_data);
     lookup_lower_addr   = cpl_lower_address(cpl_data);
     lookup_length       = tlp_fmt(cpl_data) [1] ? tlp_length(cpl_data) : '0;
-    lookup_port         = port_of_id(lookup_completer_id[15:3], sec_bus, sub_bus);
+    lookup_port         = cpl_src;
   end
 
   // Every lookup has an item entry set aside for its result, and one more
@@ -295,9 +293,20 @@ module wk_host_cpl
   end
 
   assign has_next = chunk_q + 1'b1 < tlp_beats_q;
-  assign chunk = info_q.replicate ? {4{hold_q[127:96]}} : dw_window(
+  assign window = info_q.replicate ? {4{hold_q[127:96]}} : dw_window(
       {has_next ? beat_data : '0, hold_q}, 3'd3 - 3'(lane_q)
   );
+
+  // bytes of a memory read beat outside the requested bytes read as zero
+  always_comb begin
+    for (int k = 0; k < BEAT_BYTES; k++) begin
+      logic [BYTES_W-1:0] position;
+      position = BYTES_W'({index, 4'(k)});
+      in_range[k] = info_q.replicate || (position >= BYTES_W'(info_q.start_low) &&
+                                       position < BYTES_W'(info_q.start_low) + info_q.total);
+      chunk[8*k+:8] = in_range[k] ? window[8*k+:8] : 8'h00;
+    end
+  end
   assign index = first_q + BEATS_W'(chunk_q);
   assign rel = BEATS_W'(info_q.half0) + index;
   assign last_chunk = chunk_q + 1'b1 == chunks_q;

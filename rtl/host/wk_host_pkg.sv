@@ -42,7 +42,8 @@ package wk_host_pkg;
     DEC_CFG    = 3'd2,
     DEC_CFG_UR = 3'd3,
     DEC_LOCAL  = 3'd4,
-    DEC_REG    = 3'd5
+    DEC_REG    = 3'd5,
+    DEC_CFG_NONE = 3'd6
   } wk_host_target_e;
 
   typedef struct packed {
@@ -210,23 +211,6 @@ package wk_host_pkg;
       4'b001?: return 2'd2;
       default: return 2'd3;
     endcase
-  endfunction
-
-  // Root port behind which a pcie id sits. Root port p itself is bus 0
-  // device p + 1. An id that no port claims gives the host port.
-  function automatic logic [PORT_W-1:0] port_of_id(input logic [15:3] id,
-                                                   input logic [NUM_ROOT_PORTS-1:0][7:0] sec_bus,
-                                                   input logic [NUM_ROOT_PORTS-1:0][7:0] sub_bus);
-    logic [PORT_W-1:0] port;
-    port = PORT_W'(HOST_PORT);
-    if (id[15:8] == 8'd0) begin
-      if (id[7:3] != 5'd0 && id[7:3] <= 5'(NUM_ROOT_PORTS)) port = PORT_W'(id[7:3] - 1'b1);
-    end else begin
-      for (int index = NUM_ROOT_PORTS - 1; index >= 0; index--) begin
-        if (id[15:8] >= sec_bus[index] && id[15:8] <= sub_bus[index]) port = PORT_W'(index);
-      end
-    end
-    return port;
   endfunction
 
   // order hash of a pcie id

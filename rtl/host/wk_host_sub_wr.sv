@@ -22,6 +22,7 @@ module wk_host_sub_wr
     output logic [             1:0] s_axi_bresp,
     output logic                    s_axi_bvalid,
     input  logic                    s_axi_bready,
+    input  logic                    enable,
 
     // address decode
     output logic         [AXI_ADDR_W-1:0] dec_addr,
@@ -101,13 +102,17 @@ module wk_host_sub_wr
   logic         [    BENTRIES-1:0]                   b_ext_done_q;
   logic         [    BENTRIES-1:0]                   b_wait_q;
   logic         [    BENTRIES-1:0][     ENTER_W-1:0] b_seq_q;
-  logic         [    BENTRY_W-1:0]                   b_head_q;
-  logic         [    BENTRY_W-1:0]                   b_tail_q;
-  logic         [      BENTRY_W:0]                   b_count_q;
+  logic         [    BENTRIES-1:0]                   b_open_q;
+  logic         [    BENTRIES-1:0][    BENTRIES-1:0] b_behind_q;
+  logic         [    BENTRIES-1:0]                   b_done;
+  logic         [    BENTRY_W-1:0]                   b_alloc;
+  logic         [    BENTRY_W-1:0]                   b_pick;
+  logic                                              b_held_q;
+  logic         [    BENTRY_W-1:0]                   b_held_entry_q;
+  logic         [    BENTRY_W-1:0]                   b_entry;
+  logic                                              b_send;
   logic         [     ENTER_W-1:0]                   entered_q;
   logic         [     ENTER_W-1:0]                   created_q;
-  logic                                              b_head_done;
-  logic         [     ENTER_W-1:0]                   b_head_gap;
 
   // burst queue and write data
   logic                                              burst_valid;
@@ -147,6 +152,8 @@ module wk_host_sub_wr
   logic                                              share_last;
   logic                                              segment;
   logic                                              single;
+  logic                                              one_dw;
+  logic                                              aw_one_dw;
   logic                                              need_push;
   logic                                              seg_go;
   logic                                              seg_close;
@@ -189,13 +196,13 @@ module wk_host_sub_wr
 
   always_ff @(posedge clk) begin
     if (!rst_n) live_q <= 1'b0;
-    else live_q <= 1'b1;
+    else live_q <= enable;
   end
 
   // address channel register
   assign s_axi_awready = rst_n && live_q && !aw_valid_q;
   assign dec_addr      = aw_addr_q;
-  assign aw_take       = aw_valid_q && burst_in_ready && (b_count_q != (BENTRY_W + 1)'(BENTRIES));
+  assign aw_take       = aw_valid_q && burst_in_ready && !(&b_open_q);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -227,7 +234,7 @@ module wk_host_sub_wr
       .rst_n    (rst_n),
       .in_valid (aw_take),
       .in_ready (burst_in_ready),
-      .in_data  ({aw_addr_q, aw_len_q, aw_size_q, aw_burst_q, dec, b_tail_q}),
+      .in_data  ({aw_addr_q, aw_len_q, aw_size_q, aw_burst_q, dec, b_alloc}),
       .out_valid(burst_valid),
       .out_ready(burst_ready),
       .out_data (burst),
@@ -258,6 +265,10 @@ module wk_host_sub_wr
   // burst kinds
   assign segment = burst.dec.target == DEC_MEM && !burst.dec.blocked;
   assign single = burst.len == 8'd0;
+
+  // configuration and register accesses are one beat inside one dword
+  assign one_dw = single && burst.size <= 3'd2;
+  assign aw_one_dw = aw_len_q == 8'd0 && aw_size_q <= 3'd2;
 
   // beat address of the next beat
   assign beat_addr = first_beat_q ? burst.addr : beat_addr_q;
@@ -360,9 +371,9 @@ module wk_host_sub_wr
   always_comb begin
     local_go = 1'b0;
     if (burst_valid && w_valid && !segment) begin
-      if (single && burst.dec.target == DEC_CFG && !burst.dec.blocked) begin
+      if (one_dw && burst.dec.target == DEC_CFG && !burst.dec.blocked) begin
         local_go = data_in_ready && desc_in_ready;
-      end else if (single && (burst.dec.target == DEC_LOCAL || burst.dec.target == DEC_REG)) begin
+      end else if (one_dw && (burst.dec.target == DEC_LOCAL || burst.dec.target == DEC_REG)) begin
         local_go = mmio_ready && !mmio_busy_q;
       end else begin
         local_go = 1'b1;
@@ -370,7 +381,7 @@ module wk_host_sub_wr
     end
   end
 
-  assign mmio_valid = burst_valid && w_valid && !segment && single && !mmio_busy_q &&
+  assign mmio_valid = burst_valid && w_valid && !segment && one_dw && !mmio_busy_q &&
       (burst.dec.target == DEC_LOCAL || burst.dec.target == DEC_REG);
   assign mmio_ecam = burst.dec.target == DEC_LOCAL;
   assign mmio_addr = mmio_ecam ? {burst.addr[27:2], 2'b00} : {12'd0, burst.addr[15:2], 2'b00};
@@ -403,9 +414,9 @@ module wk_host_sub_wr
   end
 
   assign desc_push = seg_close ||
-      (local_go && burst.dec.target == DEC_CFG && single && !burst.dec.blocked);
+      (local_go && burst.dec.target == DEC_CFG && one_dw && !burst.dec.blocked);
   assign data_push = (seg_go && need_push) ||
-      (local_go && burst.dec.target == DEC_CFG && single && !burst.dec.blocked);
+      (local_go && burst.dec.target == DEC_CFG && one_dw && !burst.dec.blocked);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -554,32 +565,56 @@ module wk_host_sub_wr
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // write responses in request order
-  assign b_head_gap = entered_q - b_seq_q[b_head_q];
-  assign b_head_done = (b_count_q != '0) && b_seg_done_q[b_head_q] &&
-      (!b_need_ext_q[b_head_q] || b_ext_done_q[b_head_q]) &&
-      (!b_wait_q[b_head_q] || !b_head_gap[ENTER_W-1]);
-  assign s_axi_bvalid = rst_n && b_head_done;
-  assign s_axi_bid = b_id_q[b_head_q];
-  assign s_axi_bresp = b_resp_q[b_head_q];
+  // Write responses of one id return in request order, and those of
+  // different ids as they finish, so a slow configuration write holds back
+  // only its own id.
+  always_comb begin
+    b_alloc = '0;
+    b_pick  = '0;
+    for (int e = BENTRIES - 1; e >= 0; e--) begin
+      logic [ENTER_W-1:0] gap;
+      gap = entered_q - b_seq_q[e];
+      b_done[e] = b_open_q[e] && b_behind_q[e] == '0 && b_seg_done_q[e] &&
+          (!b_need_ext_q[e] || b_ext_done_q[e]) && (!b_wait_q[e] || !gap[ENTER_W-1]);
+      if (!b_open_q[e]) b_alloc = BENTRY_W'(e);
+      if (b_done[e]) b_pick = BENTRY_W'(e);
+    end
+  end
+
+  // a response offered on b stays until it is taken
+  assign b_entry = b_held_q ? b_held_entry_q : b_pick;
+  assign s_axi_bvalid = rst_n && (b_held_q || (|b_done));
+  assign s_axi_bid = b_id_q[b_entry];
+  assign s_axi_bresp = b_resp_q[b_entry];
+  assign b_send = s_axi_bvalid && s_axi_bready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      b_head_q     <= '0;
-      b_tail_q     <= '0;
-      b_count_q    <= '0;
-      entered_q    <= '0;
-      b_seg_done_q <= '0;
-      b_ext_done_q <= '0;
+      b_open_q       <= '0;
+      b_behind_q     <= '0;
+      b_held_q       <= 1'b0;
+      b_held_entry_q <= '0;
+      entered_q      <= '0;
+      b_seg_done_q   <= '0;
+      b_ext_done_q   <= '0;
     end else begin
-      b_count_q <= b_count_q + (BENTRY_W + 1)'(aw_take) - (BENTRY_W + 1)'(s_axi_bvalid && s_axi_bready);
-      if (s_axi_bvalid && s_axi_bready) b_head_q <= b_head_q + 1'b1;
+      b_held_q <= s_axi_bvalid && !s_axi_bready;
+      if (!b_held_q) b_held_entry_q <= b_pick;
       if (entered) entered_q <= entered_q + 1'b1;
 
+      for (int e = 0; e < BENTRIES; e++) begin
+        if (b_send) b_behind_q[e][b_entry] <= 1'b0;
+      end
+      if (b_send) b_open_q[b_entry] <= 1'b0;
+
       if (aw_take) begin
-        b_tail_q               <= b_tail_q + 1'b1;
-        b_seg_done_q[b_tail_q] <= 1'b0;
-        b_ext_done_q[b_tail_q] <= 1'b0;
+        b_open_q[b_alloc] <= 1'b1;
+        for (int e = 0; e < BENTRIES; e++) begin
+          b_behind_q[b_alloc][e] <= b_open_q[e] && b_id_q[e] == aw_id_q &&
+              !(b_send && b_entry == BENTRY_W'(e));
+        end
+        b_seg_done_q[b_alloc] <= 1'b0;
+        b_ext_done_q[b_alloc] <= 1'b0;
       end
       if (seg_burst_done) b_seg_done_q[burst.entry] <= 1'b1;
       if (cfg_done) b_ext_done_q[cfg_entry] <= 1'b1;
@@ -589,22 +624,23 @@ module wk_host_sub_wr
 
   always_ff @(posedge clk) begin
     if (aw_take) begin
-      b_id_q[b_tail_q]       <= aw_id_q;
-      b_need_ext_q[b_tail_q] <= 1'b0;
-      b_wait_q[b_tail_q]     <= 1'b0;
-      b_resp_q[b_tail_q]     <= RESP_OKAY;
+      b_id_q[b_alloc]       <= aw_id_q;
+      b_need_ext_q[b_alloc] <= 1'b0;
+      b_wait_q[b_alloc]     <= 1'b0;
+      b_resp_q[b_alloc]     <= RESP_OKAY;
       unique case (dec.target)
-        DEC_MEM: b_wait_q[b_tail_q] <= !dec.blocked;
+        DEC_MEM: b_wait_q[b_alloc] <= !dec.blocked;
         DEC_CFG: begin
-          if (aw_len_q != 8'd0 || dec.blocked) b_resp_q[b_tail_q] <= RESP_SLVERR;
-          else b_need_ext_q[b_tail_q] <= 1'b1;
+          if (!aw_one_dw || dec.blocked) b_resp_q[b_alloc] <= RESP_SLVERR;
+          else b_need_ext_q[b_alloc] <= 1'b1;
         end
         DEC_LOCAL, DEC_REG: begin
-          if (aw_len_q != 8'd0) b_resp_q[b_tail_q] <= RESP_SLVERR;
-          else b_need_ext_q[b_tail_q] <= 1'b1;
+          if (!aw_one_dw) b_resp_q[b_alloc] <= RESP_SLVERR;
+          else b_need_ext_q[b_alloc] <= 1'b1;
         end
-        DEC_CFG_UR: b_resp_q[b_tail_q] <= RESP_SLVERR;
-        default: b_resp_q[b_tail_q] <= RESP_DECERR;
+        DEC_CFG_UR: b_resp_q[b_alloc] <= RESP_SLVERR;
+        DEC_CFG_NONE: if (!aw_one_dw) b_resp_q[b_alloc] <= RESP_SLVERR;
+        default: b_resp_q[b_alloc] <= RESP_DECERR;
       endcase
     end
     if (seg_burst_done) b_seq_q[burst.entry] <= created_q + ENTER_W'(desc_push);

@@ -33,6 +33,10 @@ module wk_sched
   wk_need_t   [NUM_PORTS-1:0]                                rsv_need;
   wk_need_t   [NUM_PORTS-1:0]                                rsv_need_second;
 
+  // weights net of the grant asserted in this cycle, valid in phase 0
+  logic       [NUM_PORTS-1:0][  NUM_PORTS-1:0][WEIGHT_W-1:0] net_weight;
+  logic       [NUM_PORTS-1:0][  NUM_PORTS-1:0]               net_nonzero;
+
   // matchings, one-hot rows per input
   logic       [NUM_PORTS-1:0][  NUM_PORTS-1:0]               random_match;
   logic       [NUM_PORTS-1:0][  NUM_PORTS-1:0]               merged_match;
@@ -110,7 +114,8 @@ module wk_sched
       .clk         (clk),
       .rst_n       (rst_n),
       .phase       (phase),
-      .weight      (weight),
+      .net_weight  (net_weight),
+      .net_nonzero (net_nonzero),
       .perm        (perm),
       .random_match(random_match)
   );
@@ -125,6 +130,8 @@ module wk_sched
       .grant_pair  (grant_pair),
       .random_match(random_match),
       .slot_match  (slot_match),
+      .net_weight  (net_weight),
+      .net_nonzero (net_nonzero),
       .used_weight (used_weight),
       .used_nonzero(used_nonzero),
       .merged_match(merged_match)
@@ -134,6 +141,7 @@ module wk_sched
       .clk         (clk),
       .rst_n       (rst_n),
       .phase       (phase),
+      .used_weight (used_weight),
       .merged_match(merged_match),
       .used_nonzero(used_nonzero),
       .slot_match  (slot_match)
