@@ -134,7 +134,9 @@ whether the header log captures the TLP header of the error.
      - 1
      - 1
      - Unc
-     - A TLP from the port is malformed
+     - A TLP from the port is malformed, including a write or completion with
+       a digest that its egress MPS would split. Also raised by the port's
+       egress for a TLP above its current MPS, which is dropped
      - Yes
    * - 17
      - ERR_UNSUPPORTED
@@ -325,7 +327,8 @@ ingress checks of the interface specification) and are not counted here.
      - DISCARD_UNCORRECTABLE of port p
    * - Message dropped quietly at port p
      - MSG_DROPPED of port p
-   * - Host request discarded in the host input after its timeout
+   * - Host request not carried out because its tag ended before it left the
+       host input
      - HOST_DISCARDS
    * - Discarded because of a double-bit error in a memory of the host port
      - HOST_UNCORRECTABLE

@@ -35,8 +35,8 @@ Crossbar
 A ``wk_cell_if`` carries ``XBAR_LANES`` (2) lanes. Lane 0 carries the first cell
 of a grant and lane 1 the second, beat for beat in the same cycles, and both
 come from one input, so ``src_port`` is shared. Each lane has its own
-``cell_valid``, ``valid``, ``data``, ``sop``, ``eop``, ``nbytes``, ``split`` and
-``uerr``. A grant of one cell leaves lane 1 idle.
+``cell_valid``, ``valid``, ``data``, ``sop``, ``eop``, ``nbytes``, ``split``,
+``uerr`` and ``kill``. A grant of one cell leaves lane 1 idle.
 
 The selection of an output is delayed by ``XBAR_SEL_DELAY`` (4) cycles and then
 held for the four beats of the cell. Both lanes and every sideband field of a
@@ -319,6 +319,27 @@ and the reassembly tells it what became of each unit.
    * - ``left_valid``, ``left_cls``
      - out
      - A released unit of class ``left_cls`` has left the pool
+   * - ``refund_valid``, ``refund_cls``, ``refund_hdr``, ``refund_data``
+     - out
+     - A killed request of a kept unit was dropped. Its credits go back from
+       consumed to available
+
+Killed host requests
+--------------------
+
+A host request whose tag ended while it was queued in input 8 crosses with
+``kill`` set on its first beat (see the switch chapter). That beat is always
+on lane 0, because the second cell of a grant continues the TLP of the first,
+and the arrival stores no ``kill`` for lane 1. The bit is stored in
+the beat sideband of the pool cell, and the unit is completed and released
+like any other, so the other TLPs of a packed cell are kept. When the request
+reaches the head of the output FIFO, the reader drops it whole without
+offering a beat, frees its beats with the rest of the cell, and asserts
+``refund_valid`` with one header credit of its class and the data credits of
+its payload (one for a configuration write). The discard is reported on
+``discard`` against port 8 with DISCARD_NONPOSTED. No error is raised. A
+killed request that also has a flagged first beat is treated as a double-bit
+error. Output 8 never receives host requests, so it never kills.
 
 Containment
 -----------
@@ -381,6 +402,9 @@ cycle, with the port and the counter of the errors and containment chapter.
    * - Dropped or nullified for a double-bit error in the pool
      - This output (8 at the host port)
      - DISCARD_UNCORR
+   * - Killed host request
+     - 8
+     - DISCARD_NONPOSTED
 
 ``contain.discard_pulse[OUTPUT]`` repeats ``discard.valid``.
 
@@ -396,9 +420,9 @@ matches, ``pool_two`` is set and the credits of both fit, and drives the cells
 ``XBAR_SEL_DELAY`` cycles after the grant, the second on lane 1. A
 link partner model per root port receives the TLPs, checks that its credits are
 never overrun and returns them with UpdateFC. A host bridge model takes output
-8 with random ``ready`` and ``host_ready``. The expected TLPs and pieces come
-from a model written from the Base Specification's splitting rules, not from
-the design. The checkers ``wk_reasm_chk``, ``wk_tl_egress_chk`` and
+8 with random ``ready`` and ``host_ready``. The testbench queues TLPs no
+larger than the MPS of their output, as the inputs cut them, and the expected
+TLPs are the ones it queued. The checkers ``wk_reasm_chk``, ``wk_tl_egress_chk`` and
 ``wk_tl_egress_field_chk`` are bound to the units.
 
 .. list-table::
@@ -413,9 +437,10 @@ the design. The checkers ``wk_reasm_chk``, ``wk_tl_egress_chk`` and
        back-pressure and host class stalls, order per input and output,
        contents, idle state
      - Passes
-   * - ``split``
-     - 1500 writes and completions at every MPS and RCB, pieces against the
-       model, MPS changed with TLPs queued
+   * - ``mps_discard``
+     - 600 writes and completions at MPS 128, 256 and 512, a quarter of them
+       above their port's MPS, which are dropped at the egress with
+       ERR_MALFORMED and their credits given back
      - Passes
    * - ``discard``
      - Flagged beats in 10% of the TLPs, every flagged unit dropped and counted

@@ -70,6 +70,11 @@ Benches
      - ``wk_cpl_tracker``
      - Tag and timeout model
      - Exists
+   * - peer_table
+     - ``wk_peer_table``
+     - Entry and reservation model, UR completions from the Base
+       Specification
+     - Exists
    * - cfg
      - ``wk_cfg``
      - Register tables of the specification
@@ -262,9 +267,17 @@ Data link layer (dll)
        UpdateFCs sent, no error
      - Exists
    * - ``egress_nullify``
-     - A TLP withdrawn by the egress uses no sequence number and never reaches
-       the link
+     - A TLP withdrawn by the egress uses no sequence number and reaches the
+       link once, nullified
      - Exists
+   * - ``egress_gaps``
+     - Gaps of the egress inside TLPs cut packets short on the link, and every
+       TLP still arrives once and in order through the replays
+     - Exists
+   * - ``tx_latency``, ``rx_latency``
+     - The data link layer's share of the idle latency, 2 cycles each way
+     - Exists. ``rx_latency`` fails for packets whose last beat carries more
+       than 6 bytes (known issue)
    * - ``ack_mid_replay``
      - An Ack during a replay frees packets ahead of the walk, which skips them
        and reads no freed word
@@ -277,8 +290,8 @@ Data link layer (dll)
      - Link not ready during a replay, with reads held to the free FIFO entries
      - Exists
    * - ``buffer_full``
-     - Small TLPs with Acks withheld fill the replay buffer to its limit, then
-       all are delivered
+     - Small TLPs with Acks trickled one TLP at a time fill the replay buffer
+       to its limit, then all are delivered
      - Exists
    * - ``contain_mid_replay``
      - Containment during a timer replay raises link disable and counts the
@@ -376,8 +389,23 @@ VOQ and ordering engine (voq)
      - A large head claims the class after CLAIM_WAIT and is served
      - Exists
    * - ``head_split``
-     - A TLP above the egress MPS is split at its head, each piece with its
-       own credits, also after an MPS change
+     - A TLP above the egress MPS is split as it enters the store, each piece
+       with its own credits
+     - Exists
+   * - ``split_write``
+     - A 512-byte write 4 bytes past a 128-byte boundary at MPS 128 becomes
+       five pieces and returns PH 1 and PD 32
+     - Exists
+   * - ``split_completion``
+     - Completions split at the RCB, Byte Count and Lower Address of every
+       piece
+     - Exists
+   * - ``split_digest``
+     - A write with a digest above the egress MPS is never split
+     - Exists
+   * - ``split_credit_burst``
+     - Split writes, then one-cell writes to the header credit limit, with
+       returned credits equal to those consumed
      - Exists
    * - ``credit_stall``
      - A head waiting STALL_LIMIT timeslots raises the stall event
@@ -399,6 +427,10 @@ VOQ and ordering engine (voq)
    * - ``host_admit_rate``
      - The host input admits at most one TLP every two cycles
      - Exists
+   * - ``depart_kill``
+     - Every first beat of a host request leaving input 8 is checked against
+       the tracker and carries the kill flag exactly when its tag has ended
+     - Exists
    * - ``credit_return_idle``
      - Returned credits total the consumed credits when idle
      - Exists
@@ -406,7 +438,7 @@ VOQ and ordering engine (voq)
      - Mixed TLPs to all outputs
      - Exists
    * - ``mps_change``
-     - MPS changes with long TLPs queued, completions at a 64-byte boundary
+     - MPS raised with pieces queued, which keep their size
      - Exists
    * - ``throughput``
      - Sixty-four one-cell units leave one per timeslot
@@ -571,7 +603,16 @@ Completion tracker (tracker)
      - Exists
    * - ``random``
      - Random traffic over twelve configurations with a containment in each,
-       every kind of outcome seen
+       random departure checks, every kind of outcome seen
+     - Exists
+   * - ``depart_expiry_same_cycle``
+     - A departure check in the cycle of the expiry finds the tag ended, one
+       a cycle earlier crosses and the request still times out on time
+     - Exists
+   * - ``depart_then_timeout``
+     - A departed request times out as usual, departs only once, and neither
+       an ended tag, a stale generation nor a tag whose final completion
+       commits in the same cycle departs
      - Exists
 
 Configuration (cfg)
@@ -721,9 +762,9 @@ Crossbar, reassembly and egress (switch_out)
    * - ``reasm_order``
      - TLPs released whole in release order
      - Exists as ``random``
-   * - ``split_shapes``
-     - Write and completion splitting for each MPS and RCB
-     - Exists as ``split``
+   * - ``mps_check``
+     - TLPs above the current MPS dropped at the egress, logged and refunded
+     - Exists as ``mps_discard``
    * - ``uerr_discard``
      - A TLP with a flagged beat is discarded and counted
      - Exists as ``discard``
@@ -749,12 +790,18 @@ Crossbar, reassembly and egress (switch_out)
    * - ``reset``
      - Reset in mid-traffic and a grant in the first cycle after it
      - Exists
+   * - ``kill``
+     - Killed host requests, alone and packed with live TLPs, are dropped,
+       counted against port 8, and return their credits and pool cells
+     - Exists
 
 Link partner models (partner)
 -----------------------------
 
-The partner stack of the dll and top benches is checked against itself by
-joining two stacks through one physical layer model.
+The partner stack of this bench (``wk_phy_model``, ``wk_partner_dll`` and
+``wk_endpoint_model``) is checked against itself by joining two stacks through
+one physical layer model. The dll and top benches use the ``wk_lp_*`` models
+of the top bench instead.
 
 .. list-table::
    :header-rows: 1
@@ -1046,6 +1093,26 @@ Cover points of the top level:
 * A tag generation wrapping, the read buffer full, a timeout for several
   prescale values, a completion and a timeout in the same cycle
 
+Mutants (mutants)
+-----------------
+
+The mutants are deliberate test bugs. Each row of ``dv/mutants/mutants.tsv``
+is a one-line fault in the RTL, drawn once by ``dv/mutants/draw.sh`` from a
+fixed list of operators, and names the unit test that must catch it. The
+faults never enter the design. ``make mutants`` (``dv/mutants/run.sh``) first
+runs every named test on the unmutated RTL, then copies the repository once
+per row, changes the one line in the copy and runs the named test there. The
+line is found by its old text, nearest the drawn line number, because other
+edits move it. A row whose old text is gone is reported as ``line-gone``.
+
+A mutant is killed when its test fails, including by the bench's cycle
+watchdog. A build error, a wall-clock time-out, a test that fails without the
+mutant, or a missing bench or test fails the run instead. A surviving mutant
+gets a new test, or an equivalence proof with eqy or mcy, and at most two are
+waived in ``dv/mutants/waivers.tsv``, each with its reason. Rows leave the
+table only when they no longer build or their line is gone, and later draws
+only add rows. ``dv/mutants/enabled.txt`` lists the units whose rows run.
+
 Known issues
 ------------
 
@@ -1053,11 +1120,8 @@ Failing tests, missed targets and features not yet built are kept in the known
 issues of the README. Several tests of this plan wait for features that are not
 built. Two-cell grants are missing, so ``link_util_mixed`` is expected to miss
 the 95% target, and its measured figure will be recorded here when it runs.
-Splitting at the VOQ head is missing, so ``head_split`` is a known failure of
-the voq bench and ``mps_split_credits`` of the top bench. The forwarded-request
-table is missing, so the ``contain_peer_*``, ``contain_cpl_*`` and
-``peer_table_full`` tests cannot pass until it is built. The departure check of
-the host input is missing, so ``timeout_cfg_credits`` and
-``timeout_departure`` wait for it. A device that never answers a peer read
-holds its table entry until the entry's age limit, and the test of that limit
-waits for the limit's register.
+The forwarded-request table is built and has a bench of its own, but the block
+does not instantiate it yet, so the ``contain_peer_*``, ``contain_cpl_*`` and
+``peer_table_full`` tests cannot pass until it is connected. A device that
+never answers a peer read holds its table entry until the entry's age limit,
+and the test of that limit waits for the limit's register.

@@ -22,6 +22,7 @@ rtl/common/wk_xbar_cfg_if.sv
 rtl/common/wk_scrub_stat_if.sv
 rtl/common/wk_order_if.sv
 rtl/common/wk_tag_if.sv
+rtl/common/wk_depart_if.sv
 rtl/common/wk_discard_if.sv
 rtl/common/wk_contain_stat_if.sv
 rtl/common/wk_blk_stat_if.sv
@@ -48,7 +49,7 @@ rtl/tl/wk_tl_ingress.sv
 rtl/tl/wk_tl_egress_claim.sv
 rtl/tl/wk_tl_egress_field.sv
 rtl/tl/wk_tl_egress_rsv.sv
-rtl/tl/wk_tl_egress_split.sv
+rtl/tl/wk_tl_egress_mps.sv
 rtl/tl/wk_tl_egress.sv
 rtl/tl/wk_root_port.sv
 rtl/switch/wk_order.sv
@@ -57,6 +58,7 @@ rtl/switch/wk_voq_free.sv
 rtl/switch/wk_voq_head.sv
 rtl/switch/wk_voq_send.sv
 rtl/switch/wk_voq_tail.sv
+rtl/switch/wk_voq_split.sv
 rtl/switch/wk_voq_write.sv
 rtl/switch/wk_voq.sv
 rtl/switch/wk_sched_fill.sv

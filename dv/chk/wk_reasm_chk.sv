@@ -8,6 +8,7 @@ module wk_reasm_chk
     input logic [  PHASE_W-1:0] phase,
     input logic                 cell_valid,
     input logic [   PORT_W-1:0] cell_src,
+    input logic                 second_kill,
     input logic                 sel_valid,
     input logic [   PORT_W-1:0] sel_src,
     input logic                 rsv_valid,
@@ -36,6 +37,11 @@ module wk_reasm_chk
   a_sel_in_phase :
   assert property (@(posedge clk) disable iff (!rst_n) sel_valid |-> phase == GRANT_PHASE)
   else $error("wk_reasm %0d: grant outside its phase", OUTPUT);
+
+  // the arrival keeps no kill bit for lane 1, whose cell never starts a tlp
+  a_second_no_kill :
+  assert property (@(posedge clk) disable iff (!rst_n) !second_kill)
+  else $error("wk_reasm %0d: kill on lane 1", OUTPUT);
 
   logic [ARRIVE+CELL_BEATS-1:0]             grant_q;
   logic [ARRIVE+CELL_BEATS-1:0][PORT_W-1:0] grant_src_q;

@@ -17,6 +17,7 @@ module wk_voq_chk
     input logic                                beat_valid,
     input logic                                beat_sop,
     input logic                                beat_eop,
+    input logic                                second_sop,
     input logic                                reinit,
     input logic                                pool_pop,
     input logic                                pool_ok,
@@ -131,6 +132,10 @@ module wk_voq_chk
 
   a_beat_in_cell :
   assert property (@(posedge clk) disable iff (!rst_n) (beat_valid || beat_sop || beat_eop) |-> cell_valid);
+
+  // lane 1 carries the next cell of the tlp on lane 0, never a new start
+  a_second_no_sop :
+  assert property (@(posedge clk) disable iff (!rst_n) !second_sop);
 
   a_one_take :
   assert property (@(posedge clk) disable iff (!rst_n) !(grant && flush_take));

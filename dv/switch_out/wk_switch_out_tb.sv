@@ -72,6 +72,7 @@ module wk_switch_out_tb;
     logic [NBYTES_W-1:0] nbytes;
     wk_mps_e             split;
     logic                uerr;
+    logic                kill;
   } drive_t;
 
   drive_t [NUM_PORTS-1:0][XBAR_LANES-1:0] drive;
@@ -117,6 +118,7 @@ module wk_switch_out_tb;
       assign xin[port].nbytes[lane] = drive[port][lane].nbytes;
       assign xin[port].split[lane] = drive[port][lane].split;
       assign xin[port].uerr[lane] = drive[port][lane].uerr;
+      assign xin[port].kill[lane] = drive[port][lane].kill;
     end
     assign xin[port].src_port = PORT_W'(port);
 
@@ -234,66 +236,9 @@ module wk_switch_out_tb;
   end
 
   // assertions
-  bind wk_reasm wk_reasm_chk #(
-      .OUTPUT(OUTPUT)
-  ) u_chk (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .phase         (phase_q),
-      .cell_valid    (cell_in.cell_valid[0]),
-      .cell_src      (cell_in.src_port),
-      .sel_valid     (xcfg.sel_valid[OUTPUT]),
-      .sel_src       (xcfg.sel_src[OUTPUT]),
-      .rsv_valid     (credit.rsv_valid),
-      .available     (available_q),
-      .free_count    (free_count),
-      .out_valid     (tlp_out.valid),
-      .out_ready     (tlp_out.ready),
-      .out_data      (tlp_out.data),
-      .out_sop       (tlp_out.sop),
-      .out_eop       (tlp_out.eop),
-      .out_nbytes    (tlp_out.nbytes),
-      .out_nullify   (tlp_out.nullify),
-      .reasm_valid   (contain.reasm_valid),
-      .reasm_done    (contain.reasm_done[OUTPUT]),
-      .protocol_error(protocol_error),
-      .list_collision(list_collision),
-      .overflow      (overflow)
-  );
-
-  bind wk_tl_egress wk_tl_egress_chk u_chk (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .in_ready   (tlp_in.ready),
-      .out_valid  (tlp_out.valid),
-      .out_ready  (tlp_out.ready),
-      .out_data   (tlp_out.data),
-      .out_sop    (tlp_out.sop),
-      .out_eop    (tlp_out.eop),
-      .out_nbytes (tlp_out.nbytes),
-      .out_nullify(tlp_out.nullify),
-      .out_split  (tlp_out.meta.split),
-      .claim_valid(credit.claim_valid),
-      .claim_src  (credit.claim_src),
-      .overflow   (rsv_overflow),
-      .underflow  (rsv_underflow)
-  );
-
-  bind wk_tl_egress_field wk_tl_egress_field_chk #(
-      .WIDTH(WIDTH)
-  ) u_chk (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .link_down     (link_down),
-      .clear         (clear),
-      .infinite      (infinite),
-      .limit         (limit_q),
-      .consumed      (consumed_q),
-      .reserved      (reserved_q),
-      .avail         (avail_q),
-      .increase_valid(increase_valid_q),
-      .increase      (increase_q)
-  );
+  `include "wk_reasm_chk_bind.svh"
+  `include "wk_tl_egress_chk_bind.svh"
+  `include "wk_tl_egress_field_chk_bind.svh"
 
   bind wk_ram_1rw wk_ram_1rw_upset #(
       .WORDS(WORDS),
@@ -326,6 +271,7 @@ module wk_switch_out_tb;
   cell_c next_second    [NUM_PORTS];
   bit    next_valid     [NUM_PORTS];
   int    uerr_percent;
+  int    kill_percent;
   int    discard_seen   [NUM_PORTS];
   int    discard_counted[NUM_PORTS] [NUM_DISCARD_KINDS];
   int    err_seen       [NUM_PORTS] [          NUM_ERR];
@@ -341,6 +287,8 @@ module wk_switch_out_tb;
     int hdr;
     int data;
     if (second.cls != first.cls) return 0;
+    // the departure check kills only on lane 0
+    foreach (second.kill[beat]) if (second.kill[beat]) return 0;
     hdr  = (first.first ? first.need_hdr : 0) + (second.first ? second.need_hdr : 0);
     data = (first.first ? first.need_data : 0) + (second.first ? second.need_data : 0);
     return (credit_left.hdr_inf || hdr <= int'(credit_left.hdr)) &&
@@ -470,7 +418,8 @@ module wk_switch_out_tb;
             eop: entry.eop[beat],
             nbytes: entry.nbytes[beat],
             split: entry.split,
-            uerr: entry.uerr[beat]
+            uerr: entry.uerr[beat],
+            kill: entry.kill[beat]
         };
         if (in_second[src][0] != null) begin
           entry = in_second[src][0];
@@ -482,7 +431,8 @@ module wk_switch_out_tb;
               eop: entry.eop[beat],
               nbytes: entry.nbytes[beat],
               split: entry.split,
-              uerr: entry.uerr[beat]
+              uerr: entry.uerr[beat],
+              kill: entry.kill[beat]
           };
         end
         if (beat == CELL_BEATS - 1) begin
@@ -547,6 +497,7 @@ module wk_switch_out_tb;
     pair_percent = 0;
     pairs_granted = 0;
     uerr_percent = 0;
+    kill_percent = 0;
     host_stall = '0;
     host_percent = 90;
     claim_req = '0;
@@ -595,6 +546,9 @@ module wk_switch_out_tb;
     wait_cycles(1);
   endtask
 
+  // tlps larger than the mps that their egress has now
+  bit over_mps = 0;
+
   function automatic int rcb_of(input int dst);
     return (dst < NUM_ROOT_PORTS && rcb128_cfg[dst]) ? 128 : 64;
   endfunction
@@ -610,8 +564,14 @@ module wk_switch_out_tb;
     int   pack_data;
     bit   host;
     host = dst == HOST_PORT;
+    // the inputs cut writes and completions to the mps of their egress
+    if (!host && !over_mps && (kind == KIND_MWR || kind == KIND_CPLD) &&
+        len_dw > (32 << int'(mps_cfg[dst]))) begin
+      len_dw = 32 << int'(mps_cfg[dst]);
+    end
     t = make_tlp(kind, src, dst, seq_next[src][dst], len_dw, four_dw, digest, offset);
-    t.split = host ? MPS_512 : mps_cfg[dst];
+    t.split = (host || over_mps) ? MPS_512 : mps_cfg[dst];
+    t.rejected = over_mps && !host && t.len_dw() > (32 << int'(mps_cfg[dst]));
     credit_model(t, rcb_of(dst), host, need_hdr, need_data);
     if (host) begin
       pack_hdr  = HOST_QUOTA_HDR[t.cls];
@@ -656,6 +616,21 @@ module wk_switch_out_tb;
     foreach (entry.tlps[k]) mark(entry.tlps[k], 1, src, DISCARD_UNCORR);
   endfunction
 
+  // a host request whose tag ended while it was queued crosses with the kill flag on its start
+  // beat, is dropped at the output and counted against the host port. Host requests fit one
+  // cell, so the request is the last one to start in the tail cell.
+  function automatic void kill_tail(input int src, input int dst);
+    cell_c entry;
+    entry = voq[src][dst][$];
+    for (int beat = entry.used - 1; beat >= 0; beat--) begin
+      if (entry.sop[beat]) begin
+        entry.kill[beat] = 1'b1;
+        break;
+      end
+    end
+    mark(entry.tlps[$], 1, HOST_PORT, DISCARD_NONPOSTED);
+  endfunction
+
   function automatic tlp_c random_tlp(input int src, input int dst);
     kind_e kind;
     int pick;
@@ -691,6 +666,13 @@ module wk_switch_out_tb;
       );
     end
     if (uerr_percent > 0 && urand(1, 100) <= uerr_percent) flag_tail(src, dst);
+    else if (kill_percent > 0 && src == HOST_PORT && dst < NUM_ROOT_PORTS && t.cls == CLS_NP &&
+             t.nbeats() <= CELL_BEATS &&
+             urand(
+            1, 100
+        ) <= kill_percent) begin
+      kill_tail(src, dst);
+    end
     return t;
   endfunction
 
@@ -980,50 +962,72 @@ module wk_switch_out_tb;
     no_errors();
   endtask
 
-  task automatic test_split();
+  // Tlps written before the mps was lowered are dropped at the egress and
+  // logged, their credits come back to the ledger, and the rest pass.
+  task automatic test_mps_discard();
+    int expect_malformed[NUM_PORTS];
     mps_cfg = {MPS_512, MPS_256, MPS_128, MPS_512, MPS_256, MPS_128, MPS_256, MPS_128};
-    rcb128_cfg = 8'b1010_0110;
     for (int port = 0; port < NUM_ROOT_PORTS; port++) begin
-      sb.rcb_bytes[port] = rcb_of(port);
-      init_data[port][CLS_P] = 1024;
+      init_data[port][CLS_P]   = 1024;
       init_data[port][CLS_CPL] = 1024;
     end
+    for (int port = 0; port < NUM_PORTS; port++) expect_malformed[port] = 0;
     reset_dut();
-    for (int round = 0; round < 3; round++) begin
-      for (int k = 0; k < 500; k++) begin
-        int src;
-        int dst;
-        int len_dw;
-        kind_e kind;
-        tlp_c t;
-        src = urand(0, NUM_PORTS - 1);
-        dst = urand(0, NUM_ROOT_PORTS - 1);
-        kind = (urand(0, 1) == 1) ? KIND_MWR : KIND_CPLD;
-        len_dw = urand(0, 3) == 0 ? urand(1, 40) : urand(24, 128);
-        t = generate_tlp(
-            src,
-            dst,
-            kind,
-            len_dw,
-            1'(urand(
-                0, 1
-            )),
-            urand(
-                0, 5
-            ) == 0,
-            kind == KIND_MWR ? urand(
-                0, 1024 - len_dw
-            ) : urand(
-                0, 127)
-        );
-        while (queued_cells() > 300) wait_cycles(4);
-        if (k % 8 == 0) wait_cycles(1);
-      end
-      // a new maximum payload size applies to tlps chosen from now on only
-      for (int port = 0; port < NUM_ROOT_PORTS; port++) mps_cfg[port] = wk_mps_e'(urand(0, 2));
+    for (int k = 0; k < 600; k++) begin
+      int src;
+      int dst;
+      int len_dw;
+      kind_e kind;
+      tlp_c t;
+      src = urand(0, NUM_PORTS - 1);
+      dst = urand(0, NUM_ROOT_PORTS - 1);
+      kind = (urand(0, 1) == 1) ? KIND_MWR : KIND_CPLD;
+      len_dw = urand(0, 3) == 0 ? urand(1, 40) : urand(24, 128);
+      over_mps = urand(0, 3) == 0;
+      t = generate_tlp(
+          src,
+          dst,
+          kind,
+          len_dw,
+          1'(urand(
+              0, 1
+          )),
+          urand(
+              0, 5
+          ) == 0,
+          kind == KIND_MWR ? urand(
+              0, 1024 - len_dw
+          ) : urand(
+              0, 127)
+      );
+      if (t != null && t.rejected) expect_malformed[dst]++;
+      while (queued_cells() > 300) wait_cycles(4);
+      if (k % 8 == 0) wait_cycles(1);
     end
+    over_mps = 0;
     drain();
     check_idle();
+    check_discards();
+    for (int port = 0; port < NUM_ROOT_PORTS; port++) begin
+      if (sb.rejected[port] != expect_malformed[port]) begin
+        sb.fail($sformatf(
+                "output %0d: %0d tlps dropped above the mps, %0d expected",
+                port,
+                sb.rejected[port],
+                expect_malformed[port]
+                ));
+      end
+      if (err_seen[port][ERR_MALFORMED] != expect_malformed[port]) begin
+        sb.fail($sformatf(
+                "output %0d: %0d malformed errors for %0d tlps above the mps",
+                port,
+                err_seen[port][ERR_MALFORMED],
+                expect_malformed[port]
+                ));
+      end
+      err_seen[port][ERR_MALFORMED] = 0;
+    end
+    if (expect_malformed.sum() == 0) sb.fail("no tlp above the mps was generated");
     no_errors();
   endtask
 
@@ -1039,6 +1043,23 @@ module wk_switch_out_tb;
     no_errors();
   endtask
 
+  // killed host requests, alone and packed with live ones, give back their credits and cells
+  task automatic test_kill();
+    kill_percent = 40;
+    for (int port = 0; port < NUM_ROOT_PORTS; port++) ready_percent[port] = urand(50, 100);
+    reset_dut();
+    traffic(2500, '1, 9'h0ff);
+    for (int round = 0; round < 400; round++) begin
+      while (queued_cells() > 300) wait_cycles(4);
+      void'(random_tlp(HOST_PORT, urand(0, NUM_ROOT_PORTS - 1)));
+    end
+    drain();
+    check_idle();
+    check_discards();
+    if (sb.counted[HOST_PORT][DISCARD_NONPOSTED] == 0) sb.fail("no host request was killed");
+    no_errors();
+  endtask
+
   task automatic test_pool_dbe();
     tlp_c t;
     tlp_c short_tlp;
@@ -1049,7 +1070,7 @@ module wk_switch_out_tb;
       uncorr[port] = 0;
       none[port]   = 0;
     end
-    mps_cfg[1] = MPS_128;
+    mps_cfg[1] = MPS_512;
     init_data[1][CLS_P] = 1024;
     reset_dut();
     wait_cycles(20);
@@ -1592,9 +1613,10 @@ module wk_switch_out_tb;
     defaults();
     case (test)
       "random": test_random();
-      "split": test_split();
+      "mps_discard": test_mps_discard();
       "discard": test_discard();
       "pool_dbe": test_pool_dbe();
+      "kill": test_kill();
       "ledger": test_ledger();
       "contain": test_contain();
       "contain_traffic": test_contain_traffic();

@@ -1,5 +1,6 @@
 rtl/common/wk_pkg.sv
 rtl/common/wk_tag_if.sv
+rtl/common/wk_depart_if.sv
 rtl/common/wk_blk_cfg_if.sv
 rtl/common/wk_contain_if.sv
 rtl/common/wk_err_if.sv
@@ -13,4 +14,5 @@ rtl/host/wk_cpl_tracker_match.sv
 rtl/host/wk_cpl_tracker.sv
 dv/chk/wk_cpl_tracker_chk.sv
 dv/tracker/wk_tracker_model_pkg.sv
++incdir+dv/chk
 dv/tracker/wk_tracker_tb.sv

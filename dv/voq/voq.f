@@ -5,6 +5,7 @@ rtl/common/wk_reg_pkg.sv
 rtl/switch/wk_voq_pkg.sv
 rtl/common/wk_tlp_if.sv
 rtl/common/wk_cell_if.sv
+rtl/common/wk_depart_if.sv
 rtl/common/wk_sched_if.sv
 rtl/common/wk_credit_if.sv
 rtl/common/wk_err_if.sv
@@ -17,6 +18,7 @@ rtl/common/wk_credit_ret_if.sv
 rtl/common/wk_order_if.sv
 rtl/switch/wk_order.sv
 rtl/switch/wk_voq_free.sv
+rtl/switch/wk_voq_split.sv
 rtl/switch/wk_voq_write.sv
 rtl/switch/wk_voq_tail.sv
 rtl/switch/wk_voq_head.sv
@@ -24,6 +26,8 @@ rtl/switch/wk_voq_send.sv
 rtl/switch/wk_voq_flush.sv
 rtl/switch/wk_voq.sv
 dv/chk/wk_voq_chk.sv
+dv/chk/wk_voq_split_chk.sv
 dv/voq/wk_voq_model_pkg.sv
 dv/voq/wk_voq_harness.sv
++incdir+dv/chk
 dv/voq/wk_voq_tb.sv

@@ -12,6 +12,7 @@ module wk_voq_harness
   wk_sched_if sched ();
   wk_credit_if credit[NUM_PORTS] ();
   wk_cell_if cell_out ();
+  wk_depart_if depart ();
   wk_credit_ret_if credit_ret ();
   wk_contain_if contain ();
   wk_scrub_if scrub[5] ();
@@ -30,6 +31,7 @@ module wk_voq_harness
       .sched      (sched),
       .credit     (credit),
       .cell_out   (cell_out),
+      .depart     (depart),
       .credit_ret (credit_ret),
       .contain    (contain),
       .discard    (discard),
@@ -39,6 +41,13 @@ module wk_voq_harness
       .route      (route),
       .stall_event(stall_event)
   );
+
+  // completion tracker stand-in, the tags whose requests have ended
+  logic [2**TAG_W-1:0] ended_tags = '0;
+  int kills = 0;
+  int departures = 0;
+
+  assign depart.live = !ended_tags[depart.tag];
 
   // checks and counts
   int errors = 0;
@@ -249,7 +258,10 @@ module wk_voq_harness
   endfunction
 
   // what the store should do with a tlp that ends now
+  int pieces_made = 0;
+
   task automatic settle(voq_tlp t);
+    voq_tlp pieces[$];
     if (!t.good) return;
     charged_hdr[t.cls] += 1;
     charged_data[t.cls] += t.charged();
@@ -271,10 +283,15 @@ module wk_voq_harness
       end
       return;
     end
-    t.arrival = arrival_next++;
-    t.posted_before = posted_count[t.dest];
-    if (t.cls == CLS_P) posted_count[t.dest]++;
-    pending[t.dest].push_back(t);
+    split_tlp(t, split_bytes(mps[t.dest]), rcb128[t.dest] ? 128 : 64, pieces);
+    foreach (pieces[k]) begin
+      voq_tlp p = pieces[k];
+      p.arrival = arrival_next++;
+      p.posted_before = posted_count[t.dest];
+      if (p.cls == CLS_P) posted_count[t.dest]++;
+      pending[t.dest].push_back(p);
+    end
+    pieces_made += pieces.size();
   endtask
 
   // Beats change at the falling edge and are taken at the rising edge, and a
@@ -329,7 +346,7 @@ module wk_voq_harness
       tlp_in.eop = k == n - 1;
       tlp_in.nbytes = (k == n - 1) ? NBYTES_W'(t.bytes.size() - 16 * k) : NBYTES_W'(16);
       tlp_in.good = (k == n - 1) ? t.good : 1'b0;
-      tlp_in.meta = (k == n - 1) ? meta : '0;
+      tlp_in.meta = meta;
       @(posedge clk);
       while (!tlp_in.ready && rst_n) @(posedge clk);
       // a reset drops the tlp being sent
@@ -585,7 +602,16 @@ module wk_voq_harness
       uerr_tlps++;
       if (!expect_uerr) fail($sformatf("serial %0d flagged uncorrectable", serial));
     end else if (!same_bytes(rx_bytes[j], x.bytes)) begin
-      fail($sformatf("serial %0d toward %0d arrived with different contents", serial, j));
+      int at = 0;
+      while (at < rx_bytes[j].size() && at < x.bytes.size() && rx_bytes[j][at] == x.bytes[at]) at++;
+      fail($sformatf(
+           "serial %0d toward %0d arrived with different contents (%0d bytes, %0d expected, first difference at byte %0d)",
+           serial,
+           j,
+           rx_bytes[j].size(),
+           x.bytes.size(),
+           at
+           ));
     end
     if (verbose) $display("%0t delivered serial %0d to %0d", $time, serial, j);
     check_order(j, x);
@@ -599,7 +625,7 @@ module wk_voq_harness
   endtask
 
   // the need reserved by a grant covers exactly the tlps that start in its cell
-  task automatic check_cell(grant_rec_t g, voq_tlp starts[$], wk_mps_e split);
+  task automatic check_cell(grant_rec_t g, voq_tlp starts[$]);
     int hdr;
     int data;
     int sum_hdr;
@@ -612,7 +638,7 @@ module wk_voq_harness
     if (!g.need.cont && starts.size() == 0) fail("first cell of a grant starts no tlp");
     foreach (starts[k]) begin
       t = starts[k];
-      tlp_need(t, split_bytes(split), rcb128[g.out] ? 128 : 64, hdr, data);
+      tlp_need(t, hdr, data);
       if (t.converted) begin
         hdr  = 1;
         data = 0;
@@ -668,13 +694,14 @@ module wk_voq_harness
     int                nbytes;
     logic [BEAT_W-1:0] data;
     bit                uerr;
-    wk_mps_e           split;
+    bit                kill;
   } rx_beat_t;
 
   rx_beat_t second_beats[CELL_BEATS];
   voq_tlp second_starts[$];
 
-  task automatic rx_beat(grant_rec_t g, rx_beat_t b, int index, ref voq_tlp starts[$]);
+  // lane 0 is checked as it crosses, so only its beats see the departure check
+  task automatic rx_beat(grant_rec_t g, rx_beat_t b, int index, bit lane0, ref voq_tlp starts[$]);
     int j;
     j = g.out;
     if (b.valid) begin
@@ -690,16 +717,35 @@ module wk_voq_harness
       if (b.uerr) rx_uerr[j] = 1;
       if (b.sop) begin
         voq_tlp found;
+        bit request;
+        bit [7:0] tag;
         found = find_pending(j, serial_of(rx_bytes[j]));
         if (found != null) starts.push_back(found);
+
+        // a host request asks the tracker for its tag and crosses killed once the tag has ended
+        request = INPUT == HOST_PORT && found != null && found.cls == CLS_NP && !b.uerr;
+        tag = rx_bytes[j][6];
+        if (!lane0) begin
+          if (request) fail($sformatf("host request serial %0d starts on lane 1", found.serial));
+        end else if (depart.check !== request || (request && depart.tag !== tag)) begin
+          fail($sformatf(
+               "departure check %0b of tag %h, expected %0b", depart.check, depart.tag, request));
+        end
+        if (b.kill !== (lane0 && request && ended_tags[tag])) begin
+          fail($sformatf("kill %0b for serial %0d", b.kill, serial_of(rx_bytes[j])));
+        end
+        if (request) departures++;
+        if (b.kill) kills++;
+      end else if (b.kill || (lane0 && depart.check)) begin
+        fail("kill or departure check outside a start beat");
       end
       if (b.eop) begin
         rx_busy[j] = 0;
-        if (index == CELL_BEATS - 1) check_cell(g, starts, b.split);
+        if (index == CELL_BEATS - 1) check_cell(g, starts);
         deliver(j);
       end
     end
-    if (index == CELL_BEATS - 1 && !(b.valid && b.eop)) check_cell(g, starts, b.split);
+    if (index == CELL_BEATS - 1 && !(b.valid && b.eop)) check_cell(g, starts);
   endtask
 
   function automatic rx_beat_t lane_beat(int lane);
@@ -710,7 +756,7 @@ module wk_voq_harness
     b.nbytes = int'(cell_out.nbytes[lane]);
     b.data   = cell_out.data[lane];
     b.uerr   = cell_out.uerr[lane];
-    b.split  = cell_out.split[lane];
+    b.kill   = cell_out.kill[lane];
     return b;
   endfunction
 
@@ -746,14 +792,15 @@ module wk_voq_harness
       if (cell_out.src_port != PORT_W'(INPUT)) fail("wrong source port");
       if (cell_out.cell_valid[1] != cur_grant.two) fail("second lane does not follow the grant");
       second_beats[beat_in_cell] = lane_beat(1);
-      rx_beat(cur_grant, lane_beat(0), beat_in_cell, cell_starts);
+      rx_beat(cur_grant, lane_beat(0), beat_in_cell, 1'b1, cell_starts);
 
       // the second cell's bytes follow the first cell's
       if (beat_in_cell == CELL_BEATS - 1 && cur_grant.two) begin
         grant_rec_t second;
         second = cur_grant;
         second.need = cur_grant.second;
-        for (int k = 0; k < CELL_BEATS; k++) rx_beat(second, second_beats[k], k, second_starts);
+        for (int k = 0; k < CELL_BEATS; k++)
+        rx_beat(second, second_beats[k], k, 1'b0, second_starts);
       end
       beat_in_cell <= (beat_in_cell == CELL_BEATS - 1) ? 0 : beat_in_cell + 1;
     end else if (rst_n && beat_in_cell != 0) begin

@@ -11,7 +11,8 @@ interface wk_scrub_if;
   logic              rd_sbe;
   logic              rd_dbe;
   logic              init_done;
+  logic [ADDR_W-1:0] rd_addr;
 
-  modport scrubber(output req, input ack, addr, sbe, dbe, rd_sbe, rd_dbe);
-  modport ram(input req, output ack, addr, sbe, dbe, rd_sbe, rd_dbe, init_done);
+  modport scrubber(output req, input ack, addr, sbe, dbe, rd_sbe, rd_dbe, rd_addr);
+  modport ram(input req, output ack, addr, sbe, dbe, rd_sbe, rd_dbe, rd_addr, init_done);
 endinterface

@@ -16,6 +16,7 @@ module wk_reasm_arrive
     input logic    [NBYTES_W-1:0] beat_nbytes,
     input wk_mps_e                beat_split,
     input logic                   beat_uerr,
+    input logic                   beat_kill,
     input logic    [  PORT_W-1:0] beat_src,
 
     // the same for the second cell of a grant, on lane 1
@@ -49,7 +50,7 @@ module wk_reasm_arrive
     output logic    [1:0]                  side_write,
     output logic    [1:0][POOL_CELL_W-1:0] side_cell,
     output logic    [1:0]                  side_beat,
-    output logic    [1:0][            6:0] side_value,
+    output logic    [1:0][            7:0] side_value,
     output wk_mps_e [1:0]                  side_split,
 
     // class of the unit each finished cell belongs to
@@ -209,10 +210,16 @@ module wk_reasm_arrive
   assign side_cell[1] = second_cell_q;
   assign side_beat = phase - 2'd1;
   assign side_value[0] = {
-    beat_ok, beat_ok && beat_sop, beat_ok && beat_eop, 4'(beat_nbytes - 1'b1)
+    beat_ok,
+    beat_ok && beat_sop,
+    beat_ok && beat_eop,
+    beat_ok && beat_sop && beat_kill,
+    4'(beat_nbytes - 1'b1)
   };
+
+  // a killed request always starts on lane 0
   assign side_value[1] = {
-    second_ok, second_ok && second_sop, second_ok && second_eop, 4'(second_nbytes - 1'b1)
+    second_ok, second_ok && second_sop, second_ok && second_eop, 1'b0, 4'(second_nbytes - 1'b1)
   };
   assign side_split[0] = beat_split;
   assign side_split[1] = second_split;

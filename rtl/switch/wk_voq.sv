@@ -11,6 +11,7 @@ module wk_voq
            wk_sched_if.voq                              sched,
            wk_credit_if.input_side                      credit     [     NUM_PORTS],
            wk_cell_if.src                               cell_out,
+           wk_depart_if.voq                             depart,
            wk_credit_ret_if.voq                         credit_ret,
            wk_contain_if.unit                           contain,
            wk_discard_if.src                            discard,
@@ -153,6 +154,7 @@ module wk_voq
   logic        [   NUM_CLASSES-1:0][    TOTAL_W-1:0]              stored_q;
   logic        [NUM_ROOT_PORTS-1:0][NUM_CLASSES-1:0][TOTAL_W-1:0] discard_q;
   logic        [     NUM_PORTS-1:0]                               rcb_128;
+  wk_mps_e     [     NUM_PORTS-1:0]                               mps;
   logic        [   NUM_CLASSES-1:0][    TOTAL_W-1:0]              stored_next;
   logic                                                           moved;
   logic        [NUM_ROOT_PORTS-1:0][NUM_CLASSES-1:0][TOTAL_W-1:0] discard_next;
@@ -186,6 +188,8 @@ module wk_voq
       .tlp_in        (tlp_in),
       .blocked       (contain.blocked),
       .free_cells    (free_cells),
+      .mps           (mps),
+      .rcb_128       (rcb_128),
       .pool_pop      (pool_pop),
       .pool_ok       (pool_ok),
       .pool_cell     (pool_cell),
@@ -397,7 +401,8 @@ module wk_voq
       .read_dbe     (bank_dbe),
       .free_valid   (send_free),
       .free_cell    (send_free_cell),
-      .cell_out     (cell_out)
+      .cell_out     (cell_out),
+      .depart       (depart)
   );
 
   // containment flush and reinitialization
@@ -500,6 +505,7 @@ module wk_voq
     assign flush_read_back[b] = bank_rvalid[b] && walker_pipe_q[b][1];
 
     logic [VOQ_CELL_W-1:0] scrub_addr;
+    logic [VOQ_CELL_W-1:0] bank_read_addr;
 
     wk_ecc_ram #(
         .WORDS (VOQ_CELLS),
@@ -515,6 +521,7 @@ module wk_voq
         .rdata     (bank_rdata[b]),
         .rd_sbe    (bank_sbe[b]),
         .rd_dbe    (bank_dbe[b]),
+        .rd_addr   (bank_read_addr),
         .scrub_req (scrub[b].req),
         .scrub_ack (scrub[b].ack),
         .scrub_addr(scrub_addr),
@@ -523,9 +530,10 @@ module wk_voq
         .init_done (scrub[b].init_done)
     );
 
-    assign scrub[b].addr   = scrub_addr;
+    assign scrub[b].addr = scrub_addr;
     assign scrub[b].rd_sbe = bank_rvalid[b] && bank_sbe[b];
     assign scrub[b].rd_dbe = bank_rvalid[b] && bank_dbe[b];
+    assign scrub[b].rd_addr = bank_read_addr;
   end
 
   // completion boundary of each egress, 128 bytes at output 8 where nothing is cut
@@ -533,6 +541,10 @@ module wk_voq
     assign rcb_128[j] = route[j].rcb_128;
   end
   assign rcb_128[HOST_PORT] = 1'b1;
+
+  for (genvar j = 0; j < NUM_PORTS; j++) begin : g_mps
+    assign mps[j] = credit[j].mps;
+  end
 
   // queued tlps per class, for the count a reinitialization discards
   always_comb begin
@@ -627,7 +639,7 @@ module wk_voq
       acc_data_next[ret_pick] -= ACC_DATA_W'(credit_ret_data(acc_data_q[ret_pick]));
     end
     if (done_valid) begin
-      acc_hdr_next[done_cls] += ACC_HDR_W'(done_tlps);
+      acc_hdr_next[done_cls] += ACC_HDR_W'(head_unit[take_sq].ret_hdr);
       acc_data_next[done_cls] += ACC_DATA_W'(done_data);
     end
     if (drop_valid) begin

@@ -37,7 +37,8 @@ module wk_voq_send
     output logic                  free_valid,
     output logic [VOQ_CELL_W-1:0] free_cell,
 
-    wk_cell_if.src cell_out
+    wk_cell_if.src   cell_out,
+    wk_depart_if.voq depart
 );
 
   typedef struct packed {
@@ -208,6 +209,36 @@ module wk_voq_send
     endcase
   end
 
+  // departure check of host requests at input 8, a corrupted header is left to the uerr discard
+  logic kill;
+
+  if (INPUT == HOST_PORT) begin : g_depart
+    logic              beat_sop;
+    logic              beat_uerr;
+    logic [BEAT_W-1:0] beat_data;
+    logic              request;
+    logic [       2:0] format;
+    logic [       4:0] kind;
+
+    // lane 0 only, a second cell never starts a tlp
+    assign beat_sop = out_q[0].valid && out_q[0].beat_valid[phase] && out_q[0].beat_sop[phase];
+    assign beat_uerr = out_q[0].valid && (lane_uerr[0] || out_q[0].corrupt);
+    assign beat_data = out_q[0].valid ? lane_data[0] : '0;
+
+    assign format = tlp_fmt(beat_data);
+    assign kind = tlp_type(beat_data);
+    assign request = beat_sop && !beat_uerr && kind[4:3] != TYPE_MSG_HI &&
+        !((format == FMT_3DW_DATA || format == FMT_4DW_DATA) && kind == TYPE_MEM) &&
+        kind != TYPE_CPL && kind != TYPE_CPL_LOCKED;
+    assign depart.check = request;
+    assign depart.tag = tlp_tag(beat_data);
+    assign kill = request && !depart.live;
+  end else begin : g_no_depart
+    assign depart.check = 1'b0;
+    assign depart.tag   = '0;
+    assign kill         = 1'b0;
+  end
+
   always_comb begin
     cell_out.src_port = PORT_W'(INPUT);
     for (int lane = 0; lane < 2; lane++) begin
@@ -224,6 +255,7 @@ module wk_voq_send
       cell_out.uerr[lane]  = out_q[lane].valid && (lane_uerr[lane] || out_q[lane].corrupt);
       cell_out.data[lane]  = out_q[lane].valid ? lane_data[lane] : '0;
     end
+    cell_out.kill = XBAR_LANES'(kill);
   end
 
 endmodule

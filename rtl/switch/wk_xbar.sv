@@ -18,6 +18,7 @@ module wk_xbar
     logic [XBAR_LANES-1:0][NBYTES_W-1:0] nbytes;
     wk_mps_e [XBAR_LANES-1:0]            split;
     logic [XBAR_LANES-1:0]               uerr;
+    logic [XBAR_LANES-1:0]               kill;
     logic [PORT_W-1:0]                   src_port;
   } side_t;
 
@@ -37,6 +38,7 @@ module wk_xbar
             nbytes: in[port].nbytes,
             split: in[port].split,
             uerr: in[port].uerr,
+            kill: in[port].kill,
             src_port: in[port].src_port
         };
     assign in_data[port] = in[port].data;
@@ -48,6 +50,7 @@ module wk_xbar
     assign out[port].nbytes = out_side_q[port].nbytes;
     assign out[port].split = out_side_q[port].split;
     assign out[port].uerr = out_side_q[port].uerr;
+    assign out[port].kill = out_side_q[port].kill;
     assign out[port].src_port = out_side_q[port].src_port;
     assign out[port].data = out_data_q[port];
   end
