@@ -156,8 +156,11 @@ The verdict is taken from the last beat.
 
 The commit decision is taken in the cycle after the last beat. A small TLP is
 packed into the tail cell of its sub-queue when the rules below allow,
-otherwise it takes a new cell. Bank words go through a two-entry write queue
-per bank.
+otherwise it takes a new cell. Bank words go through a three-entry write
+queue per bank. Two entries are not enough with two-cell grants. A small TLP
+of three or four beats and a one-beat TLP behind it commit in consecutive
+cycles, and the next one-beat TLP two cycles later, so bank 0 can receive
+words in phases 0, 1 and 3 while the crossbar reads it in phases 1 and 2.
 
 The host input admits at most one new TLP every two cycles, drops ``ready``
 for a cycle after a one-beat TLP, and admits a new TLP only while at least 14

@@ -468,10 +468,12 @@ module wk_voq
     assign flush_push_ready[b] = fifo_in_ready[b] && !write_push[b] && !small_push[b];
 
     // verilator lint_off PINCONNECTEMPTY
-    // the occupancy is not needed, the producers never outrun the queue
+    // The occupancy is not needed, the producers never outrun the queue. Three
+    // entries, because a two-cell grant holds bank 0 in phases 1 and 2 while
+    // small commits can push in phases 0, 1 and 3.
     wk_fifo #(
         .WIDTH(FIFO_W),
-        .DEPTH(2)
+        .DEPTH(3)
     ) u_fifo (
         .clk      (clk),
         .rst_n    (rst_n),
