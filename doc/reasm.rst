@@ -1,8 +1,8 @@
 Crossbar and reassembly
 =======================
 
-Granted cells cross ``wk_xbar``, a 9 x 9 switch of 128-bit beats, and are
-rebuilt into whole TLPs by one ``wk_reasm`` per output. Each reassembly unit
+Granted cells cross ``wk_xbar``, a 9 x 9 switch with two 128-bit lanes per
+port, and are rebuilt into whole TLPs by one ``wk_reasm`` per output. Each reassembly unit
 holds a pool of 128 cells, keeps one reassembly context per input, releases a
 TLP to its egress only when all of its cells have arrived, and hands released
 TLPs on in release order. Outputs 0 to 7 feed the egress transaction layer of
@@ -27,15 +27,21 @@ Crossbar
      - ``sel_valid`` and ``sel_src`` per output, in phase 0
    * - ``in[9]``
      - ``wk_cell_if.dst``
-     - Cell beats from the nine inputs
+     - Cell beats from the nine inputs, two lanes each
    * - ``out[9]``
      - ``wk_cell_if.src``
-     - Registered cell beats toward the nine reassembly units
+     - Registered cell beats toward the nine reassembly units, two lanes each
 
-The selection of an output is delayed by ``XBAR_SEL_DELAY`` (3) cycles and then
-held for the four beats of the cell. Every sideband field of a beat crosses with
-it. The output is registered, so an output with nothing selected shows all
-valid flags low one cycle later.
+A ``wk_cell_if`` carries ``XBAR_LANES`` (2) lanes. Lane 0 carries the first cell
+of a grant and lane 1 the second, beat for beat in the same cycles, and both
+come from one input, so ``src_port`` is shared. Each lane has its own
+``cell_valid``, ``valid``, ``data``, ``sop``, ``eop``, ``nbytes``, ``split``,
+``uerr`` and ``kill``. A grant of one cell leaves lane 1 idle.
+
+The selection of an output is delayed by ``XBAR_SEL_DELAY`` (4) cycles and then
+held for the four beats of the cell. Both lanes and every sideband field of a
+beat cross with it. The output is registered, so an output with nothing
+selected shows all valid flags low one cycle later.
 
 .. list-table::
    :header-rows: 1
@@ -45,10 +51,10 @@ valid flags low one cycle later.
      - Event, for a grant in cycle T (phase 0)
    * - T
      - ``sel_valid[j]`` and ``sel_src[j]``, ``rsv_valid`` of output j
-   * - T+3 to T+6
-     - Beats 0 to 3 on ``in[i]``, switched to output j
    * - T+4 to T+7
-     - Beats 0 to 3 on ``out[j]``, phases 0 to 3 of the next timeslot
+     - Beats 0 to 3 of both cells on ``in[i]``, switched to output j
+   * - T+5 to T+8
+     - Beats 0 to 3 on ``out[j]``, phases 0 to 3 of the reassembly unit
 
 Reassembly ports
 ----------------
@@ -72,7 +78,8 @@ Reassembly ports
        cells still on their way
    * - ``credit``
      - ``wk_credit_if.pool``
-     - ``rsv_valid`` in, ``pool_ok`` out
+     - ``rsv_valid`` and ``rsv_need_second`` in, ``pool_ok`` and ``pool_two``
+       out
    * - ``tlp_out``
      - ``wk_tlp_if.src``
      - Whole TLPs toward the egress or the host bridge, with the input that
@@ -117,15 +124,18 @@ one per class, and the other outputs one.
 Access schedule
 ~~~~~~~~~~~~~~~
 
-The phase counter follows the scheduler's. It starts at 0 after reset, and a
-grant toward this output sets phase 0 in its own cycle, so an upset in the
-counter lasts only until the next grant. Beat b of a cell is on ``cell_in`` in
-phase b and is registered for one cycle before use. Every bank and list access
-has a fixed phase, so no two requests meet.
+The phase counter runs one cycle behind the scheduler's. It is 3 in the first
+cycle after reset, and the cycle after a grant toward this output is phase 0,
+so an upset in the counter lasts only until the next grant. Beat b of both cells of
+a grant is on ``cell_in`` in phase b and is registered for one cycle before
+use. Every bank and list access has a fixed phase, so no two requests meet.
+The first cell of a grant is settled in phase 0 and the second, which always
+belongs to the same input, in phase 1, after the first has updated the
+context.
 
 .. list-table::
    :header-rows: 1
-   :widths: 10 22 22 46
+   :widths: 10 20 20 50
 
    * - Phase
      - Bank 0
@@ -133,27 +143,31 @@ has a fixed phase, so no two requests meet.
      - Lists
    * - 0
      - Read (reader)
-     - Write beats 2 and 3
-     - A cell arrives and takes the free-list head. The previous cell joins
-       its context's chain, and its unit is settled
+     - Write beats 2 and 3 of the first cell
+     - The cells of a grant arrive and take the free-list head and the cell
+       after it. The previous first cell joins its context's chain, and its
+       unit is settled
    * - 1
      - Scrub
-     - Scrub
-     - A completed unit is appended to its release queue, or its chain is
-       returned to the free list
+     - Write beats 2 and 3 of the previous second cell
+     - The previous second cell joins its chain and its unit is settled. A
+       unit completed by the first cell is appended to its release queue, or
+       its chain is returned to the free list
    * - 2
-     - Write beats 0 and 1
+     - Write beats 0 and 1 of the first cell
      - Read (reader)
-     - The reader takes the head cell of its queue and frees it
+     - The reader takes the head cell of its queue and frees it. A unit
+       completed by the second cell is released or returned in the same cycle
    * - 3
-     - Scrub
+     - Write beats 0 and 1 of the second cell
      - Scrub
      - A dropped chain returns to the free list. The reader picks the queue
        it serves next
 
-The scrubber can use the two free cycles of each bank in every timeslot, so a
-full pass over 128 words needs at most 256 timeslots when the scrubber asks
-without pause.
+The links are flip-flops with two write ports, so a chain and a release, a
+chain and a return, or a taken cell and a returned unit can meet in one cycle.
+Each bank keeps one free cycle per timeslot for scrubbing while two cells
+arrive in every timeslot, and two when grants move one cell.
 
 Reassembly contexts
 -------------------
@@ -179,9 +193,10 @@ Pool space
 ~~~~~~~~~~
 
 A counter of available cells starts at 128. Every ``rsv_valid`` takes one cell,
-continuation cells included, and every cell returned to the free list gives one
-back. ``pool_ok`` is high while the counter is not zero, from the cycle after a
-grant. Partial units hold at most 9 x 8 = 72 cells, so a partial TLP can always
+continuation cells included, a valid ``rsv_need_second`` takes a second, and
+every cell returned to the free list gives one back. ``pool_ok`` is high while
+the counter is not zero and ``pool_two`` while it is at least 2, from the cycle
+after a grant. Partial units hold at most 9 x 8 = 72 cells, so a partial TLP can always
 complete once released TLPs have left. At a root port output released TLPs
 always leave, because their credits are already reserved.
 
@@ -263,10 +278,15 @@ has left output 8, so the credits of a TLP cover the pool cells it holds.
 ``mps`` is always 512 bytes and the quota is never infinite. Claims work as on
 a root port (see the egress chapter).
 
-A stalled non-posted class holds at most 16 single-cell requests in the pool,
-which leaves room for the posted and completion classes. The reverse is not
-guaranteed. If the CPU stops taking read data for good, completions up to their
-quota can fill the pool enough to hold back posted writes.
+A two-cell grant reserves the credits of every TLP that starts in either cell
+in the same cycle. A stalled non-posted class holds at most 16 single-cell
+requests in the pool, which leaves room for the posted and completion classes.
+The reverse is not guaranteed, because the quotas are kept in credits and not
+in cells. Sixteen posted writes of 4k + 3 data credits each take k + 2 cells,
+so the posted quota can hold 92 cells, the completion quota 88 (16 completions
+of 4k + 4 data credits) and the non-posted quota 16, which is 196 cells
+against a pool of 128. If the CPU stops taking read data for good, completions
+up to their quota can fill the pool enough to hold back posted writes.
 
 Interface to the credit ledger
 ------------------------------
@@ -308,7 +328,9 @@ Killed host requests
 --------------------
 
 A host request whose tag ended while it was queued in input 8 crosses with
-``kill`` set on its first beat (see the switch chapter). The bit is stored in
+``kill`` set on its first beat (see the switch chapter). That beat is always
+on lane 0, because the second cell of a grant continues the TLP of the first,
+and the arrival stores no ``kill`` for lane 1. The bit is stored in
 the beat sideband of the pool cell, and the unit is completed and released
 like any other, so the other TLPs of a packed cell are kept. When the request
 reaches the head of the output FIFO, the reader drops it whole without
@@ -392,8 +414,10 @@ Verification
 The switch_out testbench joins the crossbar, the nine reassembly units, the
 eight egress units and the quota ledger. Its stimulus stands in for the inputs
 and the scheduler. It segments TLPs into cells under the packing rules, grants
-at most one cell per input and output each timeslot when the broadcast credits
-and pool space allow it, and drives the cells three cycles after the grant. A
+one input to each output per timeslot when the broadcast credits and pool space
+allow it, adds the next cell of the same VOQ as a second cell when the class
+matches, ``pool_two`` is set and the credits of both fit, and drives the cells
+``XBAR_SEL_DELAY`` cycles after the grant, the second on lane 1. A
 link partner model per root port receives the TLPs, checks that its credits are
 never overrun and returns them with UpdateFC. A host bridge model takes output
 8 with random ``ready`` and ``host_ready``. The testbench queues TLPs no
@@ -447,10 +471,21 @@ TLPs are the ones it queued. The checkers ``wk_reasm_chk``, ``wk_tl_egress_chk``
    * - ``reset``
      - Reset in mid-traffic, a grant in the first cycle after it
      - Passes
+   * - ``two_cell``
+     - ``random`` with a second cell in 80% of the grants that allow one
+     - Passes
+   * - ``two_cell_contain``
+     - Containment of each root port in turn under traffic with two-cell
+       grants
+     - Passes
+   * - ``two_cell_ledger``
+     - ``ledger`` with two-cell grants, each reservation lowering the credits
+       by the needs of both cells
+     - Passes
 
 Every test ends with every pool empty, every reservation returned, every ledger
-at the partner's initial credits and every quota full. The tests also pass
-with seeds 2 to 30.
+at the partner's initial credits and every quota full. The tests are run with
+seed 1.
 
 Limits
 ------
@@ -460,3 +495,9 @@ Limits
   flagged store is contained in any case.
 * The per-cell state outside the banks (links, beat sideband, split size,
   class) is kept in flip-flops without SECDED, about 5,400 bits per output.
+* One chain waits in the drop register for phase 3. If both cells of one
+  grant break the cell rules, the chain of the first is not recovered until
+  the pool is reinitialized. Both are reported as ERR_UNCORR_INTERNAL.
+* Discard records are reported one TLP per cycle from a four-entry queue.
+  Flagged packed cells arriving on both lanes in every timeslot outrun it,
+  which raises ERR_UNCORR_INTERNAL.

@@ -17,6 +17,7 @@ module wk_voq_chk
     input logic                                beat_valid,
     input logic                                beat_sop,
     input logic                                beat_eop,
+    input logic                                second_sop,
     input logic                                reinit,
     input logic                                pool_pop,
     input logic                                pool_ok,
@@ -123,14 +124,18 @@ module wk_voq_chk
   assert property (@(posedge clk) disable iff (!rst_n) link_new |-> !link_pending || link_ack)
   else $error("link write overtaken");
 
-  // cells on the crossbar: four beats from phase 3 to phase 2
+  // cells on the crossbar: four beats from phase 0 to phase 3
   a_cell_aligned :
   assert property (@(posedge clk) disable iff (!rst_n) cell_valid != $past(
       cell_valid
-  ) |-> phase == 2'd3);
+  ) |-> phase == 2'd0);
 
   a_beat_in_cell :
   assert property (@(posedge clk) disable iff (!rst_n) (beat_valid || beat_sop || beat_eop) |-> cell_valid);
+
+  // lane 1 carries the next cell of the tlp on lane 0, never a new start
+  a_second_no_sop :
+  assert property (@(posedge clk) disable iff (!rst_n) !second_sop);
 
   a_one_take :
   assert property (@(posedge clk) disable iff (!rst_n) !(grant && flush_take));

@@ -2,6 +2,7 @@ BENCHES += switch_out
 switch_out_TOP := wk_switch_out_tb
 switch_out_F := dv/switch_out/switch_out.f
 switch_out_TESTS := random mps_discard discard pool_dbe ledger contain host_order scrub reset \
-  contain_traffic kill
+  contain_traffic kill two_cell two_cell_contain two_cell_ledger
 switch_out_SEED := 1
-switch_out_VFLAGS :=
+# the bench's test tasks compile faster in smaller functions
+switch_out_VFLAGS := --output-split-cfuncs 1000
