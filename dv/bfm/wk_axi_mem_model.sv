@@ -47,6 +47,12 @@ module wk_axi_mem_model
   wk_axi_txn ar_q[$];
   int r_beat;
 
+  // write beats, which AXI lets arrive before their address
+  logic [AXI_DATA_W-1:0] w_data_q[$];
+  logic [AXI_STRB_W-1:0] w_strb_q[$];
+  logic w_last_q[$];
+  longint unsigned w_cycle_q[$];
+
   // previous cycle, for the valid-hold checks
   logic aw_pending;
   logic w_pending;
@@ -67,6 +73,10 @@ module wk_axi_mem_model
 
   function automatic void reset_model();
     aw_q.delete();
+    w_data_q.delete();
+    w_strb_q.delete();
+    w_last_q.delete();
+    w_cycle_q.delete();
     b_q.delete();
     b_ready.delete();
     ar_q.delete();
@@ -120,32 +130,36 @@ module wk_axi_mem_model
 
       // write data, in address order
       if (wvalid && wready) begin
-        if (aw_q.size() == 0) error("m_axi W beat before its AW");
-        else begin
-          automatic wk_axi_txn txn = aw_q[0];
-          automatic bit last_beat = txn.data.size() == txn.len;
-          txn.data.push_back(wdata);
-          txn.strb.push_back(wstrb);
-          txn.beat_cycle.push_back(cycle);
-          if (wlast != last_beat)
-            error($sformatf("m_axi %s: wlast on beat %0d", txn.sprint(), txn.data.size() - 1));
-          if (last_beat) begin
-            automatic logic [1:0] resp = 2'b00;
-            void'(aw_q.pop_front());
-            for (int beat = 0; beat <= txn.len; beat++) begin
-              automatic longint unsigned base = txn.addr + 16 * longint'(beat);
-              automatic logic [1:0] beat_resp = m.resp_at(base);
-              if (beat_resp != 2'b00) resp = beat_resp;
-              else
-                for (int k = 0; k < 16; k++)
-                if (txn.strb[beat][k]) m.store[base+longint'(k)] = txn.data[beat][8*k+:8];
-            end
-            txn.resp.push_back(resp);
-            txn.t_data = cycle;
-            txn.data_done = 1'b1;
-            b_q.push_back(txn);
-            b_ready.push_back(cycle + longint'(m.b_delay));
+        w_data_q.push_back(wdata);
+        w_strb_q.push_back(wstrb);
+        w_last_q.push_back(wlast);
+        w_cycle_q.push_back(cycle);
+      end
+      while (aw_q.size() != 0 && w_data_q.size() != 0) begin
+        automatic wk_axi_txn txn = aw_q[0];
+        automatic bit last_beat = txn.data.size() == txn.len;
+        automatic logic beat_last = w_last_q.pop_front();
+        txn.data.push_back(w_data_q.pop_front());
+        txn.strb.push_back(w_strb_q.pop_front());
+        txn.beat_cycle.push_back(w_cycle_q.pop_front());
+        if (beat_last != last_beat)
+          error($sformatf("m_axi %s: wlast on beat %0d", txn.sprint(), txn.data.size() - 1));
+        if (last_beat) begin
+          automatic logic [1:0] resp = 2'b00;
+          void'(aw_q.pop_front());
+          for (int beat = 0; beat <= txn.len; beat++) begin
+            automatic longint unsigned base = txn.addr + 16 * longint'(beat);
+            automatic logic [1:0] beat_resp = m.resp_at(base);
+            if (beat_resp != 2'b00) resp = beat_resp;
+            else
+              for (int k = 0; k < 16; k++)
+              if (txn.strb[beat][k]) m.store[base+longint'(k)] = txn.data[beat][8*k+:8];
           end
+          txn.resp.push_back(resp);
+          txn.t_data = cycle;
+          txn.data_done = 1'b1;
+          b_q.push_back(txn);
+          b_ready.push_back(cycle + longint'(m.b_delay));
         end
       end
 

@@ -130,10 +130,11 @@ function void ingress(int port, wk_tlp tlp);
   raise(port, ERR_MALFORMED);
 endfunction
 
-// pieces at a root port egress
+// pieces at a root port egress, where only a write whose payload is above the mps is cut
 function bit piece_end_ok(longint unsigned start, longint unsigned finish, longint unsigned limit,
-                          int mps);
+                          int mps, int payload);
   longint unsigned boundary = (start / longint'(mps) + 1) * longint'(mps);
+  if (payload <= mps) return finish == limit;
   return finish == (limit < boundary ? limit : boundary);
 endfunction
 
@@ -149,10 +150,14 @@ function bit write_piece(wk_exp entry, wk_tlp tlp, int port, bit report);
   if (first_dw + longint'(dwords) > entry.end_dw) return 1'b0;
   if (!report) return 1'b1;
   cut_ok = piece_end_ok(4 * first_dw, 4 * (first_dw + longint'(dwords)), 4 * entry.end_dw,
-                        port_mps(port));
+                        port_mps(port), 4 * entry.tlp.length_dw());
   if (!cut_ok && mps_unsettled[port])
     cut_ok = piece_end_ok(
-        4 * first_dw, 4 * (first_dw + longint'(dwords)), 4 * entry.end_dw, mps_previous[port]
+        4 * first_dw,
+        4 * (first_dw + longint'(dwords)),
+        4 * entry.end_dw,
+        mps_previous[port],
+        4 * entry.tlp.length_dw()
     );
   if (!cut_ok)
     error($sformatf(

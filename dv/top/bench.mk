@@ -13,9 +13,10 @@ top_TESTS := reset_first_access smoke enumerate cpu_mem cpu_cfg dma peer reset_m
 top_CI_TESTS := reset_first_access smoke enumerate cpu_mem cpu_cfg dma peer link_faults timeout \
   contain_uncorr ordering
 top_SEED := 1
-# the block does not carry traffic end to end yet, so a failing test is cut after thirty seconds
-top_TIMEOUT := 30
-# every test but the reset test fails until then, each listed in the README known issues
+# the block simulates at about a thousand cycles a second, and a main-path test runs for tens of
+# thousands of cycles after its setup
+top_TIMEOUT := 900
+# failing tests, each listed in the README known issues
 top_KNOWN_FAIL := cpu_mem cpu_cfg dma reset_mid_traffic \
   link_down_mid hot_reset link_disable_mid retrain_width link_faults timeout timeout_cfg_credits \
   timeout_departure timeout_race timer_upset_expiry contain_uncorr contain_half_xbar \
