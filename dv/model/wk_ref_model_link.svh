@@ -141,7 +141,7 @@ endfunction
 function bit write_piece(wk_exp entry, wk_tlp tlp, int port, bit report);
   longint unsigned first_dw = tlp.address() >> 2;
   int dwords = tlp.length_dw();
-  int index = int'(first_dw - entry.next_dw);
+  int index = int'(first_dw - (entry.tlp.address() >> 2));
   bit cut_ok;
   logic [3:0] first_be;
   logic [3:0] last_be;
