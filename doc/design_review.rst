@@ -121,17 +121,19 @@ Serious findings
        ``replay_dbe`` (passes) and test ``egress_nullify`` (passes). voq bench,
        test ``dbe_uerr`` (passes) and test ``reinit`` (passes). switch_out
        bench, test ``pool_dbe`` (passes) and test ``discard`` (passes). top
-       bench, test ``dbe_inject`` (not built yet)
+       bench, test ``ecc_double`` (fails, listed in the known issues)
    * - A 512-byte write queued at input 2 reserves PH 1 toward port 5, then
        port 5's MPS drops to 128 and the egress splits it into four TLPs that
        need PH 4. The reverse change leaks three PH for good
      - Serious
-     - The credit need is computed from the current MPS when the head is
-       selected, and the split travels with the TLP. Since the second review,
-       a TLP larger than the MPS is split at its VOQ head
-     - voq bench, test ``mps_change`` (passes) and test ``head_split`` (fails,
-       listed in the known issues). switch_out bench, test ``split`` (passes).
-       top bench, test ``mps_change`` (not run)
+     - Since the reviews of the changed plan, a TLP larger than the egress MPS
+       is split as it enters the store with the MPS and RCB in force then, and
+       the egress drops, logs and refunds a TLP above its current MPS.
+       Software quiesces a port before lowering its MPS
+     - voq bench, tests ``mps_change``, ``head_split`` and
+       ``split_completion`` (pass). switch_out bench, test ``mps_discard``
+       (passes). top bench, test ``mps_change`` (fails, listed in the known
+       issues)
    * - A host read queued in VOQ (8,p) became a UR completion and was also
        ended by the tracker, so the UR later completed the tag's next user. A
        peer read converted after 37 posted writes kept stamp 37 in VOQ (i,i),
@@ -277,11 +279,14 @@ Second review
        below the 95% target
      - Serious
      - Adopted rule: one grant may move two cells of a VOQ over two crossbar
-       lanes, with credits and pool cells reserved for both. Not built, so the
-       miss stands as a known issue until it is
-     - Not built. A grant moves one cell of one VOQ (Cell switching, Crossbar
-       timing). top bench, test ``link_util_mixed`` (not run, expected to fail
-       until two-cell grants are built)
+       lanes, with credits and pool cells reserved for both
+     - Partly built. A grant moves the next cell of the same TLP as its second
+       cell, but not the first cell of the next TLP, so the 20-byte and 36-byte
+       mix still moves one cell per grant (known issues). voq bench, test
+       ``two_cell_throughput`` (passes). switch_out bench, tests ``two_cell``,
+       ``two_cell_contain`` and ``two_cell_ledger`` (pass). sched bench, tests
+       ``two_cell_tlp``, ``two_cell_next``, ``two_cell_stays`` and
+       ``two_cell_weights`` (pass). top bench, ``make link-util`` (not run)
 
 Review of the change
 --------------------

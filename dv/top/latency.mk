@@ -1,6 +1,6 @@
 # idle latency of one 64-byte posted write between two root ports, against the target of 48 cycles
-# set to yes while the top bench does not pass, as the README known issues say
-TOP_LATENCY_KNOWN_FAIL ?= yes
+# set to yes while the target is missed, with a line in the README known issues
+TOP_LATENCY_KNOWN_FAIL ?= no
 
 .PHONY: latency
 test: latency
