@@ -126,7 +126,7 @@ Each line gives an open problem and its reason.
 - The scheduler misses the occupancy and matched-weight targets (uniform 1.73 times the maximum-weight-matching model and 0.718 of its weight, diagonal 2.72 times and 0.854). At nine ports and 0.9 load a VOQ holds about one cell, so the edges that FSA-M keeps and merges are light and are fixed before the fill. Every model variant tried (`make sched-perf SCHED_PERF_VARIANTS=...`), an ideal heaviest-first fill included, stays at or above 1.73 and 2.68.
 - The scheduler meets 384 MHz before placement with only 132 ps to spare on the A1 to A3 iteration path and 140 ps on the B0 path, and has not been timed after layout.
 - The whole block was not synthesized, so only `wk_sched` has timing figures and no path of the other units has been timed (the departure check from input 8's read register through the tracker's tag state to the crossbar register among them). ABC took about 12 minutes for the 54,000 cells of `wk_sched` on the shared machine, and the block elaborates to about 20 times as much logic. `make pnr` does not exist yet.
-- In the top bench, reset_first_access, smoke, enumerate, cpu_cfg, peer, intx_msg, link_faults and continuation_credits pass, and `make latency` passes. Every other top test fails or has not been run on the final RTL, and stays in `dv/top/bench.mk` as a known failure. Failures seen: cpu_mem (the reference model finds no expected write for pieces of CPU writes that the host bridge cut at 512 bytes and the input cut at the MPS, not yet diagnosed between model and RTL), dma (runs to its time-out, not diagnosed), ordering (a CPU read that the model does not expect), timeout (a late completion logged against port 8), contain_uncorr (traffic does not drain and the discard count is short) and fixed_wrap (the FIXED write split below). Not run on the final RTL: reset_mid_traffic, link_down_mid, hot_reset, link_disable_mid, retrain_width, timeout_cfg_credits, timeout_departure, timeout_race, timer_upset_expiry, contain_half_xbar, the contain_peer and contain_cpl tests, peer_table_full, contain_host_read, packed_relaxation, mps_change, mps_split_credits, claim_starvation, credit_stall, host_read_stall, host_r_stall, host_arbitration, host_quota, cpu_read_buffer, seq_wrap_replay, nak_scrub_replay, upset_tmr, ecc_single, ecc_double, random_all, scrub_pass, link_util and link_util_mixed. CI runs only the passing top tests, because each failing one runs for minutes.
+- In the top bench, reset_first_access, smoke, enumerate, cpu_cfg, peer, intx_msg, link_faults and continuation_credits pass, and `make latency` passes. Every other top test fails or has not been run on the final RTL, and stays in `dv/top/bench.mk` as a known failure. Failures seen: cpu_mem (the reference model finds no expected write for pieces of CPU writes that the host bridge cut at 512 bytes and the input cut at the MPS, not yet diagnosed between model and RTL), dma (runs to its time-out, not diagnosed), ordering (a CPU read that the model does not expect), timeout (three TLPs do not drain, and a late completion is logged against port 8 rather than port 4) and contain_uncorr (traffic does not drain and a discard count is short), both seen on the RTL before two-cell grants were merged, and fixed_wrap (the FIXED write split below). Not run on the final RTL: reset_mid_traffic, link_down_mid, hot_reset, link_disable_mid, retrain_width, timeout_cfg_credits, timeout_departure, timeout_race, timer_upset_expiry, contain_half_xbar, the contain_peer and contain_cpl tests, peer_table_full, contain_host_read, packed_relaxation, mps_change, mps_split_credits, claim_starvation, credit_stall, host_read_stall, host_r_stall, host_arbitration, host_quota, cpu_read_buffer, seq_wrap_replay, nak_scrub_replay, upset_tmr, ecc_single, ecc_double, random_all, scrub_pass, link_util and link_util_mixed. CI runs only the passing top tests, because each failing one runs for minutes.
 - The top bench simulates at about 1,000 cycles per second, so the CI subset of top tests and the top bench's build take most of the CI run, which is well over the ten-minute aim.
 - The forwarded peer request table (`wk_peer_table`) passes its own bench but is not connected in the block. Containment answers leaving input p would be held back by the port's blocked state until software releases it, so the blocked state must first be split into its input and output halves. Containment therefore does not answer peer requests already sent to the contained port, and the table's age limit has no register yet.
 - A double-bit error in the free list, link or descriptor memory of input 8 leaks the affected cells, because input 8 is never reinitialized.
