@@ -1163,8 +1163,9 @@ Known issues
 
 Failing tests, missed targets and features not yet built are kept in the known
 issues of the README. Several tests of this plan wait for features that are not
-built. Two-cell grants are missing, so ``link_util_mixed`` is expected to miss
-the 95% target, and its measured figure will be recorded here when it runs.
+built. Two-cell grants pair only cells of one TLP, so the 20-byte and 36-byte
+mix of ``link_util_mixed`` is expected to miss the 95% target, and its measured
+figure will be recorded here when it runs.
 The forwarded-request table is built and has a bench of its own, but the block
 does not instantiate it yet, so the ``contain_peer_*``, ``contain_cpl_*`` and
 ``peer_table_full`` tests cannot pass until it is connected. A device that
