@@ -30,7 +30,10 @@ top_KNOWN_FAIL := cpu_mem dma reset_mid_traffic \
 # verilator does not follow class members through handles, so it calls them unused or undriven,
 # the bench models update their own state with blocking assignments in clocked processes,
 # and upset injection writes rtl state from the testbench
-top_VFLAGS := -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL -Wno-UNDRIVEN -Wno-BLKSEQ -Wno-MULTIDRIVEN
+# the bench builds unoptimized, in about a third of the time of -O1, which outweighs the slower
+# simulation of its few ci tests (the last -CFLAGS option wins)
+top_VFLAGS := -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL -Wno-UNDRIVEN -Wno-BLKSEQ -Wno-MULTIDRIVEN \
+  -CFLAGS -O0
 
 include dv/top/latency.mk
 include dv/top/link_util.mk
