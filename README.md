@@ -82,11 +82,12 @@ make -j2 lint test elab
 ```
 
 `make test-<bench>` runs one bench (for the top bench, the subset of passing
-tests that CI runs), `make test-<bench>-full` every test of the bench, `make test-full` every
-test of every bench and `make link-util` the link utilization runs. Bench
-builds take their C++ optimization from `VL_OPT` (default `-O1`), except the top
-and output benches, which build at `-O0`. `make sched-perf` the scheduler's
-performance runs and `make model` the Murphi models. `make mutants` runs the
+tests that CI runs), `make test-<bench>-full` every test of the bench,
+`make test-full` every test of every bench, `make link-util` the link
+utilization runs, `make sched-perf` the scheduler's performance runs and
+`make model` the Murphi models. Bench builds take their C++ optimization from
+`VL_OPT` (default `-O1`), except the top and output benches, which build at
+`-O0`. `make mutants` runs the
 mutants table against the unit benches. `make synth` synthesizes the block with
 the stock OpenROAD flow (`FLOW_HOME`) for ASAP7, times it at 384 MHz at the
 slow corner with OpenSTA and prints the cell count, the area and the worst
