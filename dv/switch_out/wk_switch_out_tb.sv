@@ -1389,26 +1389,28 @@ module wk_switch_out_tb;
     no_errors();
   endtask
 
+  task automatic check_pairs();
+    $display("two-cell grants %0d", pairs_granted);
+    if (pairs_granted == 0) sb.fail("no two-cell grant was made");
+  endtask
+
   // grants that move two cells wherever the next cell of the voq qualifies
   task automatic test_two_cell();
     pair_percent = 80;
     test_random();
-    $display("two-cell grants %0d", pairs_granted);
-    if (pairs_granted == 0) sb.fail("no two-cell grant was made");
+    check_pairs();
   endtask
 
   task automatic test_two_cell_contain();
     pair_percent = 80;
     test_contain_traffic();
-    $display("two-cell grants %0d", pairs_granted);
-    if (pairs_granted == 0) sb.fail("no two-cell grant was made");
+    check_pairs();
   endtask
 
   task automatic test_two_cell_ledger();
     pair_percent = 80;
     test_ledger();
-    $display("two-cell grants %0d", pairs_granted);
-    if (pairs_granted == 0) sb.fail("no two-cell grant was made");
+    check_pairs();
   endtask
 
   task automatic wait_host(input int cls, input int count);
