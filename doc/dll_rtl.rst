@@ -94,11 +94,14 @@ taken from the first beat and compared with NEXT_RCV_SEQ when the last beat
 is checked, one cycle after it arrived.
 
 The TLP stream toward the ingress is shifted down by the two sequence bytes.
-Output beat k is formed when packet beat k + 1 arrives, so the first output
-beat holds the whole header. A packet whose last beat carries more than six
-bytes ends with one more output beat from that beat alone. The last output
-beat, with the verdict, leaves two cycles after the last packet beat. A packet
-cut short by a new start flag ends with a closing beat that has ``good`` 0.
+Output beat k is formed from packet beats k and k + 1, and it is registered in
+the cycle that packet beat k + 1 arrives, so it leaves one cycle behind the
+link. The last output beat waits one more cycle for the LCRC and carries the
+verdict, two cycles after the last packet beat. When the last packet beat
+carries more than six bytes, the output beat it completes leaves early as
+usual, and the rest of that packet beat forms the last output beat. A packet
+cut short by a new start flag or a DLLP ends with a closing beat that has
+``good`` 0.
 
 Acks are coalesced on a timer that starts when a TLP is accepted while no Ack
 is pending. ``wk_dll_tx`` takes an Ack or Nak as soon as it is due and the

@@ -276,8 +276,7 @@ Data link layer (dll)
      - Exists
    * - ``tx_latency``, ``rx_latency``
      - The data link layer's share of the idle latency, 2 cycles each way
-     - Exists. ``rx_latency`` fails for packets whose last beat carries more
-       than 6 bytes (known issue)
+     - Exists
    * - ``ack_mid_replay``
      - An Ack during a replay frees packets ahead of the walk, which skips them
        and reads no freed word

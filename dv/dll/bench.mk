@@ -7,8 +7,6 @@ dll_TESTS := traffic fc_init rx_bad_lcrc rx_duplicate rx_nullified egress_nullif
   contain_mid_replay ack_mid_replay scrub_race replay_backpressure buffer_full retrain_width \
   reset_mid buffer_full_wrap tx_latency rx_latency egress_gaps
 dll_SEED := 1
-# listed in the README known issues
-dll_KNOWN_FAIL := rx_latency
 # UNUSEDPARAM: the shared package holds constants of every unit
 # UNUSEDSIGNAL: the models keep whole integers for fields of which only some bits are used
 # MULTIDRIVEN: upset injection writes replay buffer cells from the testbench

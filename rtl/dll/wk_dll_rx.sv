@@ -75,30 +75,59 @@ module wk_dll_rx
       .crc_valid(crc_valid)
   );
 
+  // stage 0, packet state as each link beat arrives
+  logic open_q;
+  logic first_q;
+  logic continues;
+  logic short_end;
+  logic early;
+  logic cut_start;
+  logic cut;
+
+  assign continues = tlp_beat && !rx_sop && open_q;
+  assign short_end = rx_eop && int'(rx_nbytes) <= 4 + SHIFT_BYTES;
+  assign cut_start = open_q && rx_sop && (tlp_beat || dllp_beat);
+  assign cut = cut_start || (open_q && !tlp_enable);
+
+  // Every output beat but the last leaves as soon as the link beat that completes
+  // it arrives. Only the last waits for the lcrc, so the verdict is two cycles
+  // behind the link however many bytes the last packet beat carries.
+  assign early = continues && !short_end;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || link_reset) begin
+      open_q  <= 1'b0;
+      first_q <= 1'b0;
+    end else begin
+      if (tlp_beat) begin
+        open_q  <= !rx_eop && (rx_sop || open_q);
+        first_q <= rx_sop;
+      end else if (cut) begin
+        open_q <= 1'b0;
+      end
+    end
+  end
+
   // stage 1 registers
   logic                    in_valid_q;
   logic [      BEAT_W-1:0] in_data_q;
   logic                    in_sop_q;
   logic                    in_eop_q;
+  logic                    in_cont_q;
   logic [    NBYTES_W-1:0] in_nbytes_q;
-  logic                    abort_q;
+  logic                    cut_q;
   logic [BEAT_W-1:SHIFT_W] prev_q;
   logic [       SEQ_W-1:0] seq_q;
   logic [             1:0] beats_q;
-  logic                    open_q;
-  logic                    out_open_q;
-  logic                    extra_q;
-  logic [    NBYTES_W-1:0] extra_nbytes_q;
-  logic                    extra_good_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n || link_reset) begin
       in_valid_q <= 1'b0;
-      abort_q    <= 1'b0;
+      cut_q      <= 1'b0;
       beats_q    <= '0;
     end else begin
       in_valid_q <= tlp_beat;
-      abort_q    <= dllp_beat && rx_sop;
+      cut_q      <= cut_start;
       if (tlp_beat) beats_q <= rx_sop ? 2'd1 : (beats_q == 2'd3 ? beats_q : beats_q + 1'b1);
     end
   end
@@ -108,6 +137,7 @@ module wk_dll_rx
       in_data_q   <= rx_data;
       in_sop_q    <= rx_sop;
       in_eop_q    <= rx_eop;
+      in_cont_q   <= continues;
       in_nbytes_q <= rx_nbytes;
       if (rx_sop) seq_q <= {rx_data[3:0], rx_data[15:8]};
     end
@@ -123,11 +153,10 @@ module wk_dll_rx
   logic             duplicate;
   logic             verdict;
   logic             accept;
-  logic             cut_short;
-  logic             close_open;
-  logic             out_open;
   logic             packet_end;
-  logic             extra_beat;
+  logic             extra_end;
+  logic             out_open;
+  logic             out_open_q;
 
   // beats_q includes the last beat, so a packet of 18 bytes has two beats and 2 bytes in the last
   assign runt = beats_q < 2'd2 ||
@@ -138,71 +167,52 @@ module wk_dll_rx
   assign seq_match = seq_behind == '0;
   assign duplicate = seq_behind != '0 && int'(seq_behind) <= MAX_UNACKED;
 
-  assign packet_end = in_valid_q && in_eop_q && (in_sop_q || open_q);
-  assign cut_short = open_q && ((in_valid_q && in_sop_q) || abort_q);
-  assign close_open = cut_short || (open_q && !tlp_enable);
-  assign out_open = tlp_out.valid ? !tlp_out.eop : out_open_q;
+  assign packet_end = in_valid_q && in_eop_q && (in_sop_q || in_cont_q);
   assign verdict = packet_end && !runt && crc_good;
   assign accept = verdict && seq_match;
-  assign extra_beat = packet_end && !in_sop_q && int'(in_nbytes_q) > 4 + SHIFT_BYTES;
+  assign extra_end = !in_sop_q && int'(in_nbytes_q) > 4 + SHIFT_BYTES;
+  assign out_open = tlp_out.valid ? !tlp_out.eop : out_open_q;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || link_reset) begin
-      open_q     <= 1'b0;
-      out_open_q <= 1'b0;
-      extra_q    <= 1'b0;
-    end else begin
-      if (in_valid_q) open_q <= !in_eop_q && (in_sop_q || open_q);
-      else if (close_open) open_q <= 1'b0;
-      extra_q    <= extra_beat;
-      out_open_q <= out_open;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (extra_beat) begin
-      extra_nbytes_q <= NBYTES_W'(int'(in_nbytes_q) - 4 - SHIFT_BYTES);
-      extra_good_q   <= accept;
-    end
-  end
-
-  // realigned stream, two cycles behind the link
+  // realigned stream, one cycle behind the link and two for the last beat
   logic                out_valid_q;
   logic [  BEAT_W-1:0] out_data_q;
   logic                out_sop_q;
   logic                out_eop_q;
   logic [NBYTES_W-1:0] out_nbytes_q;
   logic                out_good_q;
+  logic                last_out;
+
+  assign last_out = packet_end && !in_sop_q && tlp_enable;
 
   always_ff @(posedge clk) begin
     if (!rst_n || link_reset) begin
       out_valid_q <= 1'b0;
+      out_open_q  <= 1'b0;
     end else begin
-      out_valid_q <= extra_q || (close_open && out_open) ||
-          (in_valid_q && !in_sop_q && open_q && tlp_enable);
+      out_valid_q <= last_out || early || (cut && out_open);
+      out_open_q  <= out_open;
     end
   end
 
   always_ff @(posedge clk) begin
     out_good_q <= 1'b0;
-    if (extra_q) begin
-      out_data_q   <= {{SHIFT_W{1'b0}}, prev_q};
-      out_sop_q    <= 1'b0;
-      out_eop_q    <= 1'b1;
-      out_nbytes_q <= extra_nbytes_q;
-      out_good_q   <= extra_good_q;
-    end else if (close_open) begin
-      out_data_q   <= {in_data_q[SHIFT_W-1:0], prev_q};
+    if (last_out) begin
+      out_data_q   <= extra_end ? {{SHIFT_W{1'b0}}, in_data_q[BEAT_W-1:SHIFT_W]} :
+          {in_data_q[SHIFT_W-1:0], prev_q};
+      out_sop_q <= !extra_end && beats_q == 2'd2;
+      out_eop_q <= 1'b1;
+      out_nbytes_q <= extra_end ? NBYTES_W'(int'(in_nbytes_q) - 4 - SHIFT_BYTES) :
+          NBYTES_W'(int'(in_nbytes_q) + BEAT_BYTES - 4 - SHIFT_BYTES);
+      out_good_q <= accept;
+    end else if (early) begin
+      out_data_q   <= {rx_data[SHIFT_W-1:0], in_data_q[BEAT_W-1:SHIFT_W]};
+      out_sop_q    <= first_q;
+      out_eop_q    <= 1'b0;
+      out_nbytes_q <= NBYTES_W'(BEAT_BYTES);
+    end else if (cut) begin
       out_sop_q    <= 1'b0;
       out_eop_q    <= 1'b1;
       out_nbytes_q <= NBYTES_W'(BEAT_BYTES);
-    end else begin
-      out_data_q <= {in_data_q[SHIFT_W-1:0], prev_q};
-      out_sop_q <= beats_q == 2'd2;
-      out_eop_q <= in_eop_q && !extra_beat;
-      out_nbytes_q <= in_eop_q && !extra_beat ?
-          NBYTES_W'(int'(in_nbytes_q) + BEAT_BYTES - 4 - SHIFT_BYTES) : NBYTES_W'(BEAT_BYTES);
-      out_good_q <= in_eop_q && !extra_beat && accept;
     end
   end
 
@@ -238,7 +248,7 @@ module wk_dll_rx
   logic [LIMIT_W-1:0] ack_timer_q;
 
   assign bad_packet = (packet_end && !crc_nullified && (runt || !crc_good ||
-      (!seq_match && !duplicate))) || cut_short;
+      (!seq_match && !duplicate))) || cut_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n || link_reset) begin
