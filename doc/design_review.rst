@@ -128,7 +128,7 @@ Serious findings
      - Serious
      - Since the reviews of the changed plan, a TLP larger than the egress MPS
        is split as it enters the store with the MPS and RCB in force then, and
-       the egress drops, logs and refunds a TLP above its current MPS.
+       the egress drops, counts and refunds a TLP above its current MPS.
        Software quiesces a port before lowering its MPS
      - voq bench, tests ``mps_change``, ``head_split`` and
        ``split_completion`` (pass). switch_out bench, test ``mps_discard``

@@ -36,7 +36,9 @@ It uses up no sequence number and its words are left unused. When the egress
 leaves a gap inside a new TLP while the link is ready for the next beat, the
 packet is cut short with a nullified closing beat, because the link cannot
 idle inside a packet. The framer still writes the whole TLP into the buffer
-and numbers it, and the next replay sends it.
+and numbers it, and the next replay sends it. In the block the egress never
+leaves such a gap while the port is in DL_Active (see the egress chapter), so
+only the unit bench reaches this path.
 
 Latency
 -------

@@ -45,8 +45,15 @@ Ports
      - ``blocked[PORT]`` in. The unit drives none of its outputs
    * - ``err``
      - ``wk_err_if.src``
-     - ERR_FC_PROTOCOL, ERR_MALFORMED with the header of a TLP above the MPS,
-       and ERR_UNCORR_INTERNAL on a reservation record fault
+     - ERR_FC_PROTOCOL, and ERR_UNCORR_INTERNAL on a reservation record fault
+   * - ``discard``
+     - ``wk_discard_if.src``
+     - One pulse per TLP dropped by the MPS check, with the discard kind of
+       its class
+   * - ``discard_hold``
+     - Input
+     - High while the data link layer reports replay discards on the port's
+       shared discard report
 
 The parameter ``PORT`` (0 to 7) selects the root port.
 
@@ -158,11 +165,18 @@ store, so an ordinary TLP passes the egress unchanged. A TLP with data whose
 payload is larger than the port's current MPS (``cfg.mps``, read at its first
 beat) can only be one that was queued before software lowered the MPS without
 first quiescing the port. It is not sent. The egress takes its beats and drops
-them, raises ERR_MALFORMED with the TLP's header in the next cycle, and gives
-its credits back to the ledger: one header credit and ceil(Length / 4) data
-credits of its class, taken from the header. Those credits had been counted as
+them, counts the TLP as a discard of its class, and gives its credits back to
+the ledger: one header credit and ceil(Length / 4) data credits of its class,
+taken from the header. Those credits had been counted as
 consumed when the unit completed, and the partner never receives the TLP, so
 the refund keeps ``consumed`` equal to what the partner will count.
+
+The drop raises no error, so the port is not contained. Drops wait in one
+8-bit count per class and leave one per cycle as DISCARD_POSTED,
+DISCARD_NONPOSTED or DISCARD_COMPLETION pulses while ``discard_hold`` is low.
+The root port gives the data link layer's replay discards priority on its one
+discard report. A TLP above the MPS has at least nine beats, so fewer than 256
+drops can arrive during the longest run of replay discards (2048 cycles).
 
 Datapath
 ~~~~~~~~
@@ -172,6 +186,12 @@ The check (``wk_tl_egress_mps``) decides on the first beat and copies the beats
 of a TLP that passes through a registered output, one beat per cycle when the
 data link layer is ready. A dropped TLP takes one beat per cycle from the skid
 buffer and sends nothing.
+
+The reassembly unit reads a released TLP one cell per timeslot, which is one
+beat per cycle, so once a TLP has started it arrives and leaves without a gap
+for as long as the port is unblocked. The data link layer relies on this,
+because the link cannot idle inside a packet. A blocked port stops reading its
+pool, but its link is then down.
 
 Nullified TLPs
 ~~~~~~~~~~~~~~
@@ -207,8 +227,9 @@ checks that concern the egress are these.
 * Every TLP is compared, header and payload, with what the testbench queued.
   The testbench queues TLPs no larger than the MPS of their output, as the
   inputs cut them, and in ``mps_discard`` also TLPs above it, which must not
-  reach the link, must raise ERR_MALFORMED once each at their port, and must
-  leave the ledger at the partner's initial credits when idle.
+  reach the link, must be counted once each at their port in the discard kind
+  of their class while ``discard_hold`` is raised at random, must raise no
+  error, and must leave the ledger at the partner's initial credits when idle.
 * The link partner model counts the credits of every piece it receives and
   fails the test if the egress ever sends beyond the advertised limit.
 * When the port is idle, ``reserved`` is 0 in every field and ``avail`` equals
@@ -220,13 +241,12 @@ checks that concern the egress are these.
   consumed, modulo the field width, after every cycle without a clear or link
   down, and that reserved never goes below zero.
 * ``wk_tl_egress_chk`` asserts output stability under back-pressure, framing,
-  that no TLP with data above the port's MPS reaches the link, and that a claim
-  keeps its input while it stands.
+  that no TLP with data above the port's MPS reaches the link, that a TLP
+  arrives from the reassembly unit and leaves toward the data link layer
+  without gaps once started, and that a claim keeps its input while it stands.
 
 Limits
 ------
 
-* A TLP dropped by the MPS check is not counted as a discard, only logged as
-  ERR_MALFORMED, which contains the port unless its containment is disabled.
 * Nothing is nullified when the link goes down in the middle of a TLP. The data
   link layer discards what it cannot send.

@@ -135,8 +135,7 @@ whether the header log captures the TLP header of the error.
      - 1
      - Unc
      - A TLP from the port is malformed, including a write or completion with
-       a digest that its egress MPS would split. Also raised by the port's
-       egress for a TLP above its current MPS, which is dropped
+       a digest that its egress MPS would split
      - Yes
    * - 17
      - ERR_UNSUPPORTED

@@ -805,9 +805,11 @@ Software must quiesce a root port before it lowers the port's MPS, because a
 TLP already in the block keeps the size it was given when it was written. The
 egress checks every TLP against the port's current MPS. A memory write,
 completion or other TLP with data whose payload is above it is not sent. It
-is dropped whole, ERR_MALFORMED is raised against the egress port with the
-TLP's header, and the credits that the TLP had consumed are given back to the
-ledger of the link partner.
+is dropped whole, the credits that it had consumed are given back to the
+ledger of the link partner, and it is counted at the egress port in
+DISCARD_POSTED, DISCARD_NONPOSTED or DISCARD_COMPLETION by its class. No error
+is raised and the port is not contained, because only software that lowered
+the MPS without quiescing the port can cause the drop.
 
 Ordering
 ~~~~~~~~
@@ -1913,8 +1915,8 @@ Meetings on one resource
        decision once made is kept
    * - MPS change with TLPs queued toward the port
      - A TLP keeps the pieces it was given when it was written. One above the
-       new MPS is dropped at the egress and raises ERR_MALFORMED. Software
-       must quiesce the port before lowering its MPS
+       new MPS is dropped at the egress and counted as a discard of its class.
+       Software must quiesce the port before lowering its MPS
    * - Error and a write to its ERR_MASK or CONTAIN_ENABLE bit in one cycle
      - The values before the write apply
    * - Status bit set by hardware and cleared by software in one cycle

@@ -439,8 +439,8 @@ TLPs are the ones it queued. The checkers ``wk_reasm_chk``, ``wk_tl_egress_chk``
      - Passes
    * - ``mps_discard``
      - 600 writes and completions at MPS 128, 256 and 512, a quarter of them
-       above their port's MPS, which are dropped at the egress with
-       ERR_MALFORMED and their credits given back
+       above their port's MPS, which are dropped at the egress, counted as
+       discards of their class without an error, and their credits given back
      - Passes
    * - ``discard``
      - Flagged beats in 10% of the TLPs, every flagged unit dropped and counted

@@ -762,7 +762,8 @@ Crossbar, reassembly and egress (switch_out)
      - TLPs released whole in release order
      - Exists as ``random``
    * - ``mps_check``
-     - TLPs above the current MPS dropped at the egress, logged and refunded
+     - TLPs above the current MPS dropped at the egress, counted as discards of
+       their class without an error, and refunded
      - Exists as ``mps_discard``
    * - ``uerr_discard``
      - A TLP with a flagged beat is discarded and counted

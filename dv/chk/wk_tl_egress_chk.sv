@@ -3,7 +3,9 @@ module wk_tl_egress_chk
 (
     input logic                                  clk,
     input logic                                  rst_n,
+    input logic                                  in_valid,
     input logic                                  in_ready,
+    input logic                                  in_eop,
     input logic                                  out_valid,
     input logic                                  out_ready,
     input logic    [     BEAT_W-1:0]             out_data,
@@ -15,7 +17,8 @@ module wk_tl_egress_chk
     input logic    [NUM_CLASSES-1:0]             claim_valid,
     input logic    [NUM_CLASSES-1:0][PORT_W-1:0] claim_src,
     input logic                                  overflow,
-    input logic                                  underflow
+    input logic                                  underflow,
+    input logic                                  blocked
 );
 
   a_in_quiet_in_reset :
@@ -51,6 +54,23 @@ module wk_tl_egress_chk
   a_framing :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> out_sop == !open_q)
   else $error("wk_tl_egress: sop out of place");
+
+  // The link cannot idle inside a packet, so a released tlp must arrive and
+  // leave without gaps. A blocked port stops reading its pool and has no link.
+  logic in_open_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) in_open_q <= 1'b0;
+    else if (in_valid && in_ready) in_open_q <= !in_eop;
+  end
+
+  a_in_no_gap :
+  assert property (@(posedge clk) disable iff (!rst_n || blocked) in_open_q |-> in_valid)
+  else $error("wk_tl_egress: gap inside a tlp from the reassembly");
+
+  a_out_no_gap :
+  assert property (@(posedge clk) disable iff (!rst_n || blocked) open_q |-> out_valid)
+  else $error("wk_tl_egress: gap inside a tlp toward the data link layer");
 
   // nothing above the port's mps reaches the link
   logic [ 2:1] fmt;

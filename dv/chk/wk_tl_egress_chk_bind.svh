@@ -1,7 +1,9 @@
 bind wk_tl_egress wk_tl_egress_chk u_chk (
     .clk        (clk),
     .rst_n      (rst_n),
+    .in_valid   (tlp_in.valid),
     .in_ready   (tlp_in.ready),
+    .in_eop     (tlp_in.eop),
     .out_valid  (tlp_out.valid),
     .out_ready  (tlp_out.ready),
     .out_data   (tlp_out.data),
@@ -13,5 +15,6 @@ bind wk_tl_egress wk_tl_egress_chk u_chk (
     .claim_valid(credit.claim_valid),
     .claim_src  (credit.claim_src),
     .overflow   (rsv_overflow),
-    .underflow  (rsv_underflow)
+    .underflow  (rsv_underflow),
+    .blocked    (contain.blocked[PORT])
 );

@@ -32,11 +32,16 @@ module wk_switch_out_tb;
   wk_scrub_if scrub[2*NUM_PORTS] ();
   wk_err_if reasm_err[NUM_PORTS] ();
   wk_err_if egress_err[NUM_ROOT_PORTS] ();
+  wk_discard_if egress_discard[NUM_ROOT_PORTS] ();
   wk_err_if quota_err ();
   wk_fc_if fc[NUM_ROOT_PORTS] ();
   wk_port_cfg_if pcfg[NUM_ROOT_PORTS] ();
 
   logic [NUM_CLASSES-1:0] host_ready;
+
+  // tlps dropped at the egress mps check, counted by kind
+  logic egress_hold[NUM_ROOT_PORTS];
+  int egress_counted[NUM_ROOT_PORTS][NUM_DISCARD_KINDS];
 
   // design
   wk_xbar u_xbar (
@@ -171,17 +176,40 @@ module wk_switch_out_tb;
       wk_tl_egress #(
           .PORT(port)
       ) u_egress (
-          .clk    (clk),
-          .rst_n  (rst_n),
-          .tlp_in (mid[port]),
-          .tlp_out(link[port]),
-          .fc     (fc[port]),
-          .credit (credit[port]),
-          .cfg    (pcfg[port]),
-          .ledger (rl[port]),
-          .contain(contain),
-          .err    (egress_err[port])
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .tlp_in      (mid[port]),
+          .tlp_out     (link[port]),
+          .fc          (fc[port]),
+          .credit      (credit[port]),
+          .cfg         (pcfg[port]),
+          .ledger      (rl[port]),
+          .contain     (contain),
+          .err         (egress_err[port]),
+          .discard     (egress_discard[port]),
+          .discard_hold(egress_hold[port])
       );
+
+      // the held count of mps drops is exercised with hold cycles of a fixed pattern, so the
+      // bench's random stream is left as it was
+      logic [4:0] hold_count;
+
+      always @(posedge clk) begin
+        if (!rst_n) hold_count <= 5'(port);
+        else hold_count <= hold_count + 1'b1;
+        egress_hold[port] <= hold_count[4:3] == 2'd3 || hold_count[1:0] == 2'd0;
+      end
+
+      /* verilator lint_off BLKSEQ */
+      always @(negedge clk) begin
+        if (rst_n && egress_discard[port].valid) begin
+          if (egress_discard[port].port != PORT_W'(port)) begin
+            $error("egress %0d: discard reported for port %0d", port, egress_discard[port].port);
+          end
+          egress_counted[port][egress_discard[port].kind]++;
+        end
+      end
+      /* verilator lint_on BLKSEQ */
 
       for (genvar cls = 0; cls < NUM_CLASSES; cls++) begin : g_class
         assign reserved_hdr[port][cls]  = int'(u_egress.g_class[cls].u_hdr.reserved_q);
@@ -517,7 +545,10 @@ module wk_switch_out_tb;
       in_block[port] = 0;
       out_block[port] = 0;
       discard_seen[port] = 0;
-      for (int kind = 0; kind < NUM_DISCARD_KINDS; kind++) discard_counted[port][kind] = 0;
+      for (int kind = 0; kind < NUM_DISCARD_KINDS; kind++) begin
+        discard_counted[port][kind] = 0;
+        if (port < NUM_ROOT_PORTS) egress_counted[port][kind] = 0;
+      end
       for (int bit_index = 0; bit_index < NUM_ERR; bit_index++) err_seen[port][bit_index] = 0;
       for (int dst = 0; dst < NUM_PORTS; dst++) seq_next[port][dst] = 0;
     end
@@ -963,15 +994,18 @@ module wk_switch_out_tb;
   endtask
 
   // Tlps written before the mps was lowered are dropped at the egress and
-  // logged, their credits come back to the ledger, and the rest pass.
+  // counted as discards of their class without an error, their credits come
+  // back to the ledger, and the rest pass.
   task automatic test_mps_discard();
-    int expect_malformed[NUM_PORTS];
+    int expect_rejected[NUM_PORTS];
+    int expect_dropped[NUM_ROOT_PORTS][NUM_DISCARD_KINDS];
     mps_cfg = {MPS_512, MPS_256, MPS_128, MPS_512, MPS_256, MPS_128, MPS_256, MPS_128};
     for (int port = 0; port < NUM_ROOT_PORTS; port++) begin
       init_data[port][CLS_P]   = 1024;
       init_data[port][CLS_CPL] = 1024;
     end
-    for (int port = 0; port < NUM_PORTS; port++) expect_malformed[port] = 0;
+    for (int port = 0; port < NUM_PORTS; port++) expect_rejected[port] = 0;
+    foreach (expect_dropped[port, kind]) expect_dropped[port][kind] = 0;
     reset_dut();
     for (int k = 0; k < 600; k++) begin
       int src;
@@ -1000,7 +1034,11 @@ module wk_switch_out_tb;
           ) : urand(
               0, 127)
       );
-      if (t != null && t.rejected) expect_malformed[dst]++;
+      if (t != null && t.rejected) begin
+        wk_discard_e dropped_kind = (kind == KIND_MWR) ? DISCARD_POSTED : DISCARD_COMPLETION;
+        expect_rejected[dst]++;
+        expect_dropped[dst][dropped_kind]++;
+      end
       while (queued_cells() > 300) wait_cycles(4);
       if (k % 8 == 0) wait_cycles(1);
     end
@@ -1009,25 +1047,27 @@ module wk_switch_out_tb;
     check_idle();
     check_discards();
     for (int port = 0; port < NUM_ROOT_PORTS; port++) begin
-      if (sb.rejected[port] != expect_malformed[port]) begin
+      if (sb.rejected[port] != expect_rejected[port]) begin
         sb.fail($sformatf(
                 "output %0d: %0d tlps dropped above the mps, %0d expected",
                 port,
                 sb.rejected[port],
-                expect_malformed[port]
+                expect_rejected[port]
                 ));
       end
-      if (err_seen[port][ERR_MALFORMED] != expect_malformed[port]) begin
-        sb.fail($sformatf(
-                "output %0d: %0d malformed errors for %0d tlps above the mps",
-                port,
-                err_seen[port][ERR_MALFORMED],
-                expect_malformed[port]
-                ));
+      for (int kind = 0; kind < NUM_DISCARD_KINDS; kind++) begin
+        if (egress_counted[port][kind] != expect_dropped[port][kind]) begin
+          sb.fail($sformatf(
+                  "output %0d: %0d discards of kind %0d counted at the egress, %0d expected",
+                  port,
+                  egress_counted[port][kind],
+                  kind,
+                  expect_dropped[port][kind]
+                  ));
+        end
       end
-      err_seen[port][ERR_MALFORMED] = 0;
     end
-    if (expect_malformed.sum() == 0) sb.fail("no tlp above the mps was generated");
+    if (expect_rejected.sum() == 0) sb.fail("no tlp above the mps was generated");
     no_errors();
   endtask
 

@@ -60,6 +60,8 @@ module wk_root_port
   wk_err_if dll_err ();
   wk_err_if ingress_err ();
   wk_err_if egress_err ();
+  wk_discard_if dll_discard ();
+  wk_discard_if egress_discard ();
 
   wk_dll #(
       .PORT(PORT)
@@ -94,7 +96,7 @@ module wk_root_port
       .err         (dll_err),
       .upset       (upset),
       .scrub       (scrub),
-      .discard     (discard)
+      .discard     (dll_discard)
   );
 
   wk_tl_ingress #(
@@ -117,19 +119,26 @@ module wk_root_port
   wk_tl_egress #(
       .PORT(PORT)
   ) u_egress (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .tlp_in (reasm_tlp),
-      .tlp_out(tx_tlp),
-      .fc     (fc),
-      .credit (credit),
-      .cfg    (route[PORT]),
-      .ledger (ledger),
-      .contain(contain),
-      .err    (egress_err)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .tlp_in      (reasm_tlp),
+      .tlp_out     (tx_tlp),
+      .fc          (fc),
+      .credit      (credit),
+      .cfg         (route[PORT]),
+      .ledger      (ledger),
+      .contain     (contain),
+      .err         (egress_err),
+      .discard     (egress_discard),
+      .discard_hold(dll_discard.valid)
   );
 
   assign dl_active       = cfg.dl_active;
+
+  // replay discards first, the egress holds its counts meanwhile
+  assign discard.valid   = dll_discard.valid || egress_discard.valid;
+  assign discard.port    = dll_discard.valid ? dll_discard.port : egress_discard.port;
+  assign discard.kind    = dll_discard.valid ? dll_discard.kind : egress_discard.kind;
 
   // one error report per port, only the ingress logs headers
   assign err.event_pulse = dll_err.event_pulse | ingress_err.event_pulse | egress_err.event_pulse;

@@ -1,19 +1,22 @@
 module wk_tl_egress
   import wk_pkg::*;
+  import wk_reg_pkg::*;
 #(
     parameter int PORT = 0
 ) (
     input logic clk,
     input logic rst_n,
 
-    wk_tlp_if.dst             tlp_in,
-    wk_tlp_if.src             tlp_out,
-    wk_fc_if.egress           fc,
-    wk_credit_if.ledger       credit,
-    wk_port_cfg_if.route      cfg,
-    wk_reasm_ledger_if.ledger ledger,
-    wk_contain_if.unit        contain,
-    wk_err_if.src             err
+          wk_tlp_if.dst             tlp_in,
+          wk_tlp_if.src             tlp_out,
+          wk_fc_if.egress           fc,
+          wk_credit_if.ledger       credit,
+          wk_port_cfg_if.route      cfg,
+          wk_reasm_ledger_if.ledger ledger,
+          wk_contain_if.unit        contain,
+          wk_err_if.src             err,
+          wk_discard_if.src         discard,
+    input logic                     discard_hold
 );
 
   localparam int RSV_DEPTH = 8;
@@ -63,7 +66,6 @@ module wk_tl_egress
 
   // tlps above the mps, dropped at the check
   logic                                             reject;
-  logic      [       BEAT_W-1:0]                    reject_hdr;
   wk_class_e                                        refund_cls;
   logic      [DATA_CREDIT_W-1:0]                    refund_data;
 
@@ -239,12 +241,45 @@ module wk_tl_egress
       .out_nullify(tlp_out.nullify),
       .out_meta   (tlp_out.meta),
       .reject     (reject),
-      .reject_hdr (reject_hdr),
       .refund_cls (refund_cls),
       .refund_data(refund_data)
   );
 
   assign tlp_out.good = 1'b1;
+
+  // A tlp dropped at the mps check is counted as a discard of its class and
+  // raises no error, because only a missed quiesce by software causes it. The
+  // counts wait while the data link layer reports replay discards.
+  localparam int PENDING_W = 8;
+
+  logic      [NUM_CLASSES-1:0][PENDING_W-1:0] pending_q;
+  logic      [NUM_CLASSES-1:0]                pending;
+  wk_class_e                                  send_cls;
+
+  always_comb begin
+    send_cls = CLS_CPL;
+    for (int cls = NUM_CLASSES - 1; cls >= 0; cls--) begin
+      pending[cls] = pending_q[cls] != '0;
+      if (pending[cls]) send_cls = wk_class_e'(cls);
+    end
+  end
+
+  assign discard.valid = !discard_hold && pending != '0;
+  assign discard.port = PORT_W'(PORT);
+  assign discard.kind = send_cls == CLS_P ? DISCARD_POSTED :
+      send_cls == CLS_NP ? DISCARD_NONPOSTED : DISCARD_COMPLETION;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pending_q <= '0;
+    end else begin
+      for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+        pending_q[cls] <= pending_q[cls] +
+            PENDING_W'(reject && refund_cls == wk_class_e'(cls)) -
+            PENDING_W'(discard.valid && send_cls == wk_class_e'(cls));
+      end
+    end
+  end
 
   // errors
   always_ff @(posedge clk) begin
@@ -254,14 +289,10 @@ module wk_tl_egress
       err.event_pulse <= '0;
       err.event_pulse[ERR_FC_PROTOCOL] <= |{hdr_error, data_error};
       err.event_pulse[ERR_UNCORR_INTERNAL] <= rsv_overflow || rsv_underflow;
-      err.event_pulse[ERR_MALFORMED] <= reject;
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) err.hdr_valid <= 1'b0;
-    else err.hdr_valid <= reject;
-    err.hdr <= reject_hdr;
-  end
+  assign err.hdr_valid = 1'b0;
+  assign err.hdr = '0;
 
 endmodule

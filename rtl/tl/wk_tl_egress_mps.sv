@@ -25,7 +25,6 @@ module wk_tl_egress_mps
 
     // a tlp above the mps, dropped with its credits given back to the ledger
     output logic                          reject,
-    output logic      [       BEAT_W-1:0] reject_hdr,
     output wk_class_e                     refund_cls,
     output logic      [DATA_CREDIT_W-1:0] refund_data
 );
@@ -105,7 +104,6 @@ module wk_tl_egress_mps
     if (!rst_n) reject <= 1'b0;
     else reject <= in_valid && drop_first;
     if (in_valid && drop_first) begin
-      reject_hdr  <= in_data;
       refund_cls  <= cls;
       refund_data <= DATA_CREDIT_W'((len_dw + LEN_DW_W'(3)) >> 2);
     end
