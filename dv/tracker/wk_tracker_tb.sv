@@ -355,6 +355,12 @@ module wk_tracker_tb;
           end
         end
       end
+      // a pass that never ends would otherwise run into the watchdog millions of cycles later
+      if (contain.tags_valid && !contain.tags_done && !tags_done_seen &&
+          cycle - tags_rise_at > TAGS_DONE_CYCLES + model.stalls - tags_rise_stalls) begin
+        fail($sformatf("no tags_done %0d cycles after tags_valid", cycle - tags_rise_at));
+        $fatal(1, "%s failed with %0d errors", test_name, errors);
+      end
       if (contain.tags_done && !tags_done_seen) begin
         tags_done_seen = 1'b1;
         if (cycle - tags_rise_at > TAGS_DONE_CYCLES + model.stalls - tags_rise_stalls) begin
