@@ -232,7 +232,8 @@ knobs it sets directly. The bench plays the egress and the
 ingress, compares every TLP in both directions with what was sent, checks
 that every replayed packet is bit for bit its first whole transmission, checks
 the LCRC and CRC of everything the block sends against the bit-serial
-references of ``wk_link_pkg``, checks that no whole nullified packet carries a
+CRCs of ``wk_tb_pkg``, which the partner bench checks against the
+specification's examples, checks that no whole nullified packet carries a
 good LCRC, and can inject Ack and Nak DLLPs between the partner's packets.
 ``dv/chk/wk_dll_chk.sv`` holds the assertions on the transmit handshake, the
 packet structure of both streams, the buffer and unacknowledged limits and the

@@ -10,7 +10,6 @@ rtl/common/wk_scrub_if.sv
 rtl/common/wk_port_cfg_if.sv
 rtl/common/wk_discard_if.sv
 -f rtl/dll.f
-dv/bfm/wk_link_pkg.sv
 dv/model/wk_tb_pkg.sv
 dv/bfm/wk_lp_pkg.sv
 dv/bfm/wk_lp_phy.sv

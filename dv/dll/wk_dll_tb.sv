@@ -1,6 +1,8 @@
 module wk_dll_tb;
   import wk_pkg::*;
-  import wk_link_pkg::*;
+  import wk_tb_pkg::bytes_t;
+  import wk_tb_pkg::DLLP_ACK;
+  import wk_tb_pkg::DLLP_NAK;
 
   localparam int WATCHDOG_CYCLES = 600_000;
   localparam int IDLE_TIMEOUT = 200_000;

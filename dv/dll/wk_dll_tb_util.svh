@@ -1,6 +1,45 @@
 // error count of the test
 int errors = 0;
 
+// link packets, with the crcs of the link partner models
+function automatic bit [31:0] lcrc(bytes_t bytes);
+  return wk_tb_pkg::crc32(bytes, 0, bytes.size());
+endfunction
+
+function automatic bit [15:0] dllp_crc(bytes_t bytes);
+  return wk_tb_pkg::crc16(bytes, 4);
+endfunction
+
+function automatic bytes_t ack_nak(bit [7:0] kind, bit [11:0] seq);
+  return '{kind, 8'h00, {4'h0, seq[11:8]}, seq[7:0]};
+endfunction
+
+function automatic bytes_t dllp_packet(bytes_t dllp);
+  return wk_tb_pkg::dllp_packet({dllp[0], dllp[1], dllp[2], dllp[3]}, 1'b0);
+endfunction
+
+function automatic bit [11:0] seq_add(bit [11:0] seq, int count);
+  return 12'((int'(seq) + count + SEQ_SPACE) % SEQ_SPACE);
+endfunction
+
+function automatic int seq_distance(bit [11:0] from, bit [11:0] to);
+  return (int'(to) - int'(from) + SEQ_SPACE) % SEQ_SPACE;
+endfunction
+
+// credit class from fmt and type: 0 posted, 1 non-posted, 2 completion
+function automatic int tlp_class(bytes_t tlp);
+  if (tlp[0][4:3] == 2'b10) return 0;
+  if (tlp[0][4:1] == 4'b0101) return 2;
+  if (tlp[0][4:0] == 5'h00 && tlp[0][6]) return 0;
+  return 1;
+endfunction
+
+function automatic int tlp_data_credits(bytes_t tlp);
+  int length = int'({tlp[2][1:0], tlp[3]});
+  if (!tlp[0][6]) return 0;
+  return ((length == 0 ? 1024 : length) + 3) / 4;
+endfunction
+
 function automatic void fail(string message);
   errors++;
   $display("ERROR %0d: %s", cycle, message);

@@ -1,6 +1,8 @@
++incdir+dv/partner
 rtl/common/wk_pkg.sv
-dv/bfm/wk_link_pkg.sv
-dv/bfm/wk_phy_model.sv
-dv/bfm/wk_partner_dll.sv
-dv/bfm/wk_endpoint_model.sv
+dv/model/wk_tb_pkg.sv
+dv/bfm/wk_lp_pkg.sv
+dv/bfm/wk_lp_phy.sv
+dv/bfm/wk_lp_dll.sv
+dv/bfm/wk_lp_endpoint.sv
 dv/partner/wk_partner_tb.sv
