@@ -74,16 +74,26 @@ test: $(addprefix test-,$(BENCHES))
 # a bench may name a shorter list for ci in <bench>_CI_TESTS; test-full runs every test of every bench
 test-full: $(addsuffix -full,$(addprefix test-,$(BENCHES)))
 
-# every named test of one bench; a listed known failure is reported and does not fail the run
+# every named test of one bench, up to JOBS at a time, reported in the listed order; a listed
+# known failure is reported and does not fail the run
 define RUN_TESTS
+running=0; for t in $(2); do \
+  { log=$(BUILD)/$(1)/$$t.log; start=$$(date +%s); \
+    if timeout $(or $($(1)_TIMEOUT),300) $(BUILD)/$(1)/V$($(1)_TOP) +test=$$t \
+         +verilator+rand+reset+2 +verilator+seed+$(or $($(1)_SEED),1) $($(1)_PLUSARGS) > $$log 2>&1 \
+       && grep -q '^TEST PASSED' $$log; then verdict=PASS; else verdict=FAIL; fi; \
+    echo "$$verdict $$(( $$(date +%s) - start ))" > $(BUILD)/$(1)/$$t.verdict; } & \
+  running=$$((running + 1)); \
+  if [ $$running -ge $(JOBS) ]; then wait -n || true; running=$$((running - 1)); fi; \
+done; wait; \
 fail=0; for t in $(2); do \
-  log=$(BUILD)/$(1)/$$t.log; \
-  if timeout $(or $($(1)_TIMEOUT),300) $(BUILD)/$(1)/V$($(1)_TOP) +test=$$t \
-       +verilator+rand+reset+2 +verilator+seed+$(or $($(1)_SEED),1) $($(1)_PLUSARGS) > $$log 2>&1 \
-     && grep -q '^TEST PASSED' $$log; then echo "PASS $(1) $$t"; \
+  log=$(BUILD)/$(1)/$$t.log; verdict=FAIL; seconds=0; \
+  if [ -f $(BUILD)/$(1)/$$t.verdict ]; then read verdict seconds < $(BUILD)/$(1)/$$t.verdict; fi; \
+  rm -f $(BUILD)/$(1)/$$t.verdict; \
+  if [ $$verdict = PASS ]; then echo "PASS $(1) $$t in $$seconds s"; \
   elif echo " $($(1)_KNOWN_FAIL) " | grep -q " $$t "; then \
     echo "KNOWN FAIL $(1) $$t (listed in the README known issues, log $$log)"; \
-  else echo "FAIL $(1) $$t (log $$log)"; tail -n 15 $$log; fail=1; fi; \
+  else echo "FAIL $(1) $$t after $$seconds s (log $$log)"; tail -n 15 $$log; fail=1; fi; \
 done; exit $$fail
 endef
 
@@ -92,9 +102,11 @@ define BENCH_RULES
 $(BUILD)/$(1)/V$$($(1)_TOP): $$(shell cat $$($(1)_F) 2>/dev/null | grep -v '^[-+]' | sed 's/#.*//') $$($(1)_F) \
     $$(wildcard dv/$(1)/*.svh) $$(wildcard dv/chk/*.svh) $$(shell grep -h '^rtl/' rtl/wk_rc.f)
 	mkdir -p $(BUILD)/$(1)
+	@start=$$$$(date +%s); \
 	$(VERILATOR) $(VL_BUILD) $$($(1)_VFLAGS) --top-module $$($(1)_TOP) -f $$($(1)_F) \
 	  -Mdir $(BUILD)/$(1)/obj -o ../V$$($(1)_TOP) > $(BUILD)/$(1)/build.log 2>&1 || \
-	  { tail -n 40 $(BUILD)/$(1)/build.log; exit 1; }
+	  { tail -n 40 $(BUILD)/$(1)/build.log; exit 1; }; \
+	echo "built $(1) in $$$$(( $$$$(date +%s) - start )) s"
 
 test-$(1): $(BUILD)/$(1)/V$$($(1)_TOP)
 	@$$(call RUN_TESTS,$(1),$$(or $$($(1)_CI_TESTS),$$($(1)_TESTS)))

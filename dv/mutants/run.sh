@@ -89,7 +89,7 @@ run_one() {
 
   if ! ls "$dir/build/$bench"/V* > /dev/null 2>&1; then
     echo "build-error see $dir/make.log"
-  elif grep -q "^PASS $bench $test\$" "$dir/make.log"; then
+  elif grep -qE "^PASS $bench $test( |\$)" "$dir/make.log"; then
     echo "survived $test passed$moved"
   elif grep -q '^timeout: sending signal' "$log" 2> /dev/null; then
     echo "time-out after ${limit:-300} s, see $log"
@@ -130,7 +130,7 @@ for bench in $(chosen "$@" | cut -f 8 | sort -u); do
   limit=$(bench_value "$bench" "${bench}_TIMEOUT")
   make BUILD="$out/baseline" JOBS="$jobs" VERILATOR="$PWD/dv/mutants/verilate.sh" "${bench}_TESTS=$tests" "${bench}_KNOWN_FAIL=" \
     "${bench}_TIMEOUT=${limit:-300}" "test-$bench" > "$out/baseline-$bench.log" 2>&1
-  grep "^PASS $bench " "$out/baseline-$bench.log" >> "$passing"
+  grep "^PASS $bench " "$out/baseline-$bench.log" | cut -d ' ' -f 1-3 >> "$passing"
   echo "baseline $bench: $(grep -c "^PASS $bench " "$out/baseline-$bench.log") of $(wc -w <<< "$tests") tests pass"
 done
 
