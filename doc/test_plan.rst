@@ -89,8 +89,9 @@ Benches
        AXI memory and CPU models
      - Exists, with ``make latency`` and ``make link-util``
    * - partner
-     - Link partner models (``wk_phy_model``, ``wk_partner_dll``, endpoint)
-     - A second partner stack, a reference memory image, zlib CRC-32
+     - Link partner models (``wk_lp_phy``, ``wk_lp_dll``, ``wk_lp_endpoint``)
+     - A root port side written from the Base Specification, a reference
+       memory image, the specification's CRC examples
      - Exists
    * - scrub
      - ``wk_scrub``
@@ -798,10 +799,9 @@ Crossbar, reassembly and egress (switch_out)
 Link partner models (partner)
 -----------------------------
 
-The partner stack of this bench (``wk_phy_model``, ``wk_partner_dll`` and
-``wk_endpoint_model``) is checked against itself by joining two stacks through
-one physical layer model. The dll and top benches use the ``wk_lp_*`` models
-of the top bench instead.
+The bench joins the link partner models of root port 2 to a root port side of
+its own, with its own CRCs, replay buffer, acknowledgement rules and credit
+accounting. The tests are listed in the Link partner models chapter.
 
 .. list-table::
    :header-rows: 1
@@ -811,28 +811,27 @@ of the top bench instead.
      - Checks
      - Status
    * - ``crc``
-     - LCRC and DLLP CRC against the examples of the interface specification
-       and zlib CRC-32 of random bytes
+     - CRC examples of the Base Specification, and the models' packets against
+       the bench's
      - Exists
    * - ``traffic``
-     - Writes and reads both ways through each other's BARs against a reference
-       image, no replay on a clean link
+     - Both directions at Gen3 x4 against a reference image, no replay, every
+       credit returned
      - Exists
    * - ``faults``
-     - The same with damaged LCRCs, nullified TLPs, dropped, duplicated and
-       damaged DLLPs, long Ack delays and Nak storms
+     - Each injected fault in either direction seen exactly, replays bit for
+       bit after a Nak and after the replay timer
      - Exists
    * - ``link``
-     - Retraining to other widths and rates under traffic, link disable and
-       surprise down
+     - Retraining under traffic, link disable and training again
      - Exists
    * - ``credits``
-     - Small advertised credits and slow credit release without receiver
-       overflow
+     - The partner held to the block's credits, and a write beyond its own
+       credits flagged once
      - Exists
    * - ``pace``
      - Link bytes per cycle at Gen1 x1, Gen2 x1 and Gen3 x4 within 90% to 101%
-       of the link rate
+       of the lane rate
      - Exists
 
 Top level (top)
