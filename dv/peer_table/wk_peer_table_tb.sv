@@ -16,11 +16,11 @@ module wk_peer_table_tb;
   int                   errors;
   string                test_name;
 
-  logic                 enter_valid;
-  logic   [ BEAT_W-1:0] enter_hdr;
-  logic   [ PORT_W-1:0] enter_src;
-  logic                 leave_valid;
-  logic   [ BEAT_W-1:0] leave_hdr;
+  logic   [        1:0]             enter_valid;
+  logic   [        1:0][BEAT_W-1:0] enter_hdr;
+  logic   [ PORT_W-1:0]             enter_src;
+  logic   [        1:0]             leave_valid;
+  logic   [        1:0][BEAT_W-1:0] leave_hdr;
   logic                 rsv_valid;
   logic   [COUNT_W-1:0] rsv_count;
   logic                 ret_valid;
@@ -71,7 +71,7 @@ module wk_peer_table_tb;
   ) u_chk (
       .clk        (clk),
       .rst_n      (rst_n),
-      .enter_valid(enter_valid),
+      .enter_valid(|enter_valid),
       .overflow   (overflow),
       .free       (free),
       .answer     (answer),
@@ -97,7 +97,7 @@ module wk_peer_table_tb;
   endtask
 
   peer_model model;
-  request_t enter_request;
+  request_t enter_request[2];
 
   // stimulus queued for the next falling edge, one of each kind per cycle
   request_t enter_queue[$];
@@ -108,22 +108,32 @@ module wk_peer_table_tb;
 
   always @(negedge clk) begin
     #1;
-    enter_valid = 1'b0;
-    leave_valid = 1'b0;
+    enter_valid = '0;
+    leave_valid = '0;
     rsv_valid = 1'b0;
     ret_valid = 1'b0;
     tick = tick_every > 0 && cycle % tick_every == 0;
     cpl_out.ready = $urandom_range(99) < ready_percent;
+
+    // the two lanes of one cell carry requests of one input, and lane 1 may go alone
     if (rst_n && enter_queue.size() > 0) begin
-      automatic request_t request = enter_queue.pop_front();
-      enter_request = request;
-      enter_valid = 1'b1;
-      enter_hdr = request_beat(request);
-      enter_src = PORT_W'(request.src);
+      automatic int lane = $urandom_range(3) == 0;
+      for (int k = 0; k < 2 && lane < 2; k++) begin
+        if (enter_queue.size() > 0 && (k == 0 || enter_queue[0].src == int'(enter_src))) begin
+          automatic request_t request = enter_queue.pop_front();
+          enter_request[lane] = request;
+          enter_valid[lane] = 1'b1;
+          enter_hdr[lane] = request_beat(request);
+          enter_src = PORT_W'(request.src);
+          lane++;
+        end
+      end
     end
-    if (rst_n && leave_queue.size() > 0) begin
-      leave_valid = 1'b1;
-      leave_hdr   = leave_queue.pop_front();
+    for (int lane = 0; lane < 2; lane++) begin
+      if (rst_n && leave_queue.size() > 0 && (lane == 0 || $urandom_range(1))) begin
+        leave_valid[lane] = 1'b1;
+        leave_hdr[lane]   = leave_queue.pop_front();
+      end
     end
     if (rst_n && rsv_queue.size() > 0) begin
       rsv_valid = 1'b1;
@@ -260,14 +270,18 @@ module wk_peer_table_tb;
         end
       end
 
-      if (leave_valid && final_completion(leave_hdr)) begin
-        leaving.push_back('{cycle, int'({leave_hdr[71:64], leave_hdr[79:72]}),
-                          int'(leave_hdr[87:80])});
+      for (int lane = 0; lane < 2; lane++) begin
+        if (leave_valid[lane] && final_completion(leave_hdr[lane])) begin
+          leaving.push_back('{cycle, int'({leave_hdr[lane][71:64], leave_hdr[lane][79:72]}),
+                            int'(leave_hdr[lane][87:80])});
+        end
       end
-      if (enter_valid) begin
-        if (model.used() >= ENTRIES) fail("bench entered more requests than entries");
-        model.entries.push_back('{request: enter_request, stamp: ticks, entered: cycle, due: 0
-                                });
+      for (int lane = 0; lane < 2; lane++) begin
+        if (enter_valid[lane]) begin
+          if (model.used() >= ENTRIES) fail("bench entered more requests than entries");
+          model.entries.push_back('{request: enter_request[lane], stamp: ticks, entered: cycle,
+                                  due: 0});
+        end
       end
       if (rsv_valid) model.reserved += int'(rsv_count);
       if (ret_valid) model.reserved -= int'(ret_count);
@@ -317,19 +331,19 @@ module wk_peer_table_tb;
   // a unit of up to four requests: reserve, enter and return, as revalidation and reassembly do
   task automatic send_unit(int count);
     request_t batch[$];
+    int src = $urandom_range(NUM_ROOT_PORTS - 1);
     while (int'(free) < count) @(negedge clk);
     rsv_queue.push_back(count);
     @(negedge clk);
     for (int k = 0; k < count; k++) begin
-      request_t r = random_request($urandom_range(NUM_ROOT_PORTS - 1));
+      request_t r = random_request(src);
       queued.push_back(r);
       batch.push_back(r);
     end
-    foreach (batch[k]) begin
-      enter_queue.push_back(batch[k]);
-      @(negedge clk);
-      void'(queued.pop_front());
-    end
+    foreach (batch[k]) enter_queue.push_back(batch[k]);
+    while (enter_queue.size() > 0) @(negedge clk);
+    @(negedge clk);
+    queued.delete();
     ret_queue.push_back(count);
     @(negedge clk);
   endtask

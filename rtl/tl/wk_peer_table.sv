@@ -5,20 +5,21 @@ module wk_peer_table
     parameter  int PORT    = 0,
     parameter  int ENTRIES = 32,
     parameter  int AGE_W   = 24,
+    parameter  int LANES   = XBAR_LANES,
     localparam int INDEX_W = $clog2(ENTRIES),
     localparam int COUNT_W = $clog2(ENTRIES + 1)
 ) (
     input logic clk,
     input logic rst_n,
 
-    // first beat of a peer request arriving at output p, and the input it came from
-    input logic              enter_valid,
-    input logic [BEAT_W-1:0] enter_hdr,
-    input logic [PORT_W-1:0] enter_src,
+    // first beats of peer requests arriving at output p, one per lane, and their input
+    input logic [LANES-1:0]             enter_valid,
+    input logic [LANES-1:0][BEAT_W-1:0] enter_hdr,
+    input logic [ PORT_W-1:0]           enter_src,
 
-    // first beat of a completion leaving input p across the crossbar
-    input logic              leave_valid,
-    input logic [BEAT_W-1:0] leave_hdr,
+    // first beats of completions leaving input p across the crossbar
+    input logic [LANES-1:0]             leave_valid,
+    input logic [LANES-1:0][BEAT_W-1:0] leave_hdr,
 
     // entries reserved at revalidation and returned when their unit completes
     input logic               rsv_valid,
@@ -57,55 +58,79 @@ module wk_peer_table
   logic   [COUNT_W-1:0] reserved_q;
   logic   [  AGE_W-1:0] now_q;
 
-  // free slot for an arriving request
-  logic                 slot_found;
-  logic   [INDEX_W-1:0] slot;
+  // free slots for arriving requests, the lowest for lane 0 and the highest for lane 1
+  logic                 low_found;
+  logic   [INDEX_W-1:0] low_slot;
+  logic   [INDEX_W-1:0] high_slot;
 
   always_comb begin
-    slot_found = 1'b0;
-    slot = '0;
+    low_found = 1'b0;
+    low_slot  = '0;
+    high_slot = '0;
     for (int index = ENTRIES - 1; index >= 0; index--) begin
       if (!valid_q[index]) begin
-        slot_found = 1'b1;
-        slot = INDEX_W'(index);
+        low_found = 1'b1;
+        low_slot  = INDEX_W'(index);
       end
+    end
+    for (int index = 0; index < ENTRIES; index++) begin
+      if (!valid_q[index]) high_slot = INDEX_W'(index);
     end
   end
 
-  logic enter_go;
+  logic [LANES-1:0]              enter_go;
+  logic [LANES-1:0][INDEX_W-1:0] slot;
 
-  assign enter_go = enter_valid && slot_found;
-  assign overflow = enter_valid && !slot_found;
+  if (LANES == 1) begin : g_one_lane
+    assign slot[0] = low_slot;
+    assign enter_go[0] = enter_valid[0] && low_found;
+  end else begin : g_two_lanes
+    assign slot[0] = low_slot;
+    assign slot[1] = high_slot;
+    assign enter_go[0] = enter_valid[0] && low_found;
+    assign enter_go[1] = enter_valid[1] && low_found && (!enter_valid[0] || high_slot != low_slot);
+  end
 
-  // a completion that ends its request, registered before the match
-  logic        leave_q;
-  logic [23:0] leave_key_q;
-  logic        leave_final;
-  logic [ 2:0] leave_format;
-  logic [12:0] leave_count;
-  logic [12:0] leave_bytes;
-  logic [10:0] leave_dwords;
+  assign overflow = |(enter_valid & ~enter_go);
 
-  assign leave_count = {cpl_byte_count(leave_hdr) == '0, cpl_byte_count(leave_hdr)};
-  assign leave_dwords = {tlp_length(leave_hdr) == '0, tlp_length(leave_hdr)};
-  assign leave_bytes = {leave_dwords, 2'b00} - 13'(cpl_lower_address(leave_hdr) & 7'h03);
-  assign leave_format = tlp_fmt(leave_hdr);
-  assign leave_final = cpl_status(
-      leave_hdr
-  ) != CPL_SC || leave_format != FMT_3DW_DATA || leave_bytes >= leave_count;
+  // completions that end their requests, registered before the match
+  logic [LANES-1:0]       leave_q;
+  logic [LANES-1:0][23:0] leave_key_q;
+  logic [LANES-1:0]       leave_final;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) leave_q <= 1'b0;
-    else leave_q <= leave_valid && leave_final;
-    leave_key_q <= {cpl_requester_id(leave_hdr), cpl_tag(leave_hdr)};
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_leave
+    logic [ 2:0] format;
+    logic [12:0] count;
+    logic [12:0] bytes;
+    logic [10:0] dwords;
+
+    assign count = {cpl_byte_count(leave_hdr[lane]) == '0, cpl_byte_count(leave_hdr[lane])};
+    assign dwords = {tlp_length(leave_hdr[lane]) == '0, tlp_length(leave_hdr[lane])};
+    assign bytes = {dwords, 2'b00} - 13'(cpl_lower_address(leave_hdr[lane]) & 7'h03);
+    assign format = tlp_fmt(leave_hdr[lane]);
+    assign leave_final[lane] = cpl_status(leave_hdr[lane]) != CPL_SC || format != FMT_3DW_DATA ||
+        bytes >= count;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) leave_q[lane] <= 1'b0;
+      else leave_q[lane] <= leave_valid[lane] && leave_final[lane];
+      leave_key_q[lane] <= {cpl_requester_id(leave_hdr[lane]), cpl_tag(leave_hdr[lane])};
+    end
   end
 
   logic [ENTRIES-1:0] leave_hit;
 
   for (genvar index = 0; index < ENTRIES; index++) begin : g_match
-    assign leave_hit[index] = leave_q && valid_q[index] &&
-        {entry_q[index].cpl[71:64], entry_q[index].cpl[79:72], entry_q[index].cpl[87:80]} ==
-        leave_key_q;
+    logic [23:0] key;
+
+    assign key = {entry_q[index].cpl[71:64], entry_q[index].cpl[79:72], entry_q[index].cpl[87:80]};
+
+    always_comb begin
+      leave_hit[index] = 1'b0;
+      for (int lane = 0; lane < LANES; lane++) begin
+        leave_hit[index] |= leave_q[lane] && valid_q[index] && key == leave_key_q[lane];
+      end
+    end
   end
 
   // ageing sweep, one entry a cycle
@@ -188,15 +213,19 @@ module wk_peer_table
       valid_q <= '0;
     end else begin
       valid_q <= valid_q & ~cleared;
-      if (enter_go) valid_q[slot] <= 1'b1;
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (enter_go[lane]) valid_q[slot[lane]] <= 1'b1;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (enter_go) begin
-      entry_q[slot].cpl   <= ur_completion(enter_hdr, PORT_W'(PORT));
-      entry_q[slot].src   <= enter_src;
-      entry_q[slot].stamp <= now_q;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (enter_go[lane]) begin
+        entry_q[slot[lane]].cpl   <= ur_completion(enter_hdr[lane], PORT_W'(PORT));
+        entry_q[slot[lane]].src   <= enter_src;
+        entry_q[slot[lane]].stamp <= now_q;
+      end
     end
   end
 
@@ -208,7 +237,8 @@ module wk_peer_table
   always_comb begin
     freed = '0;
     for (int index = 0; index < ENTRIES; index++) freed += COUNT_W'(cleared[index]);
-    used_next = used_q + COUNT_W'(enter_go) - freed;
+    used_next = used_q - freed;
+    for (int lane = 0; lane < LANES; lane++) used_next += COUNT_W'(enter_go[lane]);
     reserved_next = rsv_clear ? '0 : reserved_q + (rsv_valid ? rsv_count : '0) -
         (ret_valid ? ret_count : '0);
   end
