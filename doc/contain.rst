@@ -35,7 +35,7 @@ Ports
      - Dropped TLPs, one source per unit instance
    * - ``contain``
      - ``wk_contain_if.ctrl``
-     - Port state and the three flush handshakes
+     - Port state and the four step handshakes
    * - ``stat``
      - ``wk_contain_stat_if.contain``
      - Error controls and write strobes from ``wk_cfg``, state in register
@@ -97,7 +97,8 @@ falling) or a hot reset (Secondary Bus Reset rising) of a port that is not
 contained also joins the queue, without the contained state.
 
 One sequence runs at a time. When none runs, the lowest waiting port starts
-its flush. Each of steps 2 to 4 is a four-phase handshake. The valid is raised
+its flush. Each of steps 2 to 4 is a four-phase handshake, and step 4 has two
+(the completion tracker, then the port's forwarded-request table). The valid is raised
 only once every done bit of that step reads 0, it is held with the port number
 until every done bit reads 1, and it then drops, so a unit sees its valid fall
 between two requests. The done inputs are registered, so the valid stays high
@@ -120,15 +121,25 @@ of a step is one AND of nine registered bits.
    * - TAGS
      - ``tags_valid``, ``tags_port``
      - ``tags_done`` is high
+   * - ANSWER
+     - ``answer_valid``, ``answer_port``
+     - ``answer_done`` of the port's table is high. The valid rises no earlier
+       than 64 cycles after the sequence started
    * - LOG
      - ``msi_req``, ``msi_port`` to ``wk_cfg``
      - ``msi_done``, for a containment only
 
-A port reset ends after TAGS. A containment goes on to LOG, whose first cycle
+The ANSWER valid waits for a counter started with the sequence, because cells
+granted toward the port just before it was blocked are still crossing and
+their requests must be in the table before it is answered. The scheduler,
+store read and crossbar take about 16 cycles, and the counter gives 64.
+
+A port reset ends after ANSWER. A containment goes on to LOG, whose first cycle
 pulses ``port_contained`` (PORT_CONTAINED of INT_STATUS) and raises
 ``msi_req``. The units report their discards before they raise done, the
-counters lag the units by three cycles, and TAGS takes longer than that after
-the last discard of REASM, so the counters are final when LOG starts.
+counters lag the units by three cycles, and the handshake takes longer than
+that after the last discard of a step, so the counters are final when LOG
+starts.
 
 .. list-table:: CONTAIN_STATUS of each port
    :header-rows: 1
@@ -153,18 +164,22 @@ the last discard of REASM, so the counters are final when LOG starts.
    * - Its sequence running
      - as the cause
      - 1
-     - FLUSH, REASM, TAGS or LOG
+     - FLUSH, REASM, TAGS, ANSWER or LOG
    * - Contained after its sequence
      - 1
      - 0
      - HELD
 
 REASON keeps the class of the last containment, or 1Fh for TRIGGER, until the
-next containment. ``flushing`` is high while a port waits or runs steps 2 to 4,
-and ``blocked`` of the port is ``contained || !dl_active || flushing``. The
+next containment. ``flushing`` is high while a port waits or runs steps 2 to 4.
+The blocked state has two halves. ``blocked`` closes output p and the port's
+link, and is ``contained || !dl_active || flushing``. ``held`` closes input p,
+and is high while the port waits for its sequence and during FLUSH, so the
+answers that enter input p in step 4 can leave it while the port stays
+contained. The
 data link layer must stay in DL_Inactive while ``flushing`` is high, which is
-how the port leaves DL_Inactive only after its flush. ``blocked`` of port 8 is
-always 0. ``wk_cfg`` forms ``link_disable`` from the contained state.
+how the port leaves DL_Inactive only after its flush. ``blocked`` and ``held``
+of port 8 are always 0. ``wk_cfg`` forms ``link_disable`` from the contained state.
 
 Meetings of events
 ------------------
@@ -227,12 +242,11 @@ Peer request table
 
 ``wk_peer_table`` keeps the non-posted requests that root-port inputs have
 forwarded to one root port, so that containment can answer those already sent
-on the link. It has 32 entries in flops. An entry holds the unsupported request
-completion of its request, built when the request arrives with the rules of
-the flush conversion (status UR, completer ID of root port p, TC and
-attributes, requester ID, tag, byte count and lower address), the input the
-request came from and the tick count at its arrival. Host requests are never
-entered, because the completion tracker answers them.
+on the link. One instance sits in each ``wk_root_port``. It has 32 entries in
+flops. An entry holds the UR completion of its request, built when the request
+arrives with the rules of the flush conversion (status UR, completer ID of
+root port p, TC and attributes, requester ID, tag, byte count and lower
+address), the input the request came from and the tick count at its arrival.
 
 .. list-table::
    :header-rows: 1
@@ -241,13 +255,14 @@ entered, because the completion tracker answers them.
    * - Port
      - Direction
      - Use
-   * - ``enter_valid``, ``enter_hdr``, ``enter_src``
+   * - ``enter_valid[2]``, ``enter_hdr[2]``, ``enter_src``
      - in
-     - First beat of a peer request arriving at output p and its input. The
-       entry is valid from the next cycle
-   * - ``leave_valid``, ``leave_hdr``
+     - First beats of peer requests arriving at output p, one per crossbar
+       lane, and their input. The entries are valid from the next cycle
+   * - ``leave_valid[2]``, ``leave_hdr[2]``
      - in
-     - First beat of a completion leaving input p across the crossbar
+     - First beats of completions leaving input p across the crossbar, one per
+       lane
    * - ``rsv_valid``, ``rsv_count``, ``ret_valid``, ``ret_count``,
        ``rsv_clear``
      - in
@@ -277,18 +292,18 @@ entered, because the completion tracker answers them.
      - out
      - A request arrived with every entry in use, which reservation prevents
 
-A completion frees the entry with its requester ID and tag when it is final:
-its status is not SC, it carries no data, or its payload bytes (length in
-dwords times 4, less bits 1:0 of its lower address) reach its byte count. The
-completion is registered and matched against every entry in the next cycle, so
-the entry is free two cycles after the completion leaves. A completion that
-matches no entry changes nothing.
+Two requests arriving in one cycle take the lowest and the highest free
+entry. A completion frees the entry with its requester ID and tag when it is
+final: its status is not SC, it carries no data, or its payload bytes (length
+in dwords times 4, less bits 1:0 of its lower address) reach its byte count.
+The completion is registered and matched against every entry in the next
+cycle, so the entry is free two cycles after the completion leaves. A
+completion that matches no entry changes nothing.
 
 A sweep visits one entry per cycle. An entry whose age in ticks has reached
 ``age_limit`` is freed when visited and reported on ``aged_*``, unless a
 completion frees it in the same cycle. An entry is therefore freed within 32
-cycles of reaching its limit. Ageing stops while ``answer`` is held. The limit
-must be set above the requesters' completion timeout.
+cycles of reaching its limit. Ageing stops while ``answer`` is held.
 
 While ``answer`` is held the table offers its entries in index order on
 ``cpl_out``, one per accepted beat, and frees each one as it is taken. An
@@ -298,14 +313,41 @@ An entry reserved and then written is counted twice until its unit completes,
 which only lowers ``free``. Because every request from a root-port input is
 reserved before it crosses, ``free`` never lets the entries in use exceed 32.
 
-The block does not yet instantiate the table. The connections it is built
-for are: entries from the first beats of non-posted requests from inputs 0 to
-7 at the arrival stage of output p, leaves from the completion start beats at
-input p's crossbar send, reservations and returns from the egress credit
-ledger for inputs 0 to 7, the non-posted header credit offered by output p
-taken as the smaller of the partner's and ``free``, and the answers entering
-input p after its reinitialization as a step of the containment and port
-reset sequences.
+``wk_root_port`` connects the table as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Table port
+     - Source
+   * - ``enter_*``
+     - The crossbar output of port p (``to_output``). A start beat without an
+       uncorrectable or kill flag from inputs 0 to 7 that is neither a
+       message, a memory write nor a completion
+   * - ``leave_*``
+     - The crossbar input of port p (``from_input``). A completion start beat
+       without an uncorrectable flag
+   * - ``rsv_*``
+     - The grant's reservation at the egress ledger (``credit.rsv_*``) for
+       class NP from inputs 0 to 7, counting the header credits of both cells
+   * - ``ret_*``, ``rsv_clear``
+     - The egress reservation queue's returns of class NP for inputs 0 to 7,
+       and the ledger clear of step 3
+   * - ``free``
+     - ``peer_np`` of ``wk_credit_if``, the partner's NP credit with its
+       header count lowered to ``free``. Root-port inputs take it in head
+       selection and revalidation, and the host input takes ``avail``
+   * - ``tick``
+     - ``time_tick`` of ``wk_cpl_tracker``, and PEER_AGE_LIMIT
+   * - ``answer``
+     - ``answer_valid`` with ``answer_port`` equal to p
+   * - ``cpl_out``
+     - Multiplexed into input p behind the ingress, which is closed while the
+       table answers. Each accepted answer is counted in DISCARD_NONPOSTED of
+       port p through the port's message-drop discard source
+   * - ``overflow``
+     - ERR_UNCORR_INTERNAL of port p
 
 Reset
 -----
@@ -326,7 +368,8 @@ written from the error chapter (``dv/contain/wk_contain_model_pkg.sv``)
 predicts the status, the logs, the Device Status and PORT_ERROR events, the
 contained state, REASON and the counters. A monitor follows every handshake,
 checks that a sequence starts only for a waiting port, lowest first, that the
-steps run in order for one port, that the step shown matches the handshake,
+steps run in order for one port, that ANSWER waits 63 cycles after FLUSH
+starts, that the step shown matches the handshake,
 and that the counters equal the model at PORT_CONTAINED. The bound checker
 ``wk_contain_chk`` asserts one step at a time, each valid rising with its done
 bits low and held until they are all high, the MSI request held until done,
@@ -368,7 +411,7 @@ contained and flushing ports blocked, and the state after reset.
        only recorded once its containment is disabled
    * - ``contain_during_flush``
      - A containment in the middle of a port reset flush, and at each cycle
-       from the start of TAGS to after its end
+       from the start of ANSWER to after its end
    * - ``discard_counts``
      - 2,000 cycles of up to 20 reports, half of them all on one port and
        counter, with clears
@@ -385,8 +428,9 @@ Peer table bench
 
 The testbench in ``dv/peer_table`` drives the table as revalidation,
 reassembly and the send side of input p would: it reserves entries for a unit
-of one to four requests when ``free`` allows, enters the requests and returns
-the reservation. A model written from this section
+of one to four requests of one input when ``free`` allows, enters the requests
+on one or both lanes and returns the reservation. Completions are presented
+on one or both lanes. A model written from this section
 (``dv/peer_table/wk_peer_table_model_pkg.sv``) keeps the entries and the
 reservations, predicts ``free`` every cycle, checks each aged entry against its
 age and the sweep bound, and builds the expected UR completion of each request

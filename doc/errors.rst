@@ -225,14 +225,18 @@ units that take part. STEP in CONTAIN_STATUS shows the step in progress
    CONTAINED reads 1 and ``link_disable`` rises. From then on the port takes
    nothing from its link and starts no packet. A packet whose transmission has
    started is abandoned. ``tx_valid`` may fall before its last beat, and the
-   physical layer drops the partial packet, as it does at any link down.
+   physical layer drops the partial packet, as it does at any link down. The
+   port's blocked state has two halves. Nothing is granted toward output p
+   until the port is released, and nothing is granted from input p until
+   step 2 has ended.
 #. **Flush the inputs.** Input p discards everything it holds by
    reinitializing its queues. The other root port inputs flush their queues
    toward port p. Posted TLPs and completions are discarded and counted, and
    each non-posted request is turned into a UR completion that goes back to
    its requester through the requester's port. The host input discards its
    requests toward port p and counts them. Host requests are answered only in
-   step 4.
+   step 4. When the step ends, input p forwards again, although its link stays
+   closed.
 #. **Flush the outputs.** Each output drops the partial TLPs it was
    assembling from input p. Output p drops all partial and released TLPs.
    Each dropped TLP is counted, and its reserved credits and pool cells are
@@ -240,9 +244,14 @@ units that take part. STEP in CONTAIN_STATUS shows the step in progress
 #. **End the requests.** The completion tracker ends each host request
    outstanding to port p with an error response (SLVERR with all-ones data
    for a memory read, all ones for a configuration read, SLVERR for a
-   configuration write), and each tag's generation advances. Each entry of the forwarded-request table of port p is
-   answered with a UR completion from port p to its requester, with the Byte
-   Count and Lower Address still expected, and the table is emptied.
+   configuration write), and each tag's generation advances (STEP reads
+   TAGS). The forwarded-request table of port p is then answered (STEP reads
+   ANSWER). The answers wait until at least 64 cycles after step 2 began, so
+   every cell granted toward port p before step 1 has reached the table. Each
+   entry becomes a UR completion from port p, with the Byte Count and Lower
+   Address still expected, which enters input p and is routed to its
+   requester like any completion. Each answer is counted in DISCARD_NONPOSTED
+   of port p, and the table is left empty.
 #. **Notify.** The discard counters hold their final values, PORT_CONTAINED
    bit p of INT_STATUS is set, and when MSI Enable and Bus Master Enable of
    port p are set its MSI is written through the AXI manager. SEQUENCE_ACTIVE
@@ -257,7 +266,9 @@ lowest port number first.
 The port then stays contained. Its errors are still recorded, but no second
 sequence starts, and TRIGGER is ignored. Requests that reach the port are
 answered as for a blocked port (see the resets section of the interface
-specification).
+specification). The answers of step 4 leave input p while the port is
+contained. They need only the requesters' completion credits, and the
+sequence does not wait for them to leave.
 
 Software releases the port by writing 1 to CONTAINED while SEQUENCE_ACTIVE is
 0. A write while the sequence runs is ignored. On release the contained state
@@ -275,7 +286,8 @@ Port reset
 
 A link down (``link_up`` falls) and a hot reset (Secondary Bus Reset set) run
 steps 2 to 4 for the port without setting the contained state, without the MSI
-and without PORT_CONTAINED. SEQUENCE_ACTIVE and STEP show the flush while it
+and without PORT_CONTAINED. The forwarded-request table is answered in the same
+way. SEQUENCE_ACTIVE and STEP show the flush while it
 runs, and CONTAINED stays 0. The port leaves DL_Inactive only after its flush
 has ended. A link down of a port that is already contained adds nothing, and a
 containment that starts during a port reset flush sets the contained state at
@@ -291,10 +303,13 @@ credits frees the host input and the AXI subordinate instead of holding them.
 When its containment is disabled the error is only recorded and the TLPs wait.
 
 Non-posted requests that peer ports sent toward a port before its containment
-get one answer each. A request still queued is turned into a UR completion in
-step 2. A request already granted toward the port is in the port's
-forwarded-request table and is answered in step 4 unless its final completion
-came first.
+get one answer each. A request still queued at its input is turned into a UR
+completion in step 2. A request granted toward the port is in the port's
+forwarded-request table from the cycle its cell reaches output p, whether
+output p then sends it, holds it or drops it in step 3. It is answered in
+step 4 unless its final completion has left input p first. A final completion
+that is still queued in input p at step 2 is discarded there, and its request
+is answered in step 4.
 
 Discard counting
 ----------------
@@ -317,6 +332,8 @@ ingress checks of the interface specification) and are not counted here.
        when port p is contained or reset. Non-posted requests turned into UR
        completions are included
      - The same counters of port p, by class
+   * - Answered from the forwarded-request table of port p in step 4
+     - DISCARD_NONPOSTED of port p
    * - Reaching port p while it is blocked
      - The same counters of port p, by class
    * - Unacknowledged in the replay buffer of port p when it enters

@@ -861,17 +861,45 @@ writes toward that port pass it.
 Forwarded peer requests
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-Each root port keeps a table of 16 entries for the non-posted requests that
+Each root port keeps a table of 32 entries for the non-posted requests that
 peer root ports have sent toward it. An entry is made when the request's cell
-is granted toward the port and holds the requester ID, the tag, the requesting
-port and the byte count and lower address still expected. A completion from the
-port that matches an entry by requester ID and tag is forwarded. The final
-completion, with status other than SC or with all remaining bytes, clears the
-entry. While the table is full, further peer non-posted requests toward the
-port wait at their inputs. When the port is contained or reset, each entry
-still in the table is answered with a UR completion (see
-`Errors and containment <errors.rst>`_). Host requests are not in this table,
-because the completion tracker answers them.
+reaches the port's output across the crossbar, whether or not the port is
+blocked, and holds the UR completion that would answer the request (requester
+ID, tag, byte count and lower address) with the requesting port and the tick
+at which it was made. Host requests are not entered, because the completion
+tracker answers them.
+
+The entries are a credit class of the port's output. A grant reserves one
+entry for every request from a root-port input that starts in its cells,
+together with the header credits, and the reservation is returned when the
+request's cell has been reassembled. The non-posted header credit that the
+port's output offers to root-port inputs is the smaller of the partner's
+credit and the entries that are neither used nor reserved. The host input sees
+the partner's credit alone. A peer non-posted request that finds no entry
+waits at its input like one that lacks credits, so posted writes toward the
+port pass it and it counts toward its claim and credit stall. A cell holds at
+most four requests, so the packing rule never needs more entries than the
+table has.
+
+An entry is freed when the final completion for its requester ID and tag
+leaves the port's input across the crossbar. A completion is final when its
+status is not SC, when it carries no data, or when its payload reaches the
+byte count it carries. A completion that containment discards inside the input
+therefore leaves its request to be answered. A completion that matches no
+entry changes nothing.
+
+An entry older than PEER_AGE_LIMIT ticks of the completion tracker's time base
+is freed without a completion within 32 cycles of reaching the limit. It is
+counted in PEER_AGED and logged in PEER_AGED_LAST. The limit must be set above
+the requesters' completion timeout, so that a requester has given up on the
+request before its entry goes. A limit of 0 turns ageing off. Ageing stops
+while the table is answered.
+
+When the port is contained or reset, each entry still in the table is
+answered with a UR completion from the port to its requester in step 4 of
+`Errors and containment <errors.rst>`_, and the table is emptied. Each answer
+is counted once in DISCARD_NONPOSTED of the port. The requester sees exactly
+one of its final completion and the UR answer.
 
 Credit stall
 ~~~~~~~~~~~~
@@ -1764,6 +1792,25 @@ are 32 bits wide. Counters (CNT) follow the access type table above.
      - CNT
      - 0
      - TLPs discarded at the host port for an uncorrectable memory error
+   * - 0A0h
+     - PEER_AGE_LIMIT
+     - RW
+     - 0001_86A0h
+     - Bits 23:0. Age in completion timeout ticks at which an entry of a
+       forwarded-request table is freed unanswered (100 ms at reset). 0 turns
+       ageing off. See `Forwarded peer requests`_
+   * - 0A4h
+     - PEER_AGED
+     - CNT
+     - 0
+     - Entries freed by ageing, over all root ports
+   * - 0A8h
+     - PEER_AGED_LAST
+     - RW1C
+     - 0
+     - The last entry freed by ageing: bit 31 VALID, bits 26:24 root port,
+       bits 23:8 requester ID, bits 7:0 tag. When entries of several ports age
+       in one cycle, the lowest port is kept. Writing 1 to VALID clears it
 
 A scrub pass ends when each word of each memory has been scrubbed since the
 previous pass ended.

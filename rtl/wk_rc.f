@@ -51,6 +51,7 @@ rtl/tl/wk_tl_egress_field.sv
 rtl/tl/wk_tl_egress_rsv.sv
 rtl/tl/wk_tl_egress_mps.sv
 rtl/tl/wk_tl_egress.sv
+rtl/tl/wk_peer_table.sv
 rtl/tl/wk_root_port.sv
 rtl/switch/wk_order.sv
 rtl/switch/wk_voq_flush.sv

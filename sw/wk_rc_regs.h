@@ -225,6 +225,7 @@
 #define WK_CONTAIN_STEP_TAGS       4u
 #define WK_CONTAIN_STEP_LOG        5u
 #define WK_CONTAIN_STEP_HELD       6u
+#define WK_CONTAIN_STEP_ANSWER     7u
 
 #define WK_HDR_LOG_FIRST_SHIFT     0
 #define WK_HDR_LOG_FIRST_MASK      0x1Fu
@@ -283,6 +284,9 @@
 #define WK_REG_HOST_TIMEOUTS       0x094u
 #define WK_REG_HOST_WRITE_ERRORS   0x098u
 #define WK_REG_HOST_UNCORR         0x09Cu
+#define WK_REG_PEER_AGE_LIMIT      0x0A0u
+#define WK_REG_PEER_AGED           0x0A4u
+#define WK_REG_PEER_AGED_LAST      0x0A8u
 
 #define WK_BLK_ID_VALUE            0x574B0001u
 #define WK_CPL_PRESCALE_MASK       0x0000FFFFu
@@ -294,6 +298,16 @@
 #define WK_STALL_LIMIT_MASK        0x0000FFFFu
 #define WK_STALL_LIMIT_RESET       0x0000FFFFu
 #define WK_SCRUB_ENABLE            (1u << 0)
+#define WK_PEER_AGE_LIMIT_MASK     0x00FFFFFFu
+#define WK_PEER_AGE_LIMIT_RESET    0x000186A0u
+
+#define WK_PEER_AGED_TAG_SHIFT     0
+#define WK_PEER_AGED_TAG_MASK      0xFFu
+#define WK_PEER_AGED_REQ_SHIFT     8
+#define WK_PEER_AGED_REQ_MASK      (0xFFFFu << 8)
+#define WK_PEER_AGED_PORT_SHIFT    24
+#define WK_PEER_AGED_PORT_MASK     (0x7u << 24)
+#define WK_PEER_AGED_VALID         (1u << 31)
 
 #define WK_ECC_LAST_ADDR_SHIFT     0
 #define WK_ECC_LAST_ADDR_MASK      0x1FFu

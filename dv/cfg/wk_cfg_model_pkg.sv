@@ -4,7 +4,7 @@ package wk_cfg_model_pkg;
   localparam int CFG_DWORDS = 1024;
   localparam int BLK_DWORDS = 64;
   localparam int NUM_COUNTERS = 6;
-  localparam int NUM_BLK_COUNTERS = 13;
+  localparam int NUM_BLK_COUNTERS = 14;
   localparam int BLK_COUNTER_OFFSETS[NUM_BLK_COUNTERS] = '{
       'h024,
       'h028,
@@ -18,7 +18,8 @@ package wk_cfg_model_pkg;
       'h090,
       'h094,
       'h098,
-      'h09C
+      'h09C,
+      'h0A4
   };
 
   // access types of the specification
@@ -137,6 +138,7 @@ package wk_cfg_model_pkg;
       set_blk('h01C, 32'h0000_FFFF, 32'h0000_FFFF, 0);
       set_blk('h020, 32'h0000_0001, 32'h0000_0001, 0);
       set_blk('h084, 0, 32'h000F_FFFF, 0);
+      set_blk('h0A0, 32'h0001_86A0, 32'h00FF_FFFF, 0);
       foreach (BLK_COUNTER_OFFSETS[i]) set_blk(BLK_COUNTER_OFFSETS[i], 0, 0, 0, ACC_SPECIAL);
       set_blk('h030, 0, 0, 0, ACC_SPECIAL);
       set_blk('h040, 0, 0, 0, ACC_SPECIAL);

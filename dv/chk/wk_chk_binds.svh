@@ -7,6 +7,7 @@
 `include "wk_host_bridge_chk_bind.svh"
 `include "wk_lcrc_beat_chk_bind.svh"
 `include "wk_lfsr_chk_bind.svh"
+`include "wk_peer_table_chk_bind.svh"
 `include "wk_ram_1rw_chk_bind.svh"
 `include "wk_reasm_chk_bind.svh"
 `include "wk_sched_chk_bind.svh"

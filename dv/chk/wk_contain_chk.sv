@@ -6,16 +6,20 @@ module wk_contain_chk
 
     input logic [NUM_ROOT_PORTS-1:0] contained,
     input logic [     NUM_PORTS-1:0] blocked,
+    input logic [     NUM_PORTS-1:0] held,
 
-    input logic                 flush_valid,
-    input logic [   PORT_W-1:0] flush_port,
-    input logic [NUM_PORTS-1:0] flush_done,
-    input logic                 reasm_valid,
-    input logic [   PORT_W-1:0] reasm_port,
-    input logic [NUM_PORTS-1:0] reasm_done,
-    input logic                 tags_valid,
-    input logic [   PORT_W-1:0] tags_port,
-    input logic                 tags_done,
+    input logic                      flush_valid,
+    input logic [        PORT_W-1:0] flush_port,
+    input logic [     NUM_PORTS-1:0] flush_done,
+    input logic                      reasm_valid,
+    input logic [        PORT_W-1:0] reasm_port,
+    input logic [     NUM_PORTS-1:0] reasm_done,
+    input logic                      tags_valid,
+    input logic [        PORT_W-1:0] tags_port,
+    input logic                      tags_done,
+    input logic                      answer_valid,
+    input logic [        PORT_W-1:0] answer_port,
+    input logic [NUM_ROOT_PORTS-1:0] answer_done,
 
     input logic              msi_req,
     input logic [PORT_W-1:0] msi_port,
@@ -28,7 +32,7 @@ module wk_contain_chk
   // one step of one port at a time
   a_one_step :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {flush_valid, reasm_valid, tags_valid, msi_req}
+      {flush_valid, reasm_valid, tags_valid, answer_valid, msi_req}
   ))
   else $error("wk_contain: two steps at once");
 
@@ -66,6 +70,19 @@ module wk_contain_chk
   ))
   else $error("wk_contain: tags step dropped or moved before done");
 
+  a_answer_rise :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      answer_valid
+  ) |-> !answer_done[answer_port[2:0]])
+  else $error("wk_contain: answer step raised while done is high");
+
+  a_answer_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      answer_valid && !answer_done[answer_port[2:0]] |=> answer_valid && $stable(
+      answer_port
+  ))
+  else $error("wk_contain: answer step dropped or moved before done");
+
   a_msi_hold :
   assert property (@(posedge clk) disable iff (!rst_n) msi_req && !msi_done |=> msi_req && $stable(
       msi_port
@@ -87,14 +104,24 @@ module wk_contain_chk
     a_blocked :
     assert property (@(posedge clk) disable iff (!rst_n) contained[p] || flushing[p] |-> blocked[p])
     else $error("wk_contain: contained or flushing port not blocked");
+
+    // input p stays closed until its own flush step has ended
+    a_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (flush_valid && flush_port == PORT_W'(p)) |-> held[p])
+    else $error("wk_contain: input of a port open during its flush");
+
+    a_held_flushing :
+    assert property (@(posedge clk) disable iff (!rst_n) held[p] |-> flushing[p])
+    else $error("wk_contain: input held outside a flush");
   end
 
   a_host_not_blocked :
-  assert property (@(posedge clk) disable iff (!rst_n) !blocked[HOST_PORT])
+  assert property (@(posedge clk) disable iff (!rst_n) !blocked[HOST_PORT] && !held[HOST_PORT])
   else $error("wk_contain: host port blocked");
 
   a_reset :
-  assert property (@(posedge clk) !rst_n |=> contained == '0 && !flush_valid && !reasm_valid && !tags_valid && !msi_req)
+  assert property (@(posedge clk) !rst_n |=> contained == '0 && !flush_valid && !reasm_valid && !tags_valid && !answer_valid && !msi_req)
   else $error("wk_contain: state after reset");
 
 endmodule

@@ -10,6 +10,7 @@ module wk_contain_tb;
   localparam int SRC_BACKGROUND = 2 * NUM_PORTS;
   localparam int STOP_CYCLES = 8;
   localparam int SETTLE = 6;
+  localparam int SETTLE_CYCLES = 63;
 
   logic   clk;
   logic   rst_n;

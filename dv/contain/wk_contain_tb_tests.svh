@@ -384,7 +384,7 @@
       int p = offset % NUM_ROOT_PORTS;
       int earlier = msi_seen;
       drop_link(p);
-      wait (contain.tags_valid && contain.tags_port == p);
+      wait (contain.answer_valid && contain.answer_port == p);
       wait_cycles(offset);
       inject(p, NUM_ERR'(1) << pick_containing());
       wait_quiet();

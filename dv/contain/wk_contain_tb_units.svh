@@ -1,21 +1,23 @@
 // stand-in units for the flush handshakes, each with its own discard source
-int                   unit_delay_max = 12;
-int                   unit_discard_max = 3;
-int                   msi_delay_max = 20;
-bit                   units_report = 1;
+int                        unit_delay_max = 12;
+int                        unit_discard_max = 3;
+int                        msi_delay_max = 20;
+bit                        units_report = 1;
 
-logic [NUM_PORTS-1:0] flush_done_q;
-logic [NUM_PORTS-1:0] reasm_done_q;
-logic                 tags_done_q;
-logic                 msi_done_q;
+logic [     NUM_PORTS-1:0] flush_done_q;
+logic [     NUM_PORTS-1:0] reasm_done_q;
+logic                      tags_done_q;
+logic [NUM_ROOT_PORTS-1:0] answer_done_q;
+logic                      msi_done_q;
 
 // some units drop done with valid, others one cycle later
-logic [NUM_PORTS-1:0] late_drop;
+logic [     NUM_PORTS-1:0] late_drop;
 
-assign contain.flush_done = flush_done_q & (late_drop | {NUM_PORTS{contain.flush_valid}});
-assign contain.reasm_done = reasm_done_q & (late_drop | {NUM_PORTS{contain.reasm_valid}});
-assign contain.tags_done  = tags_done_q;
-assign stat.msi_done      = msi_done_q;
+assign contain.flush_done  = flush_done_q & (late_drop | {NUM_PORTS{contain.flush_valid}});
+assign contain.reasm_done  = reasm_done_q & (late_drop | {NUM_PORTS{contain.reasm_valid}});
+assign contain.tags_done   = tags_done_q;
+assign contain.answer_done = answer_done_q;
+assign stat.msi_done       = msi_done_q;
 
 // a unit waits, reports its discards one per cycle, then raises done and holds it
 typedef struct {
@@ -27,6 +29,7 @@ typedef struct {
 unit_t flush_unit[NUM_PORTS];
 unit_t reasm_unit[NUM_PORTS];
 unit_t tags_unit;
+unit_t answer_unit[NUM_ROOT_PORTS];
 
 // one cycle of a unit, giving done and a discard to report
 function automatic unit_t step_unit(unit_t unit, bit valid, int delay_max, int discard_max,
@@ -55,9 +58,11 @@ endfunction
 
 always @(posedge clk) begin
   if (!rst_n) begin
-    flush_done_q <= '0;
-    reasm_done_q <= '0;
-    tags_done_q  <= 1'b0;
+    flush_done_q  <= '0;
+    reasm_done_q  <= '0;
+    tags_done_q   <= 1'b0;
+    answer_done_q <= '0;
+    foreach (answer_unit[i]) answer_unit[i].busy = 0;
     foreach (flush_unit[i]) flush_unit[i].busy = 0;
     foreach (reasm_unit[i]) reasm_unit[i].busy = 0;
     tags_unit.busy = 0;
@@ -96,6 +101,21 @@ always @(posedge clk) begin
       tags_unit = step_unit(tags_unit, contain.tags_valid, unit_delay_max, 0, done, report);
       tags_done_q <= done;
     end
+
+    // each port's table answers only its own step
+    for (int p = 0; p < NUM_ROOT_PORTS; p++) begin
+      automatic bit done;
+      automatic bit report;
+      answer_unit[p] = step_unit(
+        answer_unit[p],
+        contain.answer_valid && contain.answer_port == PORT_W'(p),
+        unit_delay_max,
+        0,
+        done,
+        report
+      );
+      answer_done_q[p] <= done;
+    end
   end
 end
 
@@ -129,21 +149,25 @@ longint pending_since      [NUM_ROOT_PORTS];
 logic   flush_valid_q;
 logic   reasm_valid_q;
 logic   tags_valid_q;
+logic   answer_valid_q;
 logic   msi_req_q;
 int     seq_port;
 int     seq_stage;
+longint seq_start_cycle;
 longint notify_cycle       [NUM_ROOT_PORTS];
 bit     notify_prev        [NUM_ROOT_PORTS];
-longint tags_end_cycle;
+longint answer_end_cycle;
+longint answer_start_cycle;
 
 always @(posedge clk) begin
   if (!rst_n) begin
-    flush_valid_q = 1'b0;
-    reasm_valid_q = 1'b0;
-    tags_valid_q  = 1'b0;
-    msi_req_q     = 1'b0;
-    seq_port      = -1;
-    seq_stage     = 0;
+    flush_valid_q  = 1'b0;
+    reasm_valid_q  = 1'b0;
+    tags_valid_q   = 1'b0;
+    answer_valid_q = 1'b0;
+    msi_req_q      = 1'b0;
+    seq_port       = -1;
+    seq_stage      = 0;
     foreach (notify_prev[p]) notify_prev[p] = 0;
   end else begin
     if (stat.host_error) host_error_seen++;
@@ -165,7 +189,7 @@ always @(posedge clk) begin
       // a containment that reached the port as its flush ended gets a flush of its own
       automatic
       bit
-      again = model.active == q && seq_stage == 4 && tags_end_cycle - notify_cycle[q] <= 2;
+      again = model.active == q && seq_stage == 6 && answer_end_cycle - notify_cycle[q] <= 2;
       sequences_seen++;
       if (again) begin
         model.active = -1;
@@ -184,6 +208,7 @@ always @(posedge clk) begin
       model.active = q;
       seq_port = q;
       seq_stage = 1;
+      seq_start_cycle = cycle;
     end
     if (contain.reasm_valid && !reasm_valid_q) begin
       if (seq_stage != 1 || contain.reasm_port != seq_port) fail("reassembly step out of order");
@@ -193,9 +218,18 @@ always @(posedge clk) begin
       if (seq_stage != 2 || contain.tags_port != seq_port) fail("tags step out of order");
       seq_stage = 3;
     end
-    if (!contain.tags_valid && tags_valid_q && seq_stage == 3) begin
-      seq_stage = 4;
-      tags_end_cycle = cycle;
+    if (!contain.tags_valid && tags_valid_q && seq_stage == 3) seq_stage = 4;
+
+    // the answers wait for grants issued before the stop to cross
+    if (contain.answer_valid && !answer_valid_q) begin
+      if (seq_stage != 4 || contain.answer_port != seq_port) fail("answer step out of order");
+      if (cycle - seq_start_cycle < SETTLE_CYCLES)
+        fail($sformatf("answer step %0d cycles after the flush began", cycle - seq_start_cycle));
+      seq_stage = 5;
+    end
+    if (!contain.answer_valid && answer_valid_q && seq_stage == 5) begin
+      seq_stage = 6;
+      answer_end_cycle = cycle;
       if (!model.notify[seq_port]) begin
         model.active = -1;
         seq_port = -1;
@@ -208,7 +242,7 @@ always @(posedge clk) begin
       if (stat.port_contained[p]) begin
         port_contained_seen[p]++;
         contained_seen++;
-        if (p != seq_port || seq_stage != 4 || !model.notify[p])
+        if (p != seq_port || seq_stage != 6 || !model.notify[p])
           fail($sformatf("port %0d contained outside step 5", p));
         for (int k = 0; k < NUM_DISCARD_KINDS; k++) begin
           check_value($sformatf("port %0d discard counter %0d at step 5", p, k), stat.count[p][k],
@@ -218,7 +252,7 @@ always @(posedge clk) begin
     end
     if (stat.msi_req && !msi_req_q) begin
       msi_seen++;
-      if (seq_stage != 4 || stat.msi_port != seq_port) fail("msi request outside step 5");
+      if (seq_stage != 6 || stat.msi_port != seq_port) fail("msi request outside step 5");
       if (!stat.port_contained[seq_port]) fail("msi request without PORT_CONTAINED");
     end
     if (!stat.msi_req && msi_req_q) begin
@@ -232,12 +266,14 @@ always @(posedge clk) begin
     if (contain.flush_valid) check_step(contain.flush_port, CONTAIN_FLUSH);
     if (contain.reasm_valid) check_step(contain.reasm_port, CONTAIN_REASM);
     if (contain.tags_valid) check_step(contain.tags_port, CONTAIN_TAGS);
+    if (contain.answer_valid) check_step(contain.answer_port, CONTAIN_ANSWER);
     if (stat.msi_req) check_step(stat.msi_port, CONTAIN_LOG);
 
-    flush_valid_q = contain.flush_valid;
-    reasm_valid_q = contain.reasm_valid;
-    tags_valid_q  = contain.tags_valid;
-    msi_req_q     = stat.msi_req;
+    flush_valid_q  = contain.flush_valid;
+    reasm_valid_q  = contain.reasm_valid;
+    tags_valid_q   = contain.tags_valid;
+    answer_valid_q = contain.answer_valid;
+    msi_req_q      = stat.msi_req;
   end
 end
 
@@ -377,7 +413,8 @@ task automatic wait_quiet();
   bit busy;
   do begin
     @(posedge clk);
-    busy = contain.flush_valid || contain.reasm_valid || contain.tags_valid || stat.msi_req ||
+    busy = contain.flush_valid || contain.reasm_valid || contain.tags_valid ||
+          contain.answer_valid || stat.msi_req ||
           stat.seq_active != '0 || model.active >= 0;
     for (int p = 0; p < NUM_ROOT_PORTS; p++) busy |= model.pending[p] || model.notify[p];
     if (++waited > 20000) begin

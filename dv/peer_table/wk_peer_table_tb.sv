@@ -9,33 +9,33 @@ module wk_peer_table_tb;
   // an aged entry is found by the sweep within one pass of the table
   localparam int AGE_SLACK = ENTRIES + 2;
 
-  logic                 clk;
-  logic                 rst_n;
-  longint               cycle;
-  longint               ticks;
-  int                   errors;
-  string                test_name;
+  logic                             clk;
+  logic                             rst_n;
+  longint                           cycle;
+  longint                           ticks;
+  int                               errors;
+  string                            test_name;
 
   logic   [        1:0]             enter_valid;
   logic   [        1:0][BEAT_W-1:0] enter_hdr;
   logic   [ PORT_W-1:0]             enter_src;
   logic   [        1:0]             leave_valid;
   logic   [        1:0][BEAT_W-1:0] leave_hdr;
-  logic                 rsv_valid;
-  logic   [COUNT_W-1:0] rsv_count;
-  logic                 ret_valid;
-  logic   [COUNT_W-1:0] ret_count;
-  logic                 rsv_clear;
-  logic   [COUNT_W-1:0] free;
-  logic                 tick;
-  logic   [       23:0] age_limit;
-  logic                 aged_valid;
-  logic   [       15:0] aged_requester;
-  logic   [        7:0] aged_tag;
-  logic                 answer;
-  logic                 answer_done;
-  logic                 overflow;
-  int                   ready_percent;
+  logic                             rsv_valid;
+  logic   [COUNT_W-1:0]             rsv_count;
+  logic                             ret_valid;
+  logic   [COUNT_W-1:0]             ret_count;
+  logic                             rsv_clear;
+  logic   [COUNT_W-1:0]             free;
+  logic                             tick;
+  logic   [       23:0]             age_limit;
+  logic                             aged_valid;
+  logic   [       15:0]             aged_requester;
+  logic   [        7:0]             aged_tag;
+  logic                             answer;
+  logic                             answer_done;
+  logic                             overflow;
+  int                               ready_percent;
 
   wk_tlp_if cpl_out ();
 
@@ -66,19 +66,7 @@ module wk_peer_table_tb;
       .overflow      (overflow)
   );
 
-  bind wk_peer_table wk_peer_table_chk #(
-      .ENTRIES(ENTRIES)
-  ) u_chk (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .enter_valid(|enter_valid),
-      .overflow   (overflow),
-      .free       (free),
-      .answer     (answer),
-      .answer_done(answer_done),
-      .cpl_valid  (cpl_out.valid),
-      .cpl_ready  (cpl_out.ready)
-  );
+  `include "wk_peer_table_chk_bind.svh"
 
   initial begin
     clk = 1'b0;

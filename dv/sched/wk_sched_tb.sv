@@ -67,6 +67,8 @@ module wk_sched_tb;
     assign credit_if[i].pool_ok = pool_ok_drive[i];
     assign credit_if[i].pool_two = pool_two_drive[i];
     assign credit_if[i].blocked = blocked_drive[i];
+    assign credit_if[i].held = blocked_drive[i];
+    assign credit_if[i].peer_np = avail_drive[i][CLS_NP];
     assign credit_if[i].mps = MPS_512;
     assign credit_if[i].claim_valid = '0;
     assign credit_if[i].claim_src = '0;

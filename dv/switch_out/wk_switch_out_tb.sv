@@ -128,6 +128,9 @@ module wk_switch_out_tb;
     assign credit[port].rsv_need_second = rsv_need_second[port];
     assign credit[port].claim_req = claim_req[port];
     assign credit[port].blocked = contain.blocked[port];
+    assign credit[port].held = contain.blocked[port];
+    assign contain.held[port] = contain.blocked[port];
+    assign credit[port].peer_np = credit[port].avail[CLS_NP];
 
     assign avail_seen[port] = credit[port].avail;
     assign pool_ok_seen[port] = credit[port].pool_ok;

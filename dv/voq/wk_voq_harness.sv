@@ -115,9 +115,12 @@ module wk_voq_harness
       credit[j].pool_ok = pool_ok[j];
       credit[j].pool_two = pool_ok[j];
       credit[j].blocked = blocked[j];
+      credit[j].held = blocked[j];
+      credit[j].peer_np = credit[j].avail[CLS_NP];
       credit[j].mps = mps[j];
     end
     assign contain.blocked[j] = blocked[j];
+    assign contain.held[j] = blocked[j];
   end
 
   for (genvar j = 0; j < NUM_ROOT_PORTS; j++) begin : g_route

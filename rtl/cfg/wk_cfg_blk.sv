@@ -50,6 +50,9 @@ module wk_cfg_blk
   localparam logic [13:0] DW_HOST_TIMEOUTS = 14'h025;
   localparam logic [13:0] DW_HOST_WRITE_ERRORS = 14'h026;
   localparam logic [13:0] DW_HOST_UNCORRECTABLE = 14'h027;
+  localparam logic [13:0] DW_PEER_AGE_LIMIT = 14'h028;
+  localparam logic [13:0] DW_PEER_AGED = 14'h029;
+  localparam logic [13:0] DW_PEER_AGED_LAST = 14'h02A;
 
   localparam logic [31:0] BLK_ID_VALUE = 32'h574B_0001;
   localparam logic [31:0] PRESCALE_RW = 32'h0000_FFFF;
@@ -62,6 +65,8 @@ module wk_cfg_blk
   localparam logic [31:0] CLAIM_WAIT_RESET = 32'h0000_0040;
   localparam logic [31:0] STALL_LIMIT_RESET = 32'h0000_FFFF;
   localparam logic [31:0] SCRUB_CONTROL_RESET = 32'h0000_0001;
+  localparam logic [31:0] PEER_AGE_RW = 32'h00FF_FFFF;
+  localparam logic [31:0] PEER_AGE_RESET = 32'h0001_86A0;
 
   // interrupt status bits
   localparam int INT_PORT_CONTAINED = 8;
@@ -93,6 +98,7 @@ module wk_cfg_blk
   logic [31:0] stall_limit_q;
   logic [31:0] scrub_control_q;
   logic [31:0] int_enable_q;
+  logic [31:0] peer_age_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -102,6 +108,7 @@ module wk_cfg_blk
       stall_limit_q   <= STALL_LIMIT_RESET;
       scrub_control_q <= SCRUB_CONTROL_RESET;
       int_enable_q    <= '0;
+      peer_age_q      <= PEER_AGE_RESET;
     end else if (wr) begin
       unique case (dword)
         DW_CPL_PRESCALE: prescale_q <= merge(prescale_q, wdata, write_mask & PRESCALE_RW);
@@ -112,16 +119,18 @@ module wk_cfg_blk
           scrub_control_q <= merge(scrub_control_q, wdata, write_mask & SCRUB_CONTROL_RW);
         end
         DW_INT_ENABLE: int_enable_q <= merge(int_enable_q, wdata, write_mask & INT_RW);
+        DW_PEER_AGE_LIMIT: peer_age_q <= merge(peer_age_q, wdata, write_mask & PEER_AGE_RW);
         default: ;
       endcase
     end
   end
 
-  assign blk.prescale     = prescale_q[15:0];
-  assign blk.cpl_timeout  = timeout_q[23:0];
-  assign blk.claim_wait   = claim_wait_q[15:0];
-  assign blk.stall_limit  = stall_limit_q[15:0];
-  assign blk.scrub_enable = scrub_control_q[0];
+  assign blk.prescale       = prescale_q[15:0];
+  assign blk.cpl_timeout    = timeout_q[23:0];
+  assign blk.claim_wait     = claim_wait_q[15:0];
+  assign blk.stall_limit    = stall_limit_q[15:0];
+  assign blk.scrub_enable   = scrub_control_q[0];
+  assign blk.peer_age_limit = peer_age_q[PEER_AGE_W-1:0];
 
   // interrupt status, a cause in the cycle of its clearing write stays set
   logic [31:0] int_status_q;
@@ -313,6 +322,32 @@ module wk_cfg_blk
       .value(host_uncorr)
   );
 
+  // aged peer requests, the last one held until its VALID is written with 1
+  logic [COUNT_W-1:0] peer_aged;
+  logic [       31:0] peer_last_q;
+
+  wk_reg_counter #(
+      .INC_W(PEER_AGED_W)
+  ) u_peer_aged (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .clear(clear_any && dword == DW_PEER_AGED),
+      .inc  (stat.peer_aged),
+      .value(peer_aged)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      peer_last_q <= '0;
+    end else if (stat.peer_aged != '0) begin
+      peer_last_q <= {
+        1'b1, 4'b0, stat.peer_aged_port, stat.peer_aged_requester, stat.peer_aged_tag
+      };
+    end else if (wr && dword == DW_PEER_AGED_LAST && ones_written[LAST_VALID]) begin
+      peer_last_q[LAST_VALID] <= 1'b0;
+    end
+  end
+
   // read data
   always_comb begin
     rdata = '0;
@@ -341,6 +376,9 @@ module wk_cfg_blk
       DW_HOST_TIMEOUTS: rdata = host_timeouts;
       DW_HOST_WRITE_ERRORS: rdata = host_write_errors;
       DW_HOST_UNCORRECTABLE: rdata = host_uncorr;
+      DW_PEER_AGE_LIMIT: rdata = peer_age_q & PEER_AGE_RW;
+      DW_PEER_AGED: rdata = peer_aged;
+      DW_PEER_AGED_LAST: rdata = peer_last_q;
       default: rdata = '0;
     endcase
   end

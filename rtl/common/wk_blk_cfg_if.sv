@@ -15,6 +15,9 @@ interface wk_blk_cfg_if;
 
   logic                  scrub_enable;
 
-  modport cfg(output prescale, cpl_timeout, claim_wait, stall_limit, scrub_enable);
-  modport unit(input prescale, cpl_timeout, claim_wait, stall_limit, scrub_enable);
+  // age in ticks at which a forwarded peer request leaves its table unanswered
+  logic [PEER_AGE_W-1:0] peer_age_limit;
+
+  modport cfg(output prescale, cpl_timeout, claim_wait, stall_limit, scrub_enable, peer_age_limit);
+  modport unit(input prescale, cpl_timeout, claim_wait, stall_limit, scrub_enable, peer_age_limit);
 endinterface

@@ -14,12 +14,18 @@ interface wk_blk_stat_if;
   logic                          host_write_error;
   logic                          host_uncorr;
 
+  // peer table entries aged out in the cycle, and one of them for the log
+  logic [       PEER_AGED_W-1:0] peer_aged;
+  logic [                   2:0] peer_aged_port;
+  logic [                  15:0] peer_aged_requester;
+  logic [                   7:0] peer_aged_tag;
+
   modport src(
       output timeslot, grants, weight_sum, revoked, claims, host_discard, host_timeout,
-      host_write_error, host_uncorr
+      host_write_error, host_uncorr, peer_aged, peer_aged_port, peer_aged_requester, peer_aged_tag
   );
   modport cfg(
       input timeslot, grants, weight_sum, revoked, claims, host_discard, host_timeout,
-      host_write_error, host_uncorr
+      host_write_error, host_uncorr, peer_aged, peer_aged_port, peer_aged_requester, peer_aged_tag
   );
 endinterface

@@ -1,9 +1,10 @@
 interface wk_contain_if;
   import wk_pkg::*;
 
-  // port state, voted
+  // port state, voted, with blocked closing output p and held closing input p
   logic [NUM_ROOT_PORTS-1:0] contained;
   logic [     NUM_PORTS-1:0] blocked;
+  logic [     NUM_PORTS-1:0] held;
 
   // flush of one port, one step at a time
   logic                      flush_valid;
@@ -18,17 +19,21 @@ interface wk_contain_if;
   logic [        PORT_W-1:0] tags_port;
   logic                      tags_done;
 
+  logic                      answer_valid;
+  logic [        PORT_W-1:0] answer_port;
+  logic [NUM_ROOT_PORTS-1:0] answer_done;
+
   // discard counts reported by the units
   logic [     NUM_PORTS-1:0] discard_pulse;
 
   modport ctrl(
-      output contained, blocked, flush_valid, flush_port, reasm_valid, reasm_port, tags_valid,
-      tags_port,
-      input flush_done, reasm_done, tags_done, discard_pulse
+      output contained, blocked, held, flush_valid, flush_port, reasm_valid, reasm_port,
+      tags_valid, tags_port, answer_valid, answer_port,
+      input flush_done, reasm_done, tags_done, answer_done, discard_pulse
   );
   modport unit(
-      input contained, blocked, flush_valid, flush_port, reasm_valid, reasm_port, tags_valid,
-      tags_port,
-      output flush_done, reasm_done, tags_done, discard_pulse
+      input contained, blocked, held, flush_valid, flush_port, reasm_valid, reasm_port,
+      tags_valid, tags_port, answer_valid, answer_port,
+      output flush_done, reasm_done, tags_done, answer_done, discard_pulse
   );
 endinterface

@@ -6,7 +6,11 @@ interface wk_credit_if;
   logic                                        pool_ok;
   logic                                        pool_two;
   logic                                        blocked;
+  logic                                        held;
   wk_mps_e                                     mps;
+
+  // non-posted credit offered to root-port inputs, within the free entries of the peer table
+  wk_credit_t                                  peer_np;
   logic       [NUM_CLASSES-1:0]                claim_valid;
   logic       [NUM_CLASSES-1:0][   PORT_W-1:0] claim_src;
 
@@ -24,13 +28,14 @@ interface wk_credit_if;
       input claim_req, rsv_valid, rsv_src, rsv_need, rsv_need_second
   );
   modport pool(output pool_ok, pool_two, input rsv_valid, rsv_src, rsv_need_second);
-  modport port_state(output blocked);
+  modport port_state(output blocked, held);
+  modport peer(output peer_np);
   modport input_side(
-      input avail, pool_ok, pool_two, blocked, mps, claim_valid, claim_src,
+      input avail, peer_np, pool_ok, pool_two, blocked, held, mps, claim_valid, claim_src,
       output claim_req
   );
   modport sched(
-      input avail, pool_ok, pool_two, blocked,
+      input avail, peer_np, pool_ok, pool_two, blocked, held,
       output rsv_valid, rsv_src, rsv_need, rsv_need_second
   );
 endinterface

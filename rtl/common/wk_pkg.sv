@@ -364,15 +364,20 @@ package wk_pkg;
     MEM_RDBUF      = 4'd8
   } wk_mem_e;
 
+  // forwarded peer requests per root port, aged in completion tracker ticks
+  localparam int PEER_TABLE_ENTRIES = 32;
+  localparam int PEER_AGE_W = 24;
+
   // containment sequence steps
   typedef enum logic [2:0] {
-    CONTAIN_IDLE  = 3'd0,
-    CONTAIN_STOP  = 3'd1,
-    CONTAIN_FLUSH = 3'd2,
-    CONTAIN_REASM = 3'd3,
-    CONTAIN_TAGS  = 3'd4,
-    CONTAIN_LOG   = 3'd5,
-    CONTAIN_HELD  = 3'd6
+    CONTAIN_IDLE   = 3'd0,
+    CONTAIN_STOP   = 3'd1,
+    CONTAIN_FLUSH  = 3'd2,
+    CONTAIN_REASM  = 3'd3,
+    CONTAIN_TAGS   = 3'd4,
+    CONTAIN_LOG    = 3'd5,
+    CONTAIN_HELD   = 3'd6,
+    CONTAIN_ANSWER = 3'd7
   } wk_contain_step_e;
 
   /* verilator lint_on UNUSEDPARAM */

@@ -44,4 +44,7 @@ package wk_reg_pkg;
   // host discards in one cycle, the bridge and every root port output
   localparam int HOST_DISCARD_W = 4;
 
+  // peer table entries aged out in one cycle, one per root port
+  localparam int PEER_AGED_W = 4;
+
 endpackage

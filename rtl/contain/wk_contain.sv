@@ -29,6 +29,7 @@ module wk_contain
   logic [NUM_ROOT_PORTS-1:0]               disagree;
   logic [NUM_ROOT_PORTS-1:0]               disagree_q;
   logic [NUM_ROOT_PORTS-1:0]               stalled;
+  logic [NUM_ROOT_PORTS-1:0]               held;
 
   // errors of each root port
   always_comb begin
@@ -100,6 +101,7 @@ module wk_contain
       .step          (stat.step),
       .reason        (stat.reason),
       .flushing      (flushing),
+      .held          (held),
       .port_contained(stat.port_contained),
       .flush_valid   (contain.flush_valid),
       .flush_port    (contain.flush_port),
@@ -110,6 +112,9 @@ module wk_contain
       .tags_valid    (contain.tags_valid),
       .tags_port     (contain.tags_port),
       .tags_done     (contain.tags_done),
+      .answer_valid  (contain.answer_valid),
+      .answer_port   (contain.answer_port),
+      .answer_done   (contain.answer_done),
       .msi_req       (stat.msi_req),
       .msi_port      (stat.msi_port),
       .msi_done      (stat.msi_done)
@@ -118,6 +123,7 @@ module wk_contain
   assign stat.contained    = contained;
   assign contain.contained = contained;
   assign contain.blocked   = {1'b0, contained | ~dl_active | flushing};
+  assign contain.held      = {1'b0, held};
 
   // discard counters
   wk_contain_count #(

@@ -20,18 +20,22 @@ module wk_contain_seq
     output wk_contain_step_e [NUM_ROOT_PORTS-1:0]               step,
     output logic             [NUM_ROOT_PORTS-1:0][REASON_W-1:0] reason,
     output logic             [NUM_ROOT_PORTS-1:0]               flushing,
+    output logic             [NUM_ROOT_PORTS-1:0]               held,
     output logic             [NUM_ROOT_PORTS-1:0]               port_contained,
 
     // flush handshakes
-    output logic                 flush_valid,
-    output logic [   PORT_W-1:0] flush_port,
-    input  logic [NUM_PORTS-1:0] flush_done,
-    output logic                 reasm_valid,
-    output logic [   PORT_W-1:0] reasm_port,
-    input  logic [NUM_PORTS-1:0] reasm_done,
-    output logic                 tags_valid,
-    output logic [   PORT_W-1:0] tags_port,
-    input  logic                 tags_done,
+    output logic                      flush_valid,
+    output logic [        PORT_W-1:0] flush_port,
+    input  logic [     NUM_PORTS-1:0] flush_done,
+    output logic                      reasm_valid,
+    output logic [        PORT_W-1:0] reasm_port,
+    input  logic [     NUM_PORTS-1:0] reasm_done,
+    output logic                      tags_valid,
+    output logic [        PORT_W-1:0] tags_port,
+    input  logic                      tags_done,
+    output logic                      answer_valid,
+    output logic [        PORT_W-1:0] answer_port,
+    input  logic [NUM_ROOT_PORTS-1:0] answer_done,
 
     // msi of the port in step 5
     output logic              msi_req,
@@ -40,6 +44,7 @@ module wk_contain_seq
 );
 
   localparam int INDEX_W = $clog2(NUM_ROOT_PORTS);
+  localparam int SETTLE_W = 6;
 
   logic                                  active_q;
   logic             [       INDEX_W-1:0] current_q;
@@ -53,6 +58,8 @@ module wk_contain_seq
   logic             [     NUM_PORTS-1:0] flush_done_q;
   logic             [     NUM_PORTS-1:0] reasm_done_q;
   logic                                  tags_done_q;
+  logic             [NUM_ROOT_PORTS-1:0] answer_done_q;
+  logic             [      SETTLE_W-1:0] settle_q;
 
   logic             [NUM_ROOT_PORTS-1:0] here;
   logic             [NUM_ROOT_PORTS-1:0] release_ok;
@@ -69,6 +76,7 @@ module wk_contain_seq
     assign here[p] = active_q && current_q == INDEX_W'(p);
     assign seq_active[p] = pending_q[p] || notify_q[p] || here[p];
     assign flushing[p] = pending_q[p] || (here[p] && step_q != CONTAIN_LOG);
+    assign held[p] = pending_q[p] || (here[p] && step_q == CONTAIN_FLUSH);
 
     // a release and a new error in one cycle leave the port contained again
     assign release_ok[p] = release_port[p] && contained[p] && !seq_active[p];
@@ -116,13 +124,23 @@ module wk_contain_seq
       flush_done_q <= '0;
       reasm_done_q <= '0;
       tags_done_q  <= 1'b0;
+      answer_done_q <= '0;
     end else begin
       link_up_q    <= link_up;
       hot_reset_q  <= hot_reset;
       flush_done_q <= flush_done;
       reasm_done_q <= reasm_done;
       tags_done_q  <= tags_done;
+      answer_done_q <= answer_done;
     end
+  end
+
+  // Grants issued before the port was blocked may still be crossing toward it,
+  // and their requests must reach its table before the answers, so the answer
+  // step waits out the scheduler and crossbar pipeline from the sequence start.
+  always_ff @(posedge clk) begin
+    if (!rst_n || !active_q) settle_q <= '0;
+    else if (settle_q != '1) settle_q <= settle_q + 1'b1;
   end
 
   // lowest waiting port first
@@ -143,8 +161,12 @@ module wk_contain_seq
     unique case (step_q)
       CONTAIN_FLUSH: step_done = raised_q ? &flush_done_q : flush_done_q == '0;
       CONTAIN_REASM: step_done = raised_q ? &reasm_done_q : reasm_done_q == '0;
-      CONTAIN_TAGS:  step_done = raised_q ? tags_done_q : !tags_done_q;
-      default:       step_done = 1'b0;
+      CONTAIN_TAGS: step_done = raised_q ? tags_done_q : !tags_done_q;
+      CONTAIN_ANSWER: begin
+        step_done = raised_q ? answer_done_q[current_q] :
+            !answer_done_q[current_q] && settle_q == '1;
+      end
+      default: step_done = 1'b0;
     endcase
   end
 
@@ -176,6 +198,12 @@ module wk_contain_seq
           CONTAIN_TAGS: begin
             if (step_done) begin
               raised_q <= !raised_q;
+              if (raised_q) step_q <= CONTAIN_ANSWER;
+            end
+          end
+          CONTAIN_ANSWER: begin
+            if (step_done) begin
+              raised_q <= !raised_q;
               if (raised_q) begin
                 if (notify_q[current_q] || start[current_q]) begin
                   step_q <= CONTAIN_LOG;
@@ -186,8 +214,8 @@ module wk_contain_seq
               end
             end
           end
-          // The discard counters lag the units by three cycles, and steps 3
-          // and 4 take longer than that, so they are final here.
+          // The discard counters lag the units by three cycles, and the steps
+          // after the last discard take longer than that, so they are final here.
           CONTAIN_LOG: begin
             if (!msi_req_q) begin
               msi_req_q                 <= 1'b1;
@@ -207,13 +235,15 @@ module wk_contain_seq
     end
   end
 
-  assign flush_valid = active_q && step_q == CONTAIN_FLUSH && raised_q;
-  assign reasm_valid = active_q && step_q == CONTAIN_REASM && raised_q;
-  assign tags_valid  = active_q && step_q == CONTAIN_TAGS && raised_q;
-  assign flush_port  = PORT_W'(current_q);
-  assign reasm_port  = PORT_W'(current_q);
-  assign tags_port   = PORT_W'(current_q);
-  assign msi_req     = msi_req_q;
-  assign msi_port    = PORT_W'(current_q);
+  assign flush_valid  = active_q && step_q == CONTAIN_FLUSH && raised_q;
+  assign reasm_valid  = active_q && step_q == CONTAIN_REASM && raised_q;
+  assign tags_valid   = active_q && step_q == CONTAIN_TAGS && raised_q;
+  assign answer_valid = active_q && step_q == CONTAIN_ANSWER && raised_q;
+  assign answer_port  = PORT_W'(current_q);
+  assign flush_port   = PORT_W'(current_q);
+  assign reasm_port   = PORT_W'(current_q);
+  assign tags_port    = PORT_W'(current_q);
+  assign msi_req      = msi_req_q;
+  assign msi_port     = PORT_W'(current_q);
 
 endmodule

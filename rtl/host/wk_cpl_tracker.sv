@@ -10,7 +10,10 @@ module wk_cpl_tracker
     wk_blk_cfg_if.unit   blk,
     wk_contain_if.unit   contain,
     wk_err_if.src        err    [NUM_ROOT_PORTS],
-    wk_upset_if.src      upset
+    wk_upset_if.src      upset,
+
+    // voted time base, which also ages the peer tables
+    output logic time_tick
 );
 
   // tag store
@@ -104,6 +107,8 @@ module wk_cpl_tracker
   assign alloc_req.ctx             = tag.alloc_ctx;
   assign alloc_progress.remaining  = byte_count_value(tag.alloc_byte_count);
   assign alloc_progress.lower_addr = tag.alloc_lower_addr;
+
+  assign time_tick                 = tick;
 
   // the stamp is one tick past the timeout because the current tick has partly gone
   assign timeout_ticks             = (blk.cpl_timeout == '0) ? TIMEOUT_W'(1) : blk.cpl_timeout;

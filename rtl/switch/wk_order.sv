@@ -8,9 +8,9 @@ module wk_order
     input  logic                                        rst_n,
            wk_order_if.order                            ord,
            wk_sched_if.voq                              sched,
-           wk_credit_if.input_side                      credit       [NUM_PORTS],
+           wk_credit_if.input_side                      credit     [NUM_PORTS],
            wk_blk_cfg_if.unit                           blk,
-    input  logic                                        input_blocked,
+    input  logic                                        input_held,
     input  logic                   [     NUM_PORTS-1:0] rcb_128,
     output logic                   [NUM_ROOT_PORTS-1:0] stall_event
 );
@@ -191,7 +191,12 @@ module wk_order
       logic       fits;
       logic       claimed;
 
-      assign avail = credit[j].avail[c];
+      // root-port inputs also wait for a free entry in the peer table of output j
+      if (INPUT != HOST_PORT && c == CLS_NP) begin : g_peer
+        assign avail = credit[j].peer_np;
+      end else begin : g_link
+        assign avail = credit[j].avail[c];
+      end
       // completions cut at a 64-byte boundary may take one piece less
       assign need_hdr[j][c] = ord.head[S].need_hdr[mps] -
           NEED_HDR_W'(ord.head[S].short_rcb[mps] && !rcb_128[j]);
@@ -225,7 +230,7 @@ module wk_order
         need_q[j]      <= '0;
         second_q[j]    <= '0;
       end else if (select) begin
-        sel_valid_q[j] <= any && credit[j].pool_ok && !credit[j].blocked && !input_blocked &&
+        sel_valid_q[j] <= any && credit[j].pool_ok && !credit[j].blocked && !input_held &&
             !ord.flushing[j] && ord.cells[j] != '0;
         sel_cls_q[j] <= cls;
         sel_split_q[j] <= wk_mps_e'(mps);
@@ -245,7 +250,7 @@ module wk_order
 
     // port state and pool space also close the weight at once
     assign sched.weight[j] = (sel_valid_q[j] && credit[j].pool_ok && !credit[j].blocked &&
-                              !input_blocked) ? ord.cells[j] : '0;
+                              !input_held) ? ord.cells[j] : '0;
     assign sched.need[j] = need_q[j];
     assign sched.need_second[j] = second_q[j];
   end

@@ -19,6 +19,12 @@ module wk_reasm_quota
   // reservations per input until the reassembly completes the unit
   logic                          ret_valid;
   logic                          ret_keep;
+
+  // verilator lint_off UNUSEDSIGNAL
+  // output 8 has no peer table, so the source of a return is not needed
+  logic      [       PORT_W-1:0] ret_src;
+  // verilator lint_on UNUSEDSIGNAL
+
   wk_class_e                     ret_cls;
   logic      [ HDR_CREDIT_W-1:0] ret_hdr;
   logic      [DATA_CREDIT_W-1:0] ret_data;
@@ -42,6 +48,7 @@ module wk_reasm_quota
       .purge_busy     (ledger.purge_busy),
       .clear          (ledger.clear),
       .ret_valid      (ret_valid),
+      .ret_src        (ret_src),
       .ret_keep       (ret_keep),
       .ret_cls        (ret_cls),
       .ret_hdr        (ret_hdr),

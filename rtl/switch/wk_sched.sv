@@ -22,6 +22,8 @@ module wk_sched
   logic       [NUM_PORTS-1:0]                                pool_ok;
   logic       [NUM_PORTS-1:0]                                pool_two;
   logic       [NUM_PORTS-1:0]                                blocked;
+  logic       [NUM_PORTS-1:0]                                held;
+  wk_credit_t [NUM_PORTS-1:0]                                peer_np;
 
   logic       [NUM_PORTS-1:0]                                grant_valid;
   logic       [NUM_PORTS-1:0][     PORT_W-1:0]               grant_out;
@@ -77,6 +79,8 @@ module wk_sched
     assign pool_ok[i] = credit[i].pool_ok;
     assign pool_two[i] = credit[i].pool_two;
     assign blocked[i] = credit[i].blocked;
+    assign held[i] = credit[i].held;
+    assign peer_np[i] = credit[i].peer_np;
     assign credit[i].rsv_valid = rsv_valid[i];
     assign credit[i].rsv_src = rsv_src[i];
     assign credit[i].rsv_need = rsv_need[i];
@@ -161,6 +165,8 @@ module wk_sched
       .pool_ok        (pool_ok),
       .pool_two       (pool_two),
       .blocked        (blocked),
+      .held           (held),
+      .peer_np        (peer_np),
       .used_weight    (used_weight),
       .grant_match    (grant_match),
       .grant_pair     (grant_pair),

@@ -14,6 +14,8 @@ module wk_sched_grant
     input  logic       [NUM_PORTS-1:0]                                pool_ok,
     input  logic       [NUM_PORTS-1:0]                                pool_two,
     input  logic       [NUM_PORTS-1:0]                                blocked,
+    input  logic       [NUM_PORTS-1:0]                                held,
+    input  wk_credit_t [NUM_PORTS-1:0]                                peer_np,
     input  logic       [NUM_PORTS-1:0][  NUM_PORTS-1:0][WEIGHT_W-1:0] used_weight,
     output logic       [NUM_PORTS-1:0][  NUM_PORTS-1:0]               grant_match,
     output logic       [NUM_PORTS-1:0][  NUM_PORTS-1:0]               grant_pair,
@@ -69,7 +71,7 @@ module wk_sched_grant
       for (int i = 0; i < NUM_PORTS; i++) begin
         column[j][i] = slot_match[i][j];
         left |= slot_match[i][j] ? weight[i][j] : '0;
-        source_blocked |= slot_match[i][j] && blocked[i];
+        source_blocked |= slot_match[i][j] && held[i];
         need_next[j] |= slot_match[i][j] ? need[i][j] : '0;
         offered |= slot_match[i][j] ? need_second[i][j] : '0;
       end
@@ -77,7 +79,7 @@ module wk_sched_grant
       // both cells belong to one sub-queue, so one class covers them
       case (need_next[j].cls)
         CLS_P:   credit = avail[j][CLS_P];
-        CLS_NP:  credit = avail[j][CLS_NP];
+        CLS_NP:  credit = slot_match[HOST_PORT][j] ? avail[j][CLS_NP] : peer_np[j];
         CLS_CPL: credit = avail[j][CLS_CPL];
         default: credit = '0;
       endcase

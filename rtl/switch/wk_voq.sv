@@ -342,15 +342,15 @@ module wk_voq
   wk_order #(
       .INPUT(INPUT)
   ) u_order (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .ord          (ord),
-      .sched        (sched),
-      .credit       (credit),
-      .blk          (blk),
-      .input_blocked(contain.blocked[INPUT]),
-      .rcb_128      (rcb_128),
-      .stall_event  (stall_event)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .ord        (ord),
+      .sched      (sched),
+      .credit     (credit),
+      .blk        (blk),
+      .input_held (contain.held[INPUT]),
+      .rcb_128    (rcb_128),
+      .stall_event(stall_event)
   );
 
   // A grant applies to the head shown in phase 3. A voq under flush or an

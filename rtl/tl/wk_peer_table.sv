@@ -13,9 +13,9 @@ module wk_peer_table
     input logic rst_n,
 
     // first beats of peer requests arriving at output p, one per lane, and their input
-    input logic [LANES-1:0]             enter_valid,
-    input logic [LANES-1:0][BEAT_W-1:0] enter_hdr,
-    input logic [ PORT_W-1:0]           enter_src,
+    input logic [ LANES-1:0]             enter_valid,
+    input logic [ LANES-1:0][BEAT_W-1:0] enter_hdr,
+    input logic [PORT_W-1:0]             enter_src,
 
     // first beats of completions leaving input p across the crossbar
     input logic [LANES-1:0]             leave_valid,
@@ -108,8 +108,9 @@ module wk_peer_table
     assign dwords = {tlp_length(leave_hdr[lane]) == '0, tlp_length(leave_hdr[lane])};
     assign bytes = {dwords, 2'b00} - 13'(cpl_lower_address(leave_hdr[lane]) & 7'h03);
     assign format = tlp_fmt(leave_hdr[lane]);
-    assign leave_final[lane] = cpl_status(leave_hdr[lane]) != CPL_SC || format != FMT_3DW_DATA ||
-        bytes >= count;
+    assign leave_final[lane] = cpl_status(
+        leave_hdr[lane]
+    ) != CPL_SC || format != FMT_3DW_DATA || bytes >= count;
 
     always_ff @(posedge clk) begin
       if (!rst_n) leave_q[lane] <= 1'b0;
@@ -196,6 +197,7 @@ module wk_peer_table
     cpl_out.meta.cls = CLS_CPL;
     cpl_out.meta.order_id = port_id(PORT);
     cpl_out.meta.split = MPS_128;
+    cpl_out.meta.src = PORT_W'(PORT);
   end
 
   // entries

@@ -34,9 +34,10 @@ module wk_root_port
     wk_tlp_if.dst             reasm_tlp,
     wk_credit_ret_if.ingress  credit_ret,
     wk_credit_if.ledger       credit,
+    wk_credit_if.peer         peer_credit,
     wk_reasm_ledger_if.ledger ledger,
     wk_port_cfg_if.port       cfg,
-    wk_port_cfg_if.route      route     [NUM_ROOT_PORTS],
+    wk_port_cfg_if.route      route      [NUM_ROOT_PORTS],
     wk_contain_if.unit        contain,
 
     // reports
@@ -44,6 +45,18 @@ module wk_root_port
     wk_upset_if.src   upset,
     wk_scrub_if.ram   scrub,
     wk_discard_if.src discard,
+
+    // cells reaching output p and cells leaving input p, for the peer table
+    wk_cell_if.dst to_output,
+    wk_cell_if.dst from_input,
+
+    // peer table ageing on the completion tracker's time base, and its log
+    input  logic                  time_tick,
+    input  logic [PEER_AGE_W-1:0] peer_age_limit,
+    output logic                  aged_valid,
+    output logic [          15:0] aged_requester,
+    output logic [           7:0] aged_tag,
+    output logic                  answered,
 
     // port state toward containment
     input  logic flushing,
@@ -56,10 +69,33 @@ module wk_root_port
 
   wk_tlp_if rx_tlp ();
   wk_tlp_if tx_tlp ();
+  wk_tlp_if ingress_tlp ();
+  wk_tlp_if answer_tlp ();
   wk_fc_if fc ();
   wk_err_if dll_err ();
   wk_err_if ingress_err ();
   wk_err_if egress_err ();
+
+  // forwarded peer requests
+  localparam int ENTRY_COUNT_W = $clog2(PEER_TABLE_ENTRIES + 1);
+
+  logic      [   XBAR_LANES-1:0] enter_valid;
+  logic      [   XBAR_LANES-1:0] leave_valid;
+  logic                          peer_rsv_valid;
+  logic      [ENTRY_COUNT_W-1:0] peer_rsv_count;
+  logic                          peer_ret_valid;
+  logic      [ENTRY_COUNT_W-1:0] peer_free;
+  logic                          peer_overflow;
+  logic                          rsv_first;
+  logic                          rsv_second;
+  logic                          rsv_ret_valid;
+  logic      [       PORT_W-1:0] rsv_ret_src;
+  wk_class_e                     rsv_ret_cls;
+
+  // verilator lint_off UNUSEDSIGNAL
+  // the two cells of a grant hold at most eight requests, so the upper header bits stay zero
+  logic      [ HDR_CREDIT_W-1:0] rsv_ret_hdr;
+  // verilator lint_on UNUSEDSIGNAL
 
   wk_dll #(
       .PORT(PORT)
@@ -103,7 +139,7 @@ module wk_root_port
       .clk        (clk),
       .rst_n      (rst_n),
       .rx         (rx_tlp),
-      .tlp_out    (voq_tlp),
+      .tlp_out    (ingress_tlp),
       .fc         (fc),
       .credit_ret (credit_ret),
       .route      (route),
@@ -117,24 +153,115 @@ module wk_root_port
   wk_tl_egress #(
       .PORT(PORT)
   ) u_egress (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .tlp_in (reasm_tlp),
-      .tlp_out(tx_tlp),
-      .fc     (fc),
-      .credit (credit),
-      .cfg    (route[PORT]),
-      .ledger (ledger),
-      .contain(contain),
-      .err    (egress_err)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .tlp_in       (reasm_tlp),
+      .tlp_out      (tx_tlp),
+      .fc           (fc),
+      .credit       (credit),
+      .cfg          (route[PORT]),
+      .ledger       (ledger),
+      .contain      (contain),
+      .err          (egress_err),
+      .rsv_ret_valid(rsv_ret_valid),
+      .rsv_ret_src  (rsv_ret_src),
+      .rsv_ret_cls  (rsv_ret_cls),
+      .rsv_ret_hdr  (rsv_ret_hdr)
   );
 
-  assign dl_active       = cfg.dl_active;
+
+  // requests from root-port inputs arriving at output p, completions leaving input p
+  for (genvar lane = 0; lane < XBAR_LANES; lane++) begin : g_lane
+    logic [2:0] arrive_format;
+    logic [4:0] arrive_kind;
+    logic [4:0] leave_kind;
+
+    assign arrive_format = tlp_fmt(to_output.data[lane]);
+    assign arrive_kind = tlp_type(to_output.data[lane]);
+    assign enter_valid[lane] = to_output.sop[lane] && !to_output.uerr[lane] &&
+        !to_output.kill[lane] && to_output.src_port < PORT_W'(NUM_ROOT_PORTS) &&
+        arrive_kind[4:3] != TYPE_MSG_HI && arrive_kind != TYPE_CPL &&
+        arrive_kind != TYPE_CPL_LOCKED &&
+        !((arrive_format == FMT_3DW_DATA || arrive_format == FMT_4DW_DATA) &&
+          arrive_kind == TYPE_MEM);
+
+    assign leave_kind = tlp_type(from_input.data[lane]);
+    assign leave_valid[lane] = from_input.sop[lane] && !from_input.uerr[lane] &&
+        (leave_kind == TYPE_CPL || leave_kind == TYPE_CPL_LOCKED);
+  end
+
+  // entries are reserved with the header credits of the requests that start in granted cells
+  assign rsv_first = credit.rsv_valid && !credit.rsv_need.cont && credit.rsv_need.cls == CLS_NP;
+  assign rsv_second = credit.rsv_valid && credit.rsv_need_second.valid &&
+      !credit.rsv_need_second.cont && credit.rsv_need_second.cls == CLS_NP;
+  assign peer_rsv_valid = (rsv_first || rsv_second) && credit.rsv_src < PORT_W'(NUM_ROOT_PORTS);
+  assign peer_rsv_count = (rsv_first ? ENTRY_COUNT_W'(credit.rsv_need.hdr) : '0) +
+      (rsv_second ? ENTRY_COUNT_W'(credit.rsv_need_second.hdr) : '0);
+  assign peer_ret_valid = rsv_ret_valid && rsv_ret_cls == CLS_NP &&
+      rsv_ret_src < PORT_W'(NUM_ROOT_PORTS);
+
+  wk_peer_table #(
+      .PORT   (PORT),
+      .ENTRIES(PEER_TABLE_ENTRIES),
+      .AGE_W  (PEER_AGE_W)
+  ) u_peer (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .enter_valid   (enter_valid),
+      .enter_hdr     (to_output.data),
+      .enter_src     (to_output.src_port),
+      .leave_valid   (leave_valid),
+      .leave_hdr     (from_input.data),
+      .rsv_valid     (peer_rsv_valid),
+      .rsv_count     (peer_rsv_count),
+      .ret_valid     (peer_ret_valid),
+      .ret_count     (ENTRY_COUNT_W'(rsv_ret_hdr)),
+      .rsv_clear     (ledger.clear),
+      .free          (peer_free),
+      .tick          (time_tick),
+      .age_limit     (peer_age_limit),
+      .aged_valid    (aged_valid),
+      .aged_requester(aged_requester),
+      .aged_tag      (aged_tag),
+      .answer        (contain.answer_valid && contain.answer_port == PORT_W'(PORT)),
+      .answer_done   (contain.answer_done[PORT]),
+      .cpl_out       (answer_tlp),
+      .overflow      (peer_overflow)
+  );
+
+  // root-port inputs see the smaller of the partner's header credit and the free entries
+  always_comb begin
+    peer_credit.peer_np = credit.avail[CLS_NP];
+    peer_credit.peer_np.hdr_inf = 1'b0;
+    if (credit.avail[CLS_NP].hdr_inf || HDR_CREDIT_W'(peer_free) < credit.avail[CLS_NP].hdr) begin
+      peer_credit.peer_np.hdr = HDR_CREDIT_W'(peer_free);
+    end
+  end
+
+  // The answers enter input p only after its reinitialization, while the
+  // ingress is closed, and the ingress keeps priority because it ignores ready.
+  assign voq_tlp.valid     = ingress_tlp.valid || answer_tlp.valid;
+  assign voq_tlp.data      = ingress_tlp.valid ? ingress_tlp.data : answer_tlp.data;
+  assign voq_tlp.sop       = ingress_tlp.valid ? ingress_tlp.sop : answer_tlp.sop;
+  assign voq_tlp.eop       = ingress_tlp.valid ? ingress_tlp.eop : answer_tlp.eop;
+  assign voq_tlp.nbytes    = ingress_tlp.valid ? ingress_tlp.nbytes : answer_tlp.nbytes;
+  assign voq_tlp.good      = ingress_tlp.valid ? ingress_tlp.good : answer_tlp.good;
+  assign voq_tlp.nullify   = ingress_tlp.valid ? ingress_tlp.nullify : answer_tlp.nullify;
+  assign voq_tlp.meta      = ingress_tlp.valid ? ingress_tlp.meta : answer_tlp.meta;
+  assign ingress_tlp.ready = voq_tlp.ready;
+  assign answer_tlp.ready  = voq_tlp.ready && !ingress_tlp.valid;
+  assign answered          = answer_tlp.valid && answer_tlp.ready;
+
+  assign dl_active         = cfg.dl_active;
 
   // one error report per port, only the ingress logs headers
-  assign err.event_pulse = dll_err.event_pulse | ingress_err.event_pulse | egress_err.event_pulse;
-  assign err.hdr_valid   = ingress_err.hdr_valid;
-  assign err.hdr         = ingress_err.hdr;
+  always_comb begin
+    err.event_pulse = dll_err.event_pulse | ingress_err.event_pulse | egress_err.event_pulse;
+    err.event_pulse[ERR_UNCORR_INTERNAL] = err.event_pulse[ERR_UNCORR_INTERNAL] || peer_overflow;
+  end
+
+  assign err.hdr_valid = ingress_err.hdr_valid;
+  assign err.hdr       = ingress_err.hdr;
 
   // verilator lint_off UNUSEDSIGNAL
   // neither the data link layer nor the egress logs a header

@@ -13,7 +13,13 @@ module wk_tl_egress
     wk_port_cfg_if.route      cfg,
     wk_reasm_ledger_if.ledger ledger,
     wk_contain_if.unit        contain,
-    wk_err_if.src             err
+    wk_err_if.src             err,
+
+    // reservations returned, for the peer table
+    output logic                         rsv_ret_valid,
+    output logic      [      PORT_W-1:0] rsv_ret_src,
+    output wk_class_e                    rsv_ret_cls,
+    output logic      [HDR_CREDIT_W-1:0] rsv_ret_hdr
 );
 
   localparam int RSV_DEPTH = 8;
@@ -29,6 +35,7 @@ module wk_tl_egress
 
   // reservations per input, returned when the reassembly completes a unit
   logic                          ret_valid;
+  logic      [       PORT_W-1:0] ret_src;
   logic                          ret_keep;
   wk_class_e                     ret_cls;
   logic      [ HDR_CREDIT_W-1:0] ret_hdr;
@@ -53,6 +60,7 @@ module wk_tl_egress
       .purge_busy     (ledger.purge_busy),
       .clear          (ledger.clear),
       .ret_valid      (ret_valid),
+      .ret_src        (ret_src),
       .ret_keep       (ret_keep),
       .ret_cls        (ret_cls),
       .ret_hdr        (ret_hdr),
@@ -60,6 +68,11 @@ module wk_tl_egress
       .overflow       (rsv_overflow),
       .underflow      (rsv_underflow)
   );
+
+  assign rsv_ret_valid = ret_valid;
+  assign rsv_ret_src   = ret_src;
+  assign rsv_ret_cls   = ret_cls;
+  assign rsv_ret_hdr   = ret_hdr;
 
   // tlps above the mps, dropped at the check
   logic                                             reject;

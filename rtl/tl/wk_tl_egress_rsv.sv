@@ -23,6 +23,7 @@ module wk_tl_egress_rsv
     input  logic              clear,
 
     output logic                          ret_valid,
+    output logic      [       PORT_W-1:0] ret_src,
     output logic                          ret_keep,
     output wk_class_e                     ret_cls,
     output logic      [ HDR_CREDIT_W-1:0] ret_hdr,
@@ -145,6 +146,7 @@ module wk_tl_egress_rsv
 
   always_ff @(posedge clk) begin
     if (pop) begin
+      ret_src  <= pop_src;
       ret_cls  <= entry_q[pop_src][read_ptr_q[pop_src]].cls;
       ret_hdr  <= entry_q[pop_src][read_ptr_q[pop_src]].hdr;
       ret_data <= entry_q[pop_src][read_ptr_q[pop_src]].data;

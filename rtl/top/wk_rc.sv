@@ -191,6 +191,11 @@ module wk_rc
   logic [          NUM_RAMS-1:0]                     ram_ready;
   logic                                              ready_q;
   logic [    NUM_ROOT_PORTS-1:0]                     port_link_up;
+  logic                                              time_tick;
+  logic [    NUM_ROOT_PORTS-1:0]                     aged_valid;
+  logic [    NUM_ROOT_PORTS-1:0][              15:0] aged_requester;
+  logic [    NUM_ROOT_PORTS-1:0][               7:0] aged_tag;
+  logic [    NUM_ROOT_PORTS-1:0]                     answered;
 
   // The block takes no traffic until every memory has been written once, so a
   // link counts as down and the cpu port stalls until then.
@@ -226,6 +231,8 @@ module wk_rc
         .master(contain),
         .view  (port_contain[p])
     );
+
+    assign contain.answer_done[p] = port_contain[p].answer_done[p];
   end
 
   wk_contain_view u_host_view (
@@ -246,48 +253,59 @@ module wk_rc
     wk_root_port #(
         .PORT(p)
     ) u_port (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .link_up     (port_link_up[p]),
-        .link_rate   (link_rate[p]),
-        .link_width  (link_width[p]),
-        .link_disable(link_disable[p]),
-        .link_retrain(link_retrain[p]),
-        .rx_valid    (rx_valid[p]),
-        .rx_data     (rx_data[p]),
-        .rx_sop      (rx_sop[p]),
-        .rx_eop      (rx_eop[p]),
-        .rx_type     (rx_type[p]),
-        .rx_nbytes   (rx_nbytes[p]),
-        .tx_valid    (tx_valid[p]),
-        .tx_ready    (tx_ready[p]),
-        .tx_data     (tx_data[p]),
-        .tx_sop      (tx_sop[p]),
-        .tx_eop      (tx_eop[p]),
-        .tx_type     (tx_type[p]),
-        .tx_nbytes   (tx_nbytes[p]),
-        .tx_nullify  (tx_nullify[p]),
-        .voq_tlp     (voq_tlp[p]),
-        .reasm_tlp   (reasm_tlp[p]),
-        .credit_ret  (credit_ret[p]),
-        .credit      (credit[p]),
-        .ledger      (ledger[p]),
-        .cfg         (port_cfg[p]),
-        .route       (port_cfg),
-        .contain     (port_contain[p]),
-        .err         (unit_err[p*ERR_SRC]),
-        .upset       (upset[p]),
-        .scrub       (scrub_ram[p]),
-        .discard     (discard[p]),
-        .flushing    (flushing[p]),
-        .dl_active   (dl_active[p]),
-        .intx        (port_intx[p]),
-        .msg_dropped (msg_dropped[p])
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .link_up       (port_link_up[p]),
+        .link_rate     (link_rate[p]),
+        .link_width    (link_width[p]),
+        .link_disable  (link_disable[p]),
+        .link_retrain  (link_retrain[p]),
+        .rx_valid      (rx_valid[p]),
+        .rx_data       (rx_data[p]),
+        .rx_sop        (rx_sop[p]),
+        .rx_eop        (rx_eop[p]),
+        .rx_type       (rx_type[p]),
+        .rx_nbytes     (rx_nbytes[p]),
+        .tx_valid      (tx_valid[p]),
+        .tx_ready      (tx_ready[p]),
+        .tx_data       (tx_data[p]),
+        .tx_sop        (tx_sop[p]),
+        .tx_eop        (tx_eop[p]),
+        .tx_type       (tx_type[p]),
+        .tx_nbytes     (tx_nbytes[p]),
+        .tx_nullify    (tx_nullify[p]),
+        .voq_tlp       (voq_tlp[p]),
+        .reasm_tlp     (reasm_tlp[p]),
+        .credit_ret    (credit_ret[p]),
+        .credit        (credit[p]),
+        .peer_credit   (credit[p]),
+        .ledger        (ledger[p]),
+        .cfg           (port_cfg[p]),
+        .route         (port_cfg),
+        .contain       (port_contain[p]),
+        .err           (unit_err[p*ERR_SRC]),
+        .upset         (upset[p]),
+        .scrub         (scrub_ram[p]),
+        .discard       (discard[p]),
+        .to_output     (cell_out[p]),
+        .from_input    (cell_in[p]),
+        .time_tick     (time_tick),
+        .peer_age_limit(blk.peer_age_limit),
+        .aged_valid    (aged_valid[p]),
+        .aged_requester(aged_requester[p]),
+        .aged_tag      (aged_tag[p]),
+        .answered      (answered[p]),
+        .flushing      (flushing[p]),
+        .dl_active     (dl_active[p]),
+        .intx          (port_intx[p]),
+        .msg_dropped   (msg_dropped[p])
     );
 
-    assign discard[NUM_ROOT_PORTS+p].valid = msg_dropped[p];
+    // The ingress is closed while the table answers, so a dropped message and
+    // an answer never meet on this source.
+    assign discard[NUM_ROOT_PORTS+p].valid = msg_dropped[p] || answered[p];
     assign discard[NUM_ROOT_PORTS+p].port = PORT_W'(p);
-    assign discard[NUM_ROOT_PORTS+p].kind = DISCARD_MSG_DROPPED;
+    assign discard[NUM_ROOT_PORTS+p].kind = msg_dropped[p] ? DISCARD_MSG_DROPPED : DISCARD_NONPOSTED;
 
     // the host bridge reports unexpected completions with their header, so the tracker's copy is dropped
     assign unit_err[p*ERR_SRC+3].event_pulse = tracker_err[p].event_pulse &
@@ -296,9 +314,13 @@ module wk_rc
     assign unit_err[p*ERR_SRC+3].hdr = tracker_err[p].hdr;
 
     assign credit[p].blocked = contain.blocked[p];
+    assign credit[p].held = contain.held[p];
   end
 
+  // output 8 has no peer table, so host and peer requests see its quota alike
   assign credit[HOST_PORT].blocked = contain.blocked[HOST_PORT];
+  assign credit[HOST_PORT].held = contain.held[HOST_PORT];
+  assign credit[HOST_PORT].peer_np = credit[HOST_PORT].avail[CLS_NP];
 
   // inputs
   for (genvar i = 0; i < NUM_PORTS; i++) begin : g_input
@@ -452,14 +474,15 @@ module wk_rc
   );
 
   wk_cpl_tracker u_tracker (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .tag    (tag),
-      .depart (depart[HOST_PORT]),
-      .blk    (blk),
-      .contain(tracker_contain),
-      .err    (tracker_err),
-      .upset  (upset[2*NUM_ROOT_PORTS])
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .tag      (tag),
+      .depart   (depart[HOST_PORT]),
+      .blk      (blk),
+      .contain  (tracker_contain),
+      .err      (tracker_err),
+      .upset    (upset[2*NUM_ROOT_PORTS]),
+      .time_tick(time_tick)
   );
 
   assign unit_err[HOST_PORT*ERR_SRC].event_pulse = host_err.event_pulse | quota_err.event_pulse;
@@ -567,6 +590,22 @@ module wk_rc
   assign blk_stat.host_timeout = tag.end_valid && tag.end_ready && tag.end_timeout;
   assign blk_stat.host_write_error = m_axi_bvalid && m_axi_bready && m_axi_bresp != 2'b00;
   assign blk_stat.host_uncorr = port_err[HOST_PORT].event_pulse[ERR_UNCORR_INTERNAL];
+
+  // aged peer requests, the lowest port of the cycle for the log
+  always_comb begin
+    blk_stat.peer_aged = '0;
+    blk_stat.peer_aged_port = '0;
+    blk_stat.peer_aged_requester = '0;
+    blk_stat.peer_aged_tag = '0;
+    for (int p = NUM_ROOT_PORTS - 1; p >= 0; p--) begin
+      blk_stat.peer_aged += PEER_AGED_W'(aged_valid[p]);
+      if (aged_valid[p]) begin
+        blk_stat.peer_aged_port = 3'(p);
+        blk_stat.peer_aged_requester = aged_requester[p];
+        blk_stat.peer_aged_tag = aged_tag[p];
+      end
+    end
+  end
 
   // interrupts
   always_comb begin
