@@ -180,8 +180,7 @@ Minor findings
      - Minor
      - First documented and counted. Since the second review they are
        answered from the forwarded-request table
-     - top bench, test ``contain_peer_table`` (not run). No unit builds the
-       forwarded-request table yet
+     - top bench, test ``contain_peer_table`` (not run on the final RTL)
    * - One-beat TLPs arriving every cycle oversubscribed the one-port queue
        memories of the host input
      - Minor
@@ -269,12 +268,13 @@ Second review
        class so new requests wait while it is full. Containment and port reset
        answer each entry with a UR completion. This reverses the plan, which
        left such requests to the peer's timeout
-     - Partly built. ``wk_peer_table`` passes its own bench (peer_table bench,
-       tests ``fill``, ``age``, ``answer``, ``random`` and ``reset``) but is not
-       connected in the block (see the known issues). top bench, tests
-       ``contain_peer_table``, ``contain_peer_sent``, ``contain_peer_released``,
-       ``contain_peer_half``, ``contain_cpl_held`` and ``peer_table_full``
-       (fail, listed in the known issues)
+     - Built. peer_table bench, tests ``fill``, ``age``, ``answer``,
+       ``random`` and ``reset`` (pass). contain bench, all tests (pass), with
+       the answer step and the input half of the blocked state asserted in
+       ``wk_contain_chk``. top bench, tests ``contain_peer_table``,
+       ``contain_peer_sent``, ``contain_peer_released``, ``contain_peer_half``,
+       ``contain_cpl_held`` and ``contain_cpl_race`` (not run on the final RTL,
+       listed in the known issues)
    * - Alternating 76-byte and 16-byte TLPs keep an egress link near 87% busy,
        below the 95% target
      - Serious
@@ -320,9 +320,12 @@ initialization, and the scheduler's retention and fill).
      - Serious
      - Free entries are a credit class of the output, reserved at revalidation
        with the header credits and counted by the packing rule
-     - Partly built. peer_table bench, tests ``fill`` and ``random`` (pass),
-       where the free count is net of reservations. The table is not connected
-       in the block, so top bench test ``peer_table_full`` fails (known issues)
+     - Built. peer_table bench, tests ``fill`` and ``random`` (pass), where
+       the free count is net of reservations and requests arrive on both
+       lanes, with ``wk_peer_table_chk`` asserting that the table never
+       overflows in every bench that holds it. A cell holds at most four
+       requests, so the packing rule needs no change. top bench, test
+       ``peer_table_full`` (not run on the final RTL)
    * - A final completion clears its entry on arrival in input p, containment
        then discards it inside input p, and the request is never answered. A
        device in function-level reset drops 32 peer reads and their entries
@@ -331,10 +334,13 @@ initialization, and the scheduler's retention and fill).
      - An entry is freed when its final completion leaves input p across the
        crossbar. Entries older than a programmable limit on the tracker's time
        base are freed and logged
-     - Partly built. peer_table bench, tests ``answer`` and ``age`` (pass).
-       top bench, test ``contain_cpl_held`` (fails, known issues). The top test
-       of the age limit is not written, because the limit's register is not in
-       the register map yet
+     - Built, with the limit in PEER_AGE_LIMIT and the aged entries in
+       PEER_AGED and PEER_AGED_LAST. peer_table bench, tests ``answer`` and
+       ``age`` (pass). cfg bench (passes) for the registers. top bench, test
+       ``contain_cpl_held`` (not run on the final RTL). No top test of the age
+       limit is written yet. A final completion of more than one cell frees its
+       entry when its first cell crosses, so one cut off by containment of
+       input p in the middle leaves its request unanswered (known issues)
    * - A configuration write reaches its sub-queue head with its tag live,
        waits for credits past its timeout, the CPU gets an error, and the write
        later goes out
