@@ -7,16 +7,22 @@ module wk_tl_egress
     input logic clk,
     input logic rst_n,
 
-          wk_tlp_if.dst             tlp_in,
-          wk_tlp_if.src             tlp_out,
-          wk_fc_if.egress           fc,
-          wk_credit_if.ledger       credit,
-          wk_port_cfg_if.route      cfg,
-          wk_reasm_ledger_if.ledger ledger,
-          wk_contain_if.unit        contain,
-          wk_err_if.src             err,
-          wk_discard_if.src         discard,
-    input logic                     discard_hold
+    wk_tlp_if.dst             tlp_in,
+    wk_tlp_if.src             tlp_out,
+    wk_fc_if.egress           fc,
+    wk_credit_if.ledger       credit,
+    wk_port_cfg_if.route      cfg,
+    wk_reasm_ledger_if.ledger ledger,
+    wk_contain_if.unit        contain,
+    wk_err_if.src             err,
+    wk_discard_if.src         discard,
+    input logic               discard_hold,
+
+    // reservations returned, for the peer table
+    output logic                         rsv_ret_valid,
+    output logic      [      PORT_W-1:0] rsv_ret_src,
+    output wk_class_e                    rsv_ret_cls,
+    output logic      [HDR_CREDIT_W-1:0] rsv_ret_hdr
 );
 
   localparam int RSV_DEPTH = 8;
@@ -32,6 +38,7 @@ module wk_tl_egress
 
   // reservations per input, returned when the reassembly completes a unit
   logic                          ret_valid;
+  logic      [       PORT_W-1:0] ret_src;
   logic                          ret_keep;
   wk_class_e                     ret_cls;
   logic      [ HDR_CREDIT_W-1:0] ret_hdr;
@@ -56,6 +63,7 @@ module wk_tl_egress
       .purge_busy     (ledger.purge_busy),
       .clear          (ledger.clear),
       .ret_valid      (ret_valid),
+      .ret_src        (ret_src),
       .ret_keep       (ret_keep),
       .ret_cls        (ret_cls),
       .ret_hdr        (ret_hdr),
@@ -63,6 +71,11 @@ module wk_tl_egress
       .overflow       (rsv_overflow),
       .underflow      (rsv_underflow)
   );
+
+  assign rsv_ret_valid = ret_valid;
+  assign rsv_ret_src   = ret_src;
+  assign rsv_ret_cls   = ret_cls;
+  assign rsv_ret_hdr   = ret_hdr;
 
   // tlps above the mps, dropped at the check
   logic                                             reject;
