@@ -155,20 +155,6 @@ module wk_root_port
   wk_tl_egress #(
       .PORT(PORT)
   ) u_egress (
-<<<<<<< HEAD
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .tlp_in      (reasm_tlp),
-      .tlp_out     (tx_tlp),
-      .fc          (fc),
-      .credit      (credit),
-      .cfg         (route[PORT]),
-      .ledger      (ledger),
-      .contain     (contain),
-      .err         (egress_err),
-      .discard     (egress_discard),
-      .discard_hold(dll_discard.valid)
-=======
       .clk          (clk),
       .rst_n        (rst_n),
       .tlp_in       (reasm_tlp),
@@ -179,11 +165,12 @@ module wk_root_port
       .ledger       (ledger),
       .contain      (contain),
       .err          (egress_err),
+      .discard      (egress_discard),
+      .discard_hold (dll_discard.valid),
       .rsv_ret_valid(rsv_ret_valid),
       .rsv_ret_src  (rsv_ret_src),
       .rsv_ret_cls  (rsv_ret_cls),
       .rsv_ret_hdr  (rsv_ret_hdr)
->>>>>>> 978055b
   );
 
 
@@ -272,9 +259,9 @@ module wk_root_port
   assign dl_active         = cfg.dl_active;
 
   // replay discards first, the egress holds its counts meanwhile
-  assign discard.valid   = dll_discard.valid || egress_discard.valid;
-  assign discard.port    = dll_discard.valid ? dll_discard.port : egress_discard.port;
-  assign discard.kind    = dll_discard.valid ? dll_discard.kind : egress_discard.kind;
+  assign discard.valid     = dll_discard.valid || egress_discard.valid;
+  assign discard.port      = dll_discard.valid ? dll_discard.port : egress_discard.port;
+  assign discard.kind      = dll_discard.valid ? dll_discard.kind : egress_discard.kind;
 
   // one error report per port, only the ingress logs headers
   always_comb begin
