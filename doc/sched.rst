@@ -276,6 +276,9 @@ two_cell_stays    a second cell that misses credits by one, a full pool or
 two_cell_weights  two cells in one VOQ and one in another of the same input,
                   served by two grants in two timeslots, so stage B nets out
                   both granted cells
+two_cell_mix      eight one-cell TLPs in one VOQ needing one and two data
+                  credits, four two-cell grants when three data credits are
+                  available and eight one-cell grants when two are
 ================= ==============================================================
 
 ``make test-sched`` runs these tests. ``make sched-perf`` runs 100,000
@@ -293,6 +296,13 @@ end of a timeslot, and the weight ratio is the matched weight summed over all
 timeslots divided by the summed maximum. The target takes about one minute of
 one core after the testbench is built, so ``make test`` runs it as well. The
 SciPy package must be installed for the check.
+
+``make sched-perf`` then repeats both patterns with every VOQ of two cells or
+more offering its next cell as a continuation, and prints the mean and peak
+occupancy and the number of two-cell grants of each run beside the figures
+above. These runs are not recorded and are not compared with the
+maximum-weight-matching switch, whose targets are defined with one cell per
+matched pair.
 
 The same script holds a model of the scheduler's algorithm with the pipeline
 delays of ``wk_sched`` (stage A on net weights one timeslot older than stage B,
@@ -316,6 +326,17 @@ Pattern       Peak input        Mean      MWM mean  Ratio     Weight   Targets
 uniform       21                78.27     45.27     1.729     0.718    missed
 diagonal      31                102.04    37.53     2.719     0.854    missed
 ============= ================= ========= ========= ========= ======== ===========
+
+The runs with two-cell grants use the same seed and are measured by the
+testbench alone.
+
+============= ================= ========= ===============
+Pattern       Peak input        Mean      Two-cell grants
+              occupancy (cells) occupancy
+============= ================= ========= ===============
+uniform       8                 22.14     121,287
+diagonal      8                 12.28     129,800
+============= ================= ========= ===============
 
 The targets are a peak input occupancy of at most 512 cells, a mean occupancy
 of at most 1.5 times that of the maximum-weight-matching switch, and a weight

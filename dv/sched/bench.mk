@@ -2,7 +2,7 @@ BENCHES += sched
 sched_TOP := wk_sched_tb
 sched_F := dv/sched/sched.f
 sched_TESTS := stale_regrant single_input single_edge zero_weights ties revalidate reservation random lfsr_reseed perm_uniform reset_mid \
-  two_cell_tlp two_cell_next two_cell_stays two_cell_weights
+  two_cell_tlp two_cell_next two_cell_stays two_cell_weights two_cell_mix
 sched_SEED := 1
 sched_VFLAGS :=
 
@@ -26,6 +26,14 @@ sched-perf: $(BUILD)/sched/V$(sched_TOP)
 	       +record=$(BUILD)/sched/perf_$$run.txt +verilator+rand+reset+2 +verilator+seed+$(sched_SEED) \
 	       > $$log 2>&1 && grep -q '^TEST PASSED' $$log; then echo "PASS sched perf_$$run"; \
 	  else echo "FAIL sched perf_$$run (log $$log)"; tail -n 15 $$log; exit 1; fi; \
+	done
+	@for run in $(SCHED_PERF_RUNS); do \
+	  log=$(BUILD)/sched/perf_$${run}_two.log; \
+	  if timeout 600 $(BUILD)/sched/V$(sched_TOP) +test=perf_$$run +two +slots=$(SCHED_PERF_SLOTS) \
+	       +verilator+rand+reset+2 +verilator+seed+$(sched_SEED) > $$log 2>&1 && \
+	     grep -q '^TEST PASSED' $$log; then \
+	    echo "two-cell grants, $$run: $$(grep -h '^timeslots\|^two-cell' $$log | paste -sd, -)"; \
+	  else echo "FAIL sched perf_$$run with two-cell grants (log $$log)"; tail -n 15 $$log; exit 1; fi; \
 	done
 	@set +e; $(PYTHON) dv/model/sched_model.py \
 	  $(foreach run,$(SCHED_PERF_RUNS),$(BUILD)/sched/perf_$(run).txt) --slots $(SCHED_PERF_SLOTS) \

@@ -865,6 +865,33 @@ module wk_sched_tb;
     end
   endtask
 
+  // One-cell tlps of 20 and 36 bytes (one and two data credits) queued in one
+  // voq move two per grant while the credits of both fit, and one per grant
+  // once the pair no longer fits.
+  task automatic test_two_cell_mix();
+    int cells[NUM_PORTS];
+    for (int trial = 0; trial < 100; trial++) begin
+      int input_port;
+      int target;
+      int start_slot;
+      bit narrow;
+      input_port = uniform(NUM_PORTS);
+      target = uniform(NUM_PORTS);
+      narrow = trial % 2 == 1;
+      open_credits();
+      avail_set[target][CLS_P] = narrow ? '{1'b0, 8'd64, 1'b0, 12'd2} : '{1'b0, 8'd64, 1'b0, 12'd3};
+      need_set[input_port][target] = '{1'b1, 1'b0, CLS_P, 8'd1, 12'd1};
+      second_set[input_port][target] = '{1'b1, 1'b0, CLS_P, 8'd1, 12'd2};
+      for (int j = 0; j < NUM_PORTS; j++) cells[j] = 0;
+      cells[target] = 8;
+      start_slot = slot;
+      expect_grants(input_port, cells, narrow ? 8 : 4, $sformatf("trial %0d", trial));
+      if (last_two_count(start_slot) != (narrow ? 0 : 4)) begin
+        error($sformatf("trial %0d: %0d two-cell grants", trial, last_two_count(start_slot)));
+      end
+    end
+  endtask
+
   // stage b nets out both cells of a grant, so an emptied voq is not kept in the merge
   task automatic test_two_cell_weights();
     int cells[NUM_PORTS];
@@ -1021,10 +1048,18 @@ module wk_sched_tb;
     load = 0.9;
     occupancy_sum = 0;
     occupancy_peak = 0;
+
+    // every voq of two cells or more offers its next cell, which needs no credits
+    if ($test$plusargs("two")) begin
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        for (int j = 0; j < NUM_PORTS; j++) second_set[i][j] = '{1'b1, 1'b1, CLS_P, 8'd0, 12'd0};
+      end
+    end
     run_slots(slots);
     if (record_file != 0) $fclose(record_file);
     $display("timeslots %0d, mean occupancy %0.2f cells, peak input occupancy %0d cells", slots,
              real'(occupancy_sum) / slots, occupancy_peak);
+    $display("two-cell grants %0d", granted_two);
     if (occupancy_peak > INPUT_CELLS) error("an input held more than its store");
   endtask
 
@@ -1070,6 +1105,7 @@ module wk_sched_tb;
       "two_cell_next": test_two_cell_next();
       "two_cell_stays": test_two_cell_stays();
       "two_cell_weights": test_two_cell_weights();
+      "two_cell_mix": test_two_cell_mix();
       "perf_uniform": test_perf(TRAFFIC_UNIFORM);
       "perf_diagonal": test_perf(TRAFFIC_DIAGONAL);
       default: $fatal(1, "unknown test %s", test_name);
