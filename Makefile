@@ -25,7 +25,7 @@ BENCHES :=
 -include $(sort $(wildcard dv/*/model.mk))
 -include dv/mutants/mutants.mk
 
-.PHONY: all lint test test-full elab synth model clean $(addprefix test-,$(BENCHES)) \
+.PHONY: all lint test test-full elab synth synth-units model clean $(addprefix test-,$(BENCHES)) \
   $(addsuffix -full,$(addprefix test-,$(BENCHES)))
 
 all: lint test elab
@@ -67,6 +67,19 @@ synth:
 	  WK_SDC=$(CURDIR)/syn/constraint.sdc WK_REPORTS=$(SYNTH_REPORTS) WK_PATHS=$(SYNTH_PATHS) \
 	  DESIGN_NAME=$(SYNTH_TOP) sta -no_splash -exit syn/sta.tcl > $(SYNTH_REPORTS)/sta.log
 	$(PYTHON) syn/paths.py $(SYNTH_REPORTS) | tee $(SYNTH_REPORTS)/summary.txt
+
+# Every distinct unit alone, one after another, as top, parameter and value
+# joined by commas. Root ports differ only in their numbers, so one stands for
+# all eight, and input and output 8 differ from the root-port ones. Paths
+# between units are not timed this way.
+comma := ,
+SYNTH_UNITS ?= wk_root_port,PORT,0 wk_voq,INPUT,0 wk_voq,INPUT,8 wk_sched wk_xbar \
+  wk_reasm,OUTPUT,0 wk_reasm,OUTPUT,8 wk_reasm_quota wk_host_bridge wk_cpl_tracker \
+  wk_contain,NUM_DISCARD_SRC,34 wk_cfg wk_scrub,NUM_RAMS,72,NUM_UPSET_SRC,17
+
+synth-units:
+	$(foreach unit,$(SYNTH_UNITS),$(MAKE) synth SYNTH_TOP=$(firstword $(subst $(comma), ,$(unit))) \
+	  SYNTH_PARAMS="$(wordlist 2,9,$(subst $(comma), ,$(unit)))" &&) true
 
 test: $(addprefix test-,$(BENCHES))
 	@echo "all benches passed: $(BENCHES)"

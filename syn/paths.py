@@ -25,6 +25,13 @@ def unit(pin):
     return ".".join(names[:2]) or "(top)"
 
 
+# cells on a path, not counting the flop it starts from
+def levels(check):
+    points = check.get("source_path", [])
+    driven = [point for point in points if point.get("instance") and "capacitance" in point]
+    return len(driven) - (1 if points and points[0].get("instance") else 0)
+
+
 def load(path):
     text = path.read_text()
     start = text.find("{")
@@ -62,7 +69,7 @@ for title, path in (("setup", setup_file), ("hold", hold_file)):
             failing[key] = failing.get(key, 0) + 1
     print()
     print(f"{title}: worst slack {min(float(c['slack']) for c in checks):.1f} ps over {len(checks)} endpoints")
-    print(f"{'slack ps':>9} {'failing':>8}  {'from unit':<28} {'to unit':<28} start -> end")
+    print(f"{'slack ps':>9} {'failing':>8} {'levels':>7}  {'from unit':<28} {'to unit':<28} start -> end")
     for key, check in sorted(worst.items(), key=lambda item: float(item[1]["slack"])):
-        print(f"{float(check['slack']):9.1f} {failing.get(key, 0):8d}  {key[0]:<28} {key[1]:<28} "
-              f"{check['startpoint']} -> {check['endpoint']}")
+        print(f"{float(check['slack']):9.1f} {failing.get(key, 0):8d} {levels(check):7d}  "
+              f"{key[0]:<28} {key[1]:<28} {check['startpoint']} -> {check['endpoint']}")
