@@ -9,4 +9,7 @@ partner_KNOWN_FAIL := pace
 # DECLFILENAME, UNDRIVEN, BLKSEQ: the models keep several classes in one package, verilator does
 # not follow their members through handles, and the models and the root port side of this bench
 # update their own state with blocking assignments in clocked processes
-partner_VFLAGS := -Wno-UNUSEDPARAM -Wno-UNUSEDSIGNAL -Wno-DECLFILENAME -Wno-UNDRIVEN -Wno-BLKSEQ
+# the bench builds unoptimized, which saves more compile time (54 against 83 cpu seconds) than
+# its tests lose (7 against 2 seconds); the last -CFLAGS option wins
+partner_VFLAGS := -Wno-UNUSEDPARAM -Wno-UNUSEDSIGNAL -Wno-DECLFILENAME -Wno-UNDRIVEN -Wno-BLKSEQ \
+  -CFLAGS -O0
