@@ -251,42 +251,45 @@ output 8 then returns its quota.
 Quota ledger
 ~~~~~~~~~~~~
 
-``wk_reasm_quota`` gives output 8 a credit ledger with a fixed quota per class.
-It drives ``wk_credit_if.ledger`` of output 8.
+``wk_reasm_quota`` gives output 8 a credit ledger with a fixed quota of pool
+cells per class. It drives ``wk_credit_if.ledger`` of output 8.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 35 35
+   :widths: 40 30 30
 
    * - Class
-     - Header credits
-     - Data credits
+     - Quota (cells)
+     - Credits shown when full (header, data)
    * - Posted
-     - 16
-     - 288
+     - 48
+     - 48, 182
    * - Non-posted
-     - 16
-     - 16
+     - 32
+     - 32, 118
    * - Completion
-     - 16
-     - 288
+     - 48
+     - 48, 182
 
-A posted or completion quota holds nine partial TLPs of the largest size (one
-header and 32 data credits each). A reservation lowers the quota of its class
-in the next cycle. The quota comes back when the unit is dropped, or when it
-has left output 8, so the credits of a TLP cover the pool cells it holds.
-``mps`` is always 512 bytes and the quota is never infinite. Claims work as on
-a root port (see the egress chapter).
+The quotas sum to the 128 cells of the pool, so a class that stays within its
+quota always finds pool cells, whatever the other classes hold. A unit
+reserves all of its cells from its class's quota with its first cell, and the
+cells come back when the unit is dropped or has left output 8. A partial TLP
+therefore holds cells that are already its own and always completes.
 
-A two-cell grant reserves the credits of every TLP that starts in either cell
-in the same cycle. A stalled non-posted class holds at most 16 single-cell
-requests in the pool, which leaves room for the posted and completion classes.
-The reverse is not guaranteed, because the quotas are kept in credits and not
-in cells. Sixteen posted writes of 4k + 3 data credits each take k + 2 cells,
-so the posted quota can hold 92 cells, the completion quota 88 (16 completions
-of 4k + 4 data credits) and the non-posted quota 16, which is 196 cells
-against a pool of 128. If the CPU stops taking read data for good, completions
-up to their quota can fill the pool enough to hold back posted writes.
+A unit of several packed TLPs takes one cell. A unit of one TLP with d data
+credits takes (d + 5) / 4 cells, rounded down, which covers a 4 DW header, a
+digest and a payload of up to 16d bytes. The largest TLP (32 data credits)
+takes 9 cells.
+
+The inputs compare their need in header and data credits, so a quota with C
+cells left is shown to them as C header credits and max(0, 4C - 10) data
+credits. With these figures no unit, and no pair of units in one two-cell
+grant, passes the test unless its cells fit. A TLP of the largest size starts
+only when 11 cells are left, and each quota holds two of them. ``mps`` is
+always 512 bytes and the quota is never infinite. Claims work as on a root
+port (see the egress chapter). A reservation that would take a quota below
+zero raises ERR_UNCORR_INTERNAL.
 
 Interface to the credit ledger
 ------------------------------
@@ -481,6 +484,12 @@ TLPs are the ones it queued. The checkers ``wk_reasm_chk``, ``wk_tl_egress_chk``
    * - ``two_cell_ledger``
      - ``ledger`` with two-cell grants, each reservation lowering the credits
        by the needs of both cells
+     - Passes
+   * - ``host_quota``
+     - Every output 8 quota filled with partial TLPs of the largest size from
+       all nine inputs while the host takes nothing. No TLP is left half
+       across, each quota is full, the pool holds no more than the quotas
+       took, and each class then drains while the other two stay stalled
      - Passes
 
 Every test ends with every pool empty, every reservation returned, every ledger

@@ -219,8 +219,8 @@ module wk_switch_out_tb;
       );
 
       for (genvar cls = 0; cls < NUM_CLASSES; cls++) begin : g_class
-        assign quota_hdr[cls]  = int'(u_quota.hdr_left_q[cls]);
-        assign quota_data[cls] = int'(u_quota.data_left_q[cls]);
+        assign quota_hdr[cls]  = int'(u_quota.left_q[cls]);
+        assign quota_data[cls] = int'(credit[HOST_PORT].avail[cls].data);
       end
 
       wk_switch_out_host u_host (
@@ -481,9 +481,11 @@ module wk_switch_out_tb;
   /* verilator lint_off BLKSEQ */
   /* verilator lint_off UNUSEDSIGNAL */
 
-  // output 8 quotas as documented for the host port
-  localparam int HOST_QUOTA_HDR[NUM_CLASSES] = '{16, 16, 16};
-  localparam int HOST_QUOTA_DATA[NUM_CLASSES] = '{288, 16, 288};
+  // output 8 quotas in pool cells as documented for the host port, and the credits
+  // that a full quota shows to the inputs (C headers and 4C - 10 data credits)
+  localparam int HOST_QUOTA_CELLS[NUM_CLASSES] = '{48, 32, 48};
+  localparam int HOST_QUOTA_HDR[NUM_CLASSES] = '{48, 32, 48};
+  localparam int HOST_QUOTA_DATA[NUM_CLASSES] = '{182, 118, 182};
 
   int seed;
 
@@ -1480,6 +1482,100 @@ module wk_switch_out_tb;
     no_errors();
   endtask
 
+  // every output 8 quota filled with partial tlps from all nine inputs while the host
+  // takes nothing, then each class drains while the others stay stalled and full
+  localparam int HOST_RELEASE_ORDER[NUM_CLASSES] = '{CLS_P, CLS_CPL, CLS_NP};
+
+  task automatic test_host_quota();
+    int base [NUM_CLASSES];
+    int sent [NUM_CLASSES];
+    int full [NUM_CLASSES];
+    int used;
+    reset_dut();
+    wait_cycles(20);
+    host_stall = '1;
+    wait_cycles(30);
+    base = host_received;
+    sent = '{0, 0, 0};
+
+    // reads in rounds, each granted before the next so that none share a cell,
+    // until the non-posted quota is used up
+    for (int round = 0; round < 4 && sent[CLS_NP] < HOST_QUOTA_CELLS[CLS_NP]; round++) begin
+      for (int src = 0; src < NUM_PORTS && sent[CLS_NP] < HOST_QUOTA_CELLS[CLS_NP]; src++) begin
+        if (generate_tlp(src, HOST_PORT, KIND_MRD, 1, 1, 0, 0) != null) sent[CLS_NP]++;
+      end
+      wait_until_sent();
+    end
+
+    // a 5-cell write and completion from every input, granted cell by cell across the
+    // inputs, and then a read that cannot start
+    for (int src = 0; src < NUM_PORTS; src++) begin
+      if (generate_tlp(src, HOST_PORT, KIND_MWR, 64, 0, 0, 0) != null) sent[CLS_P]++;
+      if (generate_tlp(src, HOST_PORT, KIND_CPLD, 64, 0, 0, 0) != null) sent[CLS_CPL]++;
+      if (generate_tlp(src, HOST_PORT, KIND_MRD, 1, 1, 0, 0) != null) sent[CLS_NP]++;
+    end
+    wait_cycles(3000);
+
+    // every tlp that started has all its cells in the pool
+    if (!crossed()) sb.fail("host quota: grants still crossing with the host stalled");
+    for (int src = 0; src < NUM_PORTS; src++) begin
+      if (voq[src][HOST_PORT].size() > 0 && !voq[src][HOST_PORT][0].first) begin
+        sb.fail($sformatf("host quota: input %0d left a tlp half across", src));
+      end
+    end
+
+    // A 5-cell tlp needs 7 cells left and a read one, so each quota is full. The pool
+    // holds no more than the quotas took.
+    full = '{6, 0, 6};
+    used = 0;
+    for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+      if (quota_hdr[cls] < 0 || quota_hdr[cls] > full[cls]) begin
+        sb.fail($sformatf(
+                "host quota: class %0d has %0d of %0d cells left with its tlps waiting",
+                cls,
+                quota_hdr[cls],
+                HOST_QUOTA_CELLS[cls]
+                ));
+      end
+      used += HOST_QUOTA_CELLS[cls] - quota_hdr[cls];
+      if (host_received[cls] != base[cls]) sb.fail("host quota: a stalled class was taken");
+    end
+    if (POOL_CELLS - int'(pool_left[HOST_PORT]) > used) begin
+      sb.fail($sformatf(
+              "host quota: %0d pool cells in use, %0d reserved by the quotas",
+              POOL_CELLS - int'(pool_left[HOST_PORT]),
+              used
+              ));
+    end
+
+    // Each class drains while the classes after it stay stalled and full. The inputs
+    // of this testbench keep one queue per output, so the classes are released in
+    // the order their tlps were queued.
+    foreach (HOST_RELEASE_ORDER[k]) begin
+      int cls;
+      int waited;
+      cls = HOST_RELEASE_ORDER[k];
+      host_stall[cls] = 1'b0;
+      waited = 0;
+      while (host_received[cls] < base[cls] + sent[cls] && waited < 20000) begin
+        wait_cycles(1);
+        waited++;
+      end
+      if (host_received[cls] != base[cls] + sent[cls]) begin
+        sb.fail($sformatf(
+                "host quota: class %0d delivered %0d of %0d with the later classes stalled",
+                cls,
+                host_received[cls] - base[cls],
+                sent[cls]
+                ));
+      end
+    end
+    host_stall = '0;
+    drain();
+    check_idle();
+    no_errors();
+  endtask
+
   task automatic test_scrub();
     int acks [2*NUM_PORTS];
     bit seen [2*NUM_PORTS] [POOL_CELLS];
@@ -1623,6 +1719,7 @@ module wk_switch_out_tb;
       "contain": test_contain();
       "contain_traffic": test_contain_traffic();
       "host_order": test_host_order();
+      "host_quota": test_host_quota();
       "scrub": test_scrub();
       "reset": test_reset();
       "two_cell": test_two_cell();

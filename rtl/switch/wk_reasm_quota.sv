@@ -9,19 +9,54 @@ module wk_reasm_quota
     wk_err_if.src             err
 );
 
-  // each quota holds nine partial tlps of the largest size, one header and 32 data
-  // credits each, so a partial tlp at output 8 can always complete
-  localparam logic [NUM_CLASSES-1:0][HDR_CREDIT_W-1:0] QUOTA_HDR = {8'd16, 8'd16, 8'd16};
-  localparam logic [NUM_CLASSES-1:0][DATA_CREDIT_W-1:0] QUOTA_DATA = {12'd288, 12'd16, 12'd288};
+  // Quotas are kept in pool cells and sum to the pool, so a tlp within its class's
+  // quota always finds its cells. Each one holds two tlps of the largest size.
+  localparam int QUOTA_P = 48;
+  localparam int QUOTA_NP = 32;
+  localparam int QUOTA_CPL = 48;
+  localparam int QUOTA_W = $clog2(POOL_CELLS + 1);
+  localparam logic [NUM_CLASSES-1:0][QUOTA_W-1:0] QUOTA_CELLS = {
+    QUOTA_W'(QUOTA_CPL), QUOTA_W'(QUOTA_NP), QUOTA_W'(QUOTA_P)
+  };
   localparam int RSV_DEPTH = 8;
-  localparam int KEPT_DEPTH = 16;
+  // every unit takes at least one cell, so a class never keeps more units than its quota
+  localparam int KEPT_DEPTH = 48;
+
+  if (QUOTA_P + QUOTA_NP + QUOTA_CPL > POOL_CELLS) begin : g_bad_quota
+    $error("wk_reasm_quota: the output 8 quotas exceed the pool");
+  end
+
+  if (QUOTA_P > KEPT_DEPTH || QUOTA_NP > KEPT_DEPTH || QUOTA_CPL > KEPT_DEPTH) begin : g_bad_kept
+    $error("wk_reasm_quota: a quota holds more units than its kept fifo");
+  end
+
+  // Cells a unit reserves from its header and data credits. A unit of several
+  // tlps is one packed cell. One tlp takes at most 20 bytes besides its data,
+  // so (data + 5) / 4 cells bound it.
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic [DATA_CREDIT_W-1:0] unit_cells(input wk_need_t need);
+    if (need.hdr > HDR_CREDIT_W'(1)) return DATA_CREDIT_W'(1);
+    return (need.data + DATA_CREDIT_W'(5)) >> 2;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  function automatic wk_need_t cell_need(input wk_need_t need);
+    wk_need_t cells;
+    cells      = need;
+    cells.hdr  = '0;
+    cells.data = unit_cells(need);
+    return cells;
+  endfunction
 
   // reservations per input until the reassembly completes the unit
   logic                          ret_valid;
   logic                          ret_keep;
   wk_class_e                     ret_cls;
+  // the reservations carry cells in their data field and no header credits
+  // verilator lint_off UNUSEDSIGNAL
   logic      [ HDR_CREDIT_W-1:0] ret_hdr;
   logic      [DATA_CREDIT_W-1:0] ret_data;
+  // verilator lint_on UNUSEDSIGNAL
   logic                          rsv_overflow;
   logic                          rsv_underflow;
 
@@ -32,8 +67,8 @@ module wk_reasm_quota
       .rst_n          (rst_n),
       .rsv_valid      (credit.rsv_valid),
       .rsv_src        (credit.rsv_src),
-      .rsv_need       (credit.rsv_need),
-      .rsv_need_second(credit.rsv_need_second),
+      .rsv_need       (cell_need(credit.rsv_need)),
+      .rsv_need_second(cell_need(credit.rsv_need_second)),
       .unit_valid     (ledger.unit_valid),
       .unit_src       (ledger.unit_src),
       .unit_drop      (ledger.unit_drop),
@@ -51,23 +86,17 @@ module wk_reasm_quota
   );
 
   // kept units wait per class until they leave the pool, in release order
-  typedef struct packed {
-    logic [HDR_CREDIT_W-1:0]  hdr;
-    logic [DATA_CREDIT_W-1:0] data;
-  } kept_t;
-
-  logic      [  NUM_CLASSES-1:0] kept_push;
-  logic      [  NUM_CLASSES-1:0] kept_ready;
-  logic      [  NUM_CLASSES-1:0] kept_valid;
-  logic      [  NUM_CLASSES-1:0] kept_pop;
-  kept_t     [  NUM_CLASSES-1:0] kept_head;
+  logic      [NUM_CLASSES-1:0]              kept_push;
+  logic      [NUM_CLASSES-1:0]              kept_ready;
+  logic      [NUM_CLASSES-1:0]              kept_valid;
+  logic      [NUM_CLASSES-1:0]              kept_pop;
+  logic      [NUM_CLASSES-1:0][QUOTA_W-1:0] kept_head;
 
   // returns to the quota, one class a cycle
-  logic                          back_valid_q;
-  wk_class_e                     back_cls_q;
-  logic      [ HDR_CREDIT_W-1:0] back_hdr_q;
-  logic      [DATA_CREDIT_W-1:0] back_data_q;
-  logic                          drop_back;
+  logic                                     back_valid_q;
+  wk_class_e                                back_cls_q;
+  logic      [    QUOTA_W-1:0]              back_cells_q;
+  logic                                     drop_back;
 
   assign drop_back = ret_valid && !ret_keep;
 
@@ -81,14 +110,14 @@ module wk_reasm_quota
     assign kept_pop[cls]  = ledger.left_valid && ledger.left_cls == wk_class_e'(cls);
 
     wk_fifo #(
-        .WIDTH($bits(kept_t)),
+        .WIDTH(QUOTA_W),
         .DEPTH(KEPT_DEPTH)
     ) u_kept (
         .clk      (clk),
         .rst_n    (rst_n && !ledger.clear),
         .in_valid (kept_push[cls]),
         .in_ready (kept_ready[cls]),
-        .in_data  (kept_t'({ret_hdr, ret_data})),
+        .in_data  (QUOTA_W'(ret_data)),
         .out_valid(kept_valid[cls]),
         .out_ready(kept_pop[cls]),
         .out_data (kept_head[cls]),
@@ -108,67 +137,71 @@ module wk_reasm_quota
 
   always_ff @(posedge clk) begin
     if (ledger.left_valid) begin
-      back_cls_q  <= ledger.left_cls;
-      back_hdr_q  <= kept_head[ledger.left_cls].hdr;
-      back_data_q <= kept_head[ledger.left_cls].data;
+      back_cls_q   <= ledger.left_cls;
+      back_cells_q <= kept_head[ledger.left_cls];
     end
   end
 
-  // what is left of each quota, negative only if a reservation overran it
-  logic signed [  NUM_CLASSES-1:0][ HDR_CREDIT_W:0] hdr_left_q;
-  logic signed [  NUM_CLASSES-1:0][DATA_CREDIT_W:0] data_left_q;
-  logic        [  NUM_CLASSES-1:0]                  rsv_hit;
-  logic        [  NUM_CLASSES-1:0]                  drop_hit;
-  logic        [  NUM_CLASSES-1:0]                  back_hit;
+  // cells left in each quota, negative only if a reservation overran it
+  logic signed [NUM_CLASSES-1:0][QUOTA_W:0] left_q;
+  logic        [NUM_CLASSES-1:0]            rsv_hit;
+  logic        [NUM_CLASSES-1:0]            drop_hit;
+  logic        [NUM_CLASSES-1:0]            back_hit;
+  logic        [NUM_CLASSES-1:0]            overrun;
 
   // both cells of a grant are of one class, and each reserves the tlps starting in it
-  logic                                             rsv_first;
-  logic                                             rsv_second;
-  logic        [ HDR_CREDIT_W-1:0]                  rsv_hdr;
-  logic        [DATA_CREDIT_W-1:0]                  rsv_data;
+  logic                                     rsv_first;
+  logic                                     rsv_second;
+  logic        [    QUOTA_W-1:0]            first_cells;
+  logic        [    QUOTA_W-1:0]            second_cells;
+  logic        [    QUOTA_W-1:0]            rsv_cells;
 
   assign rsv_first = credit.rsv_valid && !credit.rsv_need.cont;
   assign rsv_second = credit.rsv_valid && credit.rsv_need_second.valid &&
       !credit.rsv_need_second.cont;
-  assign rsv_hdr = (rsv_first ? credit.rsv_need.hdr : '0) +
-      (rsv_second ? credit.rsv_need_second.hdr : '0);
-  assign rsv_data = (rsv_first ? credit.rsv_need.data : '0) +
-      (rsv_second ? credit.rsv_need_second.data : '0);
+  assign first_cells = rsv_first ? QUOTA_W'(unit_cells(credit.rsv_need)) : '0;
+  assign second_cells = rsv_second ? QUOTA_W'(unit_cells(credit.rsv_need_second)) : '0;
+  assign rsv_cells = first_cells + second_cells;
 
   always_comb begin
     for (int cls = 0; cls < NUM_CLASSES; cls++) begin
       rsv_hit[cls]  = (rsv_first || rsv_second) && credit.rsv_need.cls == wk_class_e'(cls);
       drop_hit[cls] = drop_back && ret_cls == wk_class_e'(cls);
       back_hit[cls] = back_valid_q && back_cls_q == wk_class_e'(cls);
+      overrun[cls]  = left_q[cls][QUOTA_W];
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n || ledger.clear) begin
       for (int cls = 0; cls < NUM_CLASSES; cls++) begin
-        hdr_left_q[cls]  <= (HDR_CREDIT_W + 1)'(QUOTA_HDR[cls]);
-        data_left_q[cls] <= (DATA_CREDIT_W + 1)'(QUOTA_DATA[cls]);
+        left_q[cls] <= (QUOTA_W + 1)'(QUOTA_CELLS[cls]);
       end
     end else begin
       for (int cls = 0; cls < NUM_CLASSES; cls++) begin
-        hdr_left_q[cls] <= hdr_left_q[cls]
-            - (rsv_hit[cls] ? (HDR_CREDIT_W + 1)'(rsv_hdr) : '0)
-            + (drop_hit[cls] ? (HDR_CREDIT_W + 1)'(ret_hdr) : '0)
-            + (back_hit[cls] ? (HDR_CREDIT_W + 1)'(back_hdr_q) : '0);
-        data_left_q[cls] <= data_left_q[cls]
-            - (rsv_hit[cls] ? (DATA_CREDIT_W + 1)'(rsv_data) : '0)
-            + (drop_hit[cls] ? (DATA_CREDIT_W + 1)'(ret_data) : '0)
-            + (back_hit[cls] ? (DATA_CREDIT_W + 1)'(back_data_q) : '0);
+        left_q[cls] <= left_q[cls]
+            - (rsv_hit[cls] ? (QUOTA_W + 1)'(rsv_cells) : '0)
+            + (drop_hit[cls] ? (QUOTA_W + 1)'(ret_data) : '0)
+            + (back_hit[cls] ? (QUOTA_W + 1)'(back_cells_q) : '0);
       end
     end
   end
 
+  // The inputs test their need in credits, so the cells left are shown as
+  // credits that no unit, nor two units of one grant, can fit without its
+  // cells: C cells offer C headers and 4C - 10 data credits.
   for (genvar cls = 0; cls < NUM_CLASSES; cls++) begin : g_avail
+    logic [QUOTA_W-1:0] cells;
+    logic [QUOTA_W+1:0] data;
+
+    assign cells = overrun[cls] ? '0 : left_q[cls][QUOTA_W-1:0];
+    assign data = {cells, 2'b00};
+
     assign credit.avail[cls] = '{
             hdr_inf: 1'b0,
-            hdr: hdr_left_q[cls][HDR_CREDIT_W] ? '0 : hdr_left_q[cls][HDR_CREDIT_W-1:0],
+            hdr: HDR_CREDIT_W'(cells),
             data_inf: 1'b0,
-            data: data_left_q[cls][DATA_CREDIT_W] ? '0 : data_left_q[cls][DATA_CREDIT_W-1:0]
+            data: (data > (QUOTA_W + 2)'(10)) ? DATA_CREDIT_W'(data - (QUOTA_W + 2)'(10)) : '0
         };
   end
 
@@ -180,7 +213,7 @@ module wk_reasm_quota
       err.event_pulse <= '0;
     end else begin
       err.event_pulse <= '0;
-      err.event_pulse[ERR_UNCORR_INTERNAL] <= rsv_overflow || rsv_underflow ||
+      err.event_pulse[ERR_UNCORR_INTERNAL] <= rsv_overflow || rsv_underflow || |overrun ||
           |(kept_push & ~kept_ready) || |(kept_pop & ~kept_valid);
     end
   end
