@@ -282,8 +282,14 @@ Output 8 and the manager
 Output 8 releases whole TLPs with ``meta.cls`` and starts a TLP of a class
 only while ``host_ready`` is set for it. Posted is always ready. Non-posted
 is ready while the bridge's queue of 16 read requests has at least 4 free
-entries. Completion is ready while at most 4 beats wait for the completion
-path. Output 8 names the input that sent each TLP in ``meta.src``, and the
+entries. Completion is ready while at most 4 beats wait in the completion
+path's 48-beat queue and at most 7 of its 24 result entries are in use. When
+output 8 starts a completion, up to 10 beats and TLPs of earlier completions
+may still be on their way, and the largest completion is 33 beats, so every
+completion that output 8 starts is taken whole even when R is stalled. Output
+8 never waits for the bridge in the middle of a unit, and a stalled R channel
+holds back only completions. Tag end events and register read data wait
+while more than 7 result entries are in use. Output 8 names the input that sent each TLP in ``meta.src``, and the
 bridge takes the source port from it, never from a requester or completer ID,
 because a device may send before its bus number is programmed.
 
@@ -300,12 +306,18 @@ it waits only for those writes whose requester ID has the same order hash
 request from input i waits in the same way before its data reaches R or the
 read buffer, with IDO comparing its completer ID.
 
-A read from root port i uses ARID 16 + i. The bridge expects the data of
-its reads in AR order, also across ARIDs. A read is split
-into bursts at 4 KB boundaries, which keeps every burst within 256 beats.
-The data returns as completions to the requester's port, cut at every
-address that is a multiple of that port's MPS. Each completion is therefore
-no larger than the MPS and ends on a multiple of any RCB.
+A read from root port i uses ARID 16 + i. A read is split into bursts at 4
+KB boundaries, which keeps every burst within 256 beats. The bridge keeps up
+to four reads queued for the completion generator. Reads of the port that
+has reads outstanding are sent on AR at once, while a read of another port
+waits until every outstanding read has returned its last beat. The data on R
+then always belongs to one ARID and returns in AR order, whatever order the
+subordinate gives to different IDs.
+The data returns as completions to the requester's port, cut as the
+specification cuts a completion at an egress port, with that port's MPS and
+RCB. The first completion ends at the largest multiple of the RCB that is not
+above its first dword plus the MPS, and every later one is one MPS long,
+except the last.
 
 .. list-table::
    :header-rows: 1
@@ -530,12 +542,23 @@ input 8 and the tag protocol.
        writes have their B
    * - ``in_read``
      - DMA reads up to 4 KB with random alignment, MPS and RCB per port,
-       RO and IDO, while CPU traffic shares input 8
+       RO and IDO, while CPU traffic shares input 8. Every completion ends
+       where the cutting rule puts it
    * - ``in_error``
      - SLVERR and DECERR pages, reads running from good memory into them
    * - ``in_ar_stall``
      - DMA writes and a CPU read complete while AR is held off with inbound
        reads waiting
+   * - ``in_reorder``
+     - DMA reads from every port, of random size and alignment, with reads
+       running into SLVERR and DECERR pages, against a memory that returns
+       bursts of different IDs in random order and interleaves their beats.
+       Several reads are outstanding at once
+   * - ``r_stall``
+     - Eight 4 KB CPU reads, answered with completions of up to 512 bytes,
+       with R stalled in the middle of their data, then 60 DMA writes, which
+       must all get their B. Output 8 never waits more
+       than 64 cycles inside a completion
    * - ``reset``
      - Reset in mid-traffic, quiet handshakes in reset, accesses presented
        in the first cycle after reset, traffic afterwards

@@ -1124,7 +1124,10 @@ HOST_WRITE_ERRORS and otherwise ignored, because the write was posted.
 
 A memory read becomes one AR burst with ARID 16 + i for a read from root port
 i. A read cannot cross a 4 KB boundary (that would be malformed), so it never
-needs more than 256 beats and is not split. The data returns as completions
+needs more than 256 beats and is not split. Reads of one root port may be
+outstanding together, but a read from another port is sent on AR only after
+every earlier read has returned its last beat. A subordinate may therefore
+return different ARIDs in any order. The data returns as completions
 with completer ID 0000h, the request's requester ID, tag, TC and RO, and IDO
 set when the request had IDO set and IDO Completion Enable of the requester's
 port is set. Completions are cut by the completion cutting rule of

@@ -37,6 +37,9 @@ module wk_host_bridge_chk
     input logic [             7:0] m_axi_arlen,
     input logic                    m_axi_arvalid,
     input logic                    m_axi_arready,
+    input logic [AXI_MGR_ID_W-1:0] m_axi_rid,
+    input logic                    m_axi_rlast,
+    input logic                    m_axi_rvalid,
     input logic                    m_axi_rready,
 
     wk_tlp_if.src    to_voq,
@@ -65,6 +68,28 @@ module wk_host_bridge_chk
             - COUNT_W'(s_axi_rvalid && s_axi_rready && s_axi_rlast && s_axi_rid == AXI_SUB_ID_W'(id));
       end
     end
+  end
+
+  // manager read bursts accepted and not yet ended, per id
+  localparam int MGR_IDS = 1 << AXI_MGR_ID_W;
+
+  logic [MGR_IDS-1:0][COUNT_W-1:0] mgr_reads_q;
+  logic [MGR_IDS-1:0]              mgr_busy;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mgr_reads_q <= '0;
+    end else begin
+      for (int id = 0; id < MGR_IDS; id++) begin
+        mgr_reads_q[id] <= mgr_reads_q[id]
+            + COUNT_W'(m_axi_arvalid && m_axi_arready && m_axi_arid == AXI_MGR_ID_W'(id))
+            - COUNT_W'(m_axi_rvalid && m_axi_rready && m_axi_rlast && m_axi_rid == AXI_MGR_ID_W'(id));
+      end
+    end
+  end
+
+  always_comb begin
+    for (int id = 0; id < MGR_IDS; id++) mgr_busy[id] = mgr_reads_q[id] != '0;
   end
 
   // no transfer is taken while the bridge is in reset
@@ -165,5 +190,16 @@ module wk_host_bridge_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       m_axi_arvalid |-> m_axi_arid >= 5'd16 && m_axi_arid < 5'(16 + NUM_ROOT_PORTS))
   else $error("wk_host_bridge: manager read with an id of no root port");
+
+  // read data returns in ar order only within one id, so reads of one id at a time
+  a_read_one_id :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_arvalid && m_axi_arready |-> (mgr_busy & ~(MGR_IDS'(1) << m_axi_arid)) == '0)
+  else $error("wk_host_bridge: manager read sent while another id has reads outstanding");
+
+  a_read_data_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_rvalid && m_axi_rready |-> mgr_busy[m_axi_rid])
+  else $error("wk_host_bridge: read data for an id with no read outstanding");
 
 endmodule

@@ -193,6 +193,8 @@ module wk_host_tb;
   int mem_w_rate = 100;
   int mem_ar_rate = 100;
   int mem_r_rate = 100;
+  // return bursts of different ids out of order and interleave their beats
+  bit mem_reorder = 0;
   int mem_b_rate = 100;
   int mem_b_delay = 2;
   int ep_delay = 4;
@@ -411,6 +413,7 @@ module wk_host_tb;
     logic [AXI_MGR_ID_W-1:0] id;
     logic [63:0]             addr;
     int                      len;
+    int                      beat;
   } mem_cmd_t;
 
   typedef struct {
@@ -443,6 +446,7 @@ module wk_host_tb;
     logic        ro;
     logic        ido;
     logic        done;
+    logic        started;
   } in_cpl_t;
 
   logic       [  7:0] host_mem                         [logic       [63:0]];
@@ -453,7 +457,9 @@ module wk_host_tb;
   logic               mw_last_q                        [        $];
   mem_b_t             mb_q                             [        $];
   mem_cmd_t           mar_q                            [        $];
-  int                 mr_beat;
+  int                 mr_pick;
+  int                 mr_choices;
+  int                 mr_most;
   int                 b_count                          [       32];
   dma_write_t         dma_exp                          [NUM_PORTS]          [$];
   int                 dma_taken                        [NUM_PORTS];
@@ -1171,7 +1177,7 @@ module wk_host_tb;
           fail("manager write burst shape");
         if ({1'b0, m_axi_awaddr[11:4]} + m_axi_awlen > 255) fail("manager write crosses 4 KB");
         if (m_axi_awid > AXI_MGR_ID_W'(HOST_PORT)) fail("manager write id is no input");
-        maw_q.push_back('{id: m_axi_awid, addr: m_axi_awaddr, len: int'(m_axi_awlen)});
+        maw_q.push_back('{id: m_axi_awid, addr: m_axi_awaddr, len: int'(m_axi_awlen), beat: 0});
       end
       if (m_axi_wvalid && m_axi_wready) begin
         mw_data_q.push_back(m_axi_wdata);
@@ -1292,31 +1298,40 @@ module wk_host_tb;
         in_reads[0].bursts++;
         if (last <= page_end) void'(in_reads.pop_front());
       end
-      mar_q.push_back('{id: m_axi_arid, addr: m_axi_araddr, len: int'(m_axi_arlen)});
+      mar_q.push_back('{id: m_axi_arid, addr: m_axi_araddr, len: int'(m_axi_arlen), beat: 0});
+      if (mar_q.size() > mr_most) mr_most = mar_q.size();
     end
   end
 
+  // AXI keeps the bursts of one id in order, so a burst may go only when no older
+  // burst of its id is waiting
   always @(posedge clk) begin
     if (!rst_n) begin
       m_axi_rvalid <= 1'b0;
-      mr_beat = 0;
     end else begin
       if (m_axi_rvalid && m_axi_rready) begin
         m_axi_rvalid <= 1'b0;
-        mr_beat++;
-        if (mr_beat > mar_q[0].len) begin
-          void'(mar_q.pop_front());
-          mr_beat = 0;
-        end
+        mar_q[mr_pick].beat++;
+        if (mar_q[mr_pick].beat > mar_q[mr_pick].len) mar_q.delete(mr_pick);
       end
       if ((!m_axi_rvalid || m_axi_rready) && mar_q.size() != 0 && $urandom_range(
               99
           ) < mem_r_rate) begin
+        int eligible[$];
         logic [63:0] addr;
-        addr = mar_q[0].addr + 64'(16 * mr_beat);
+        eligible.delete();
+        for (int i = 0; i < mar_q.size() && (mem_reorder || i == 0); i++) begin
+          bit blocked;
+          blocked = 0;
+          for (int j = 0; j < i; j++) if (mar_q[j].id == mar_q[i].id) blocked = 1;
+          if (!blocked) eligible.push_back(i);
+        end
+        if (eligible.size() > 1) mr_choices++;
+        mr_pick = eligible[$urandom_range(eligible.size()-1)];
+        addr = mar_q[mr_pick].addr + 64'(16 * mar_q[mr_pick].beat);
         m_axi_rvalid <= 1'b1;
-        m_axi_rid    <= mar_q[0].id;
-        m_axi_rlast  <= mr_beat == mar_q[0].len;
+        m_axi_rid    <= mar_q[mr_pick].id;
+        m_axi_rlast  <= mar_q[mr_pick].beat == mar_q[mr_pick].len;
         m_axi_rresp  <= page_resp(addr);
         for (int k = 0; k < 16; k++) m_axi_rdata[8*k+:8] <= host_byte(addr + 64'(k));
       end
@@ -1386,7 +1401,8 @@ module wk_host_tb;
         remaining: 4 * dwords - skip_low - skip_high,
         ro: ro,
         ido: ido,
-        done: 1'b0
+        done: 1'b0,
+        started: 1'b0
     };
     in_reads_open++;
     tlp = make_mem_request(1'b0, addr, dwords, first_be, (dwords == 1) ? 4'h0 : last_be, rid,
@@ -1466,6 +1482,24 @@ module wk_host_tb;
     end
     if (delivered < state.remaining && (({state.next[63:2], 2'b00} + 64'(payload)) % 64'(rcb)) != 0)
       fail("completion ends off the read completion boundary");
+
+    // the first piece ends at the last boundary within one mps of its first dword,
+    // and every later piece is one mps long
+    begin
+      logic [63:0] piece_end;
+      piece_end = state.started ? state.next + 64'(mps_bytes) :
+          (({state.next[63:2], 2'b00} + 64'(mps_bytes)) / 64'(rcb)) * 64'(rcb);
+      if (piece_end < state.next + 64'(state.remaining) && state.next + 64'(delivered) != piece_end)
+        fail($sformatf(
+             "completion at %h ends at %h, expected %h (mps %0d, rcb %0d)",
+             state.next,
+             state.next + 64'(delivered),
+             piece_end,
+             mps_bytes,
+             rcb
+             ));
+    end
+    in_cpl[key].started   = 1'b1;
     in_cpl[key].next      = state.next + 64'(delivered);
     in_cpl[key].remaining = state.remaining - delivered;
     if (in_cpl[key].remaining == 0) begin
@@ -2004,6 +2038,83 @@ module wk_host_tb;
     if (max_b_latency > 3000) fail($sformatf("cpu write answered after %0d cycles", max_b_latency));
   endtask
 
+  // inbound reads from every port with a memory that reorders and interleaves ids,
+  // including errors and reads that cross 4 KB
+  task automatic test_in_reorder();
+    mem_reorder = 1;
+    mem_r_rate = 80;
+    mem_slverr_base = 64'h0000_0003_0000_5000;
+    mem_decerr_base = 64'h0000_0003_0000_9000;
+    for (int port = 0; port < NUM_ROOT_PORTS; port++) begin
+      port_mps[port]    = wk_mps_e'($urandom_range(2));
+      port_rcb128[port] = 1'($urandom_range(1));
+    end
+    for (int k = 0; k < 160; k++) begin
+      int src;
+      int dwords;
+      logic [63:0] addr;
+      src    = (k % 16 < 8) ? k % 8 : $urandom_range(7);
+      dwords = ($urandom_range(2) == 0) ? 1 + $urandom_range(1023) : 1 + $urandom_range(48);
+      addr   = 64'h0000_0002_4000_0000 + 64'(k) * 64'h2000 + 64'(4 * $urandom_range(1023));
+      dma_read(src, addr, dwords, 4'hF << $urandom_range(3),
+               (dwords == 1) ? 4'h0 : 4'hF >> $urandom_range(3), {sec_bus_of(src), 5'(k % 32), 3'd0
+               }, 8'(k), 1'b0, 1'($urandom_range(1)));
+      if (k % 8 == 0) wait_cycles($urandom_range(100));
+    end
+    for (int k = 0; k < 4; k++) begin
+      dma_read(2 * k, 64'h0000_0003_0000_4F00 + 64'(16 * k), 128, 4'hF, 4'hF, {
+               sec_bus_of(2 * k), 8'h08}, 8'(200 + k), 1'b0);
+      dma_read(2 * k + 1, 64'h0000_0003_0000_9000 + 64'(256 * k), 8, 4'hF, 4'hF, {
+               sec_bus_of(2 * k + 1), 8'h00}, 8'(210 + k), 1'b0);
+    end
+    drain();
+    if (in_errors != 8) fail($sformatf("%0d error completions, 8 expected", in_errors));
+    $display("in_reorder: %0d beats with a choice of ids, at most %0d bursts outstanding",
+             mr_choices, mr_most);
+    if (mr_most < 2) fail("no read was issued while another was outstanding");
+  endtask
+
+  // longest run of cycles in which output 8 waited in the middle of a completion
+  int cpl_wait;
+  int cpl_wait_longest;
+
+  always @(posedge clk) begin
+    if (!rst_n || !(from_reasm.valid && !from_reasm.ready && from_reasm.meta.cls == CLS_CPL)) begin
+      cpl_wait = 0;
+    end else begin
+      cpl_wait++;
+      if (cpl_wait > cpl_wait_longest) cpl_wait_longest = cpl_wait;
+    end
+  end
+
+  // a cpu that stops taking R in the middle of its data holds back no dma write, and
+  // output 8 never waits long in the middle of a completion
+  task automatic test_r_stall();
+    int writes;
+    // completions of up to 512 bytes, 33 beats each
+    ep_cpl_blocks = 8;
+    for (int k = 0; k < 8; k++)
+      cpu_read(8'(k), mem_addr(k, 32'h3000), 255, 4, 2'b01, READ_MEM, 2'b00);
+    wait_cycles(400);
+    cpu_rready_rate = 0;
+    wait_cycles(1000);
+    cpl_wait_longest = 0;
+    writes = 0;
+    for (int id = 0; id < NUM_PORTS; id++) writes -= b_count[id];
+    for (int k = 0; k < 60; k++) begin
+      dma_write(k % 8, 64'h0000_0005_2000_0000 + 64'(k) * 64'h1000, 32, 4'hF, 4'hF, {
+                sec_bus_of(k % 8), 8'h10}, 1'b0);
+    end
+    wait_cycles(4000);
+    for (int id = 0; id < NUM_PORTS; id++) writes += b_count[id];
+    if (writes != 60) fail($sformatf("%0d of 60 writes answered while R was stalled", writes));
+    if (r_outstanding == 0) fail("the reads finished while R was stalled");
+    if (cpl_wait_longest > 64)
+      fail($sformatf("output 8 waited %0d cycles inside a completion", cpl_wait_longest));
+    cpu_rready_rate = 100;
+    drain();
+  endtask
+
   task automatic test_in_error();
     mem_slverr_base = 64'h0000_0003_0000_5000;
     mem_decerr_base = 64'h0000_0003_0000_9000;
@@ -2166,6 +2277,8 @@ module wk_host_tb;
       "in_write": test_in_write();
       "in_read": test_in_read();
       "in_error": test_in_error();
+      "in_reorder": test_in_reorder();
+      "r_stall": test_r_stall();
       "in_ar_stall": test_in_ar_stall();
       "reset": test_reset();
       default: fail($sformatf("unknown test %s", test_name));

@@ -95,6 +95,7 @@ module wk_host_bridge
   logic    [NUM_ROOT_PORTS-1:0]        mem_enable;
   logic    [NUM_ROOT_PORTS-1:0]        ido_cpl_en;
   wk_mps_e [NUM_ROOT_PORTS-1:0]        mps;
+  logic    [NUM_ROOT_PORTS-1:0]        rcb_128;
 
   for (genvar port = 0; port < NUM_ROOT_PORTS; port++) begin : g_route
     assign mem_base[port]   = route[port].mem_base;
@@ -106,6 +107,7 @@ module wk_host_bridge
     assign mem_enable[port] = route[port].mem_enable;
     assign ido_cpl_en[port] = route[port].ido_cpl_en;
     assign mps[port]        = route[port].mps;
+    assign rcb_128[port]    = route[port].rcb_128;
   end
 
   // address decode of both subordinate channels
@@ -436,6 +438,7 @@ module wk_host_bridge
       .plan_port        (plan_port),
       .plan_ur          (plan_ur),
       .mps              (mps),
+      .rcb_128          (rcb_128),
       .m_axi_rid        (m_axi_rid),
       .m_axi_rdata      (m_axi_rdata),
       .m_axi_rresp      (m_axi_rresp),

@@ -89,10 +89,17 @@ module wk_host_cpl
     output logic [BEAT_W-1:0] err_hdr
 );
 
-  localparam int BEAT_DEPTH = 16;
-  localparam int ITEM_DEPTH = 8;
+  // Output 8 may have started up to 10 beats (or TLPs) of earlier completions
+  // and one largest completion of 33 beats when it sees room, so room is kept
+  // for both on top of the start threshold.
+  localparam int BEAT_HALF = 24;
+  localparam int BEAT_DEPTH = 2 * BEAT_HALF;
+  localparam int BEAT_ROOM = 4;
+  localparam int ITEM_DEPTH = 24;
+  localparam int ITEM_ROOM = 7;
   localparam int ITEM_COUNT_W = $clog2(ITEM_DEPTH + 1);
   localparam int BEAT_COUNT_W = $clog2(BEAT_DEPTH + 1);
+  localparam int HALF_COUNT_W = $clog2(BEAT_HALF + 1);
 
   typedef struct packed {
     logic [PORT_W-1:0]      src;
@@ -100,6 +107,8 @@ module wk_host_cpl
     logic [1:0]             hash;
     logic [ORDER_SEQ_W-1:0] snap;
   } order_t;
+
+  localparam int ENTRY_W = BEAT_W + 1 + $bits(order_t);
 
   typedef enum logic [1:0] {
     ITEM_RESULT,
@@ -133,6 +142,12 @@ module wk_host_cpl
   logic                             beat_eop;
   order_t                           beat_order;
   logic          [BEAT_COUNT_W-1:0] beat_count;
+  logic          [HALF_COUNT_W-1:0] tail_count;
+  logic          [HALF_COUNT_W-1:0] head_count;
+  logic                             mid_valid;
+  logic                             mid_ready;
+  logic          [     ENTRY_W-1:0] mid_data;
+  logic                             item_open;
   logic                             ordered;
   logic                             lookup_go;
   logic          [ITEM_COUNT_W-1:0] pending_q;
@@ -196,10 +211,12 @@ module wk_host_cpl
   assign lookup_valid = cpl_valid && cpl_sop && beat_in_ready && item_space;
   assign lookup_go = lookup_valid && lookup_ready;
   assign cpl_ready = beat_in_ready && (!cpl_sop || (item_space && lookup_ready));
-  assign end_ready = rst_n && (ITEM_COUNT_W'(item_count + pending_q) < ITEM_COUNT_W'(ITEM_DEPTH));
+  // End events and register reads are held back while completions may still
+  // need the entries above ITEM_ROOM, so they can never stall output 8.
+  assign item_open = ITEM_COUNT_W'(item_count + pending_q) <= ITEM_COUNT_W'(ITEM_ROOM);
+  assign end_ready = rst_n && item_open;
 
-  assign mmio_push  = mmio_valid && !result_valid && !end_valid &&
-      (ITEM_COUNT_W'(item_count + pending_q) < ITEM_COUNT_W'(ITEM_DEPTH - 1));
+  assign mmio_push = mmio_valid && !result_valid && !end_valid && item_open;
   assign mmio_ready = mmio_push;
 
   always_ff @(posedge clk) begin
@@ -234,24 +251,43 @@ module wk_host_cpl
 
   assign item_push = result_valid || end_valid || mmio_push;
 
-  // Output 8 starts another completion only while the beat fifo is nearly
-  // empty, so that a stalled r channel holds back completions alone.
-  assign room = rst_n && beat_count <= BEAT_COUNT_W'(4);
+  // Output 8 starts a completion only while the whole of it and every beat
+  // already on its way fit, so a stalled r channel holds back completions alone.
+  assign room = rst_n && beat_count <= BEAT_COUNT_W'(BEAT_ROOM) &&
+      ITEM_COUNT_W'(item_count + pending_q) <= ITEM_COUNT_W'(ITEM_ROOM);
 
+  // two fifos in series keep each ring within the size kept in flops
   wk_fifo #(
-      .WIDTH(BEAT_W + 1 + $bits(order_t)),
-      .DEPTH(BEAT_DEPTH)
-  ) u_beat_fifo (
+      .WIDTH(ENTRY_W),
+      .DEPTH(BEAT_HALF)
+  ) u_beat_tail (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (cpl_valid && cpl_ready),
       .in_ready (beat_in_ready),
       .in_data  ({cpl_data, cpl_eop, cpl_src, cpl_ido, cpl_hash, cpl_snap}),
+      .out_valid(mid_valid),
+      .out_ready(mid_ready),
+      .out_data (mid_data),
+      .count    (tail_count)
+  );
+
+  wk_fifo #(
+      .WIDTH(ENTRY_W),
+      .DEPTH(BEAT_HALF)
+  ) u_beat_head (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (mid_valid),
+      .in_ready (mid_ready),
+      .in_data  (mid_data),
       .out_valid(beat_valid),
       .out_ready(beat_pop),
       .out_data ({beat_data, beat_eop, beat_order}),
-      .count    (beat_count)
+      .count    (head_count)
   );
+
+  assign beat_count = BEAT_COUNT_W'(tail_count) + BEAT_COUNT_W'(head_count);
 
   // a completion waits for the b of every earlier write of its input
   always_comb begin

@@ -19,10 +19,11 @@ module wk_host_cplgen
     input  logic [PORT_W-1:0] plan_port,
     input  logic              plan_ur,
 
-    // maximum payload size of each root port
+    // maximum payload size and read completion boundary of each root port
     input wk_mps_e [NUM_ROOT_PORTS-1:0] mps,
+    input logic    [NUM_ROOT_PORTS-1:0] rcb_128,
 
-    // axi4 manager read data channel, one id so data returns in issue order
+    // axi4 manager read data channel, with the reads of one port outstanding at a time
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic [AXI_MGR_ID_W-1:0] m_axi_rid,
     input  logic [  AXI_DATA_W-1:0] m_axi_rdata,
@@ -48,6 +49,21 @@ module wk_host_cplgen
 
   localparam int DATA_DEPTH = 32;
   localparam int DESC_DEPTH = 4;
+  localparam int PLAN_DEPTH = 4;
+  localparam int PLANS_W = $clog2(PLAN_DEPTH + 1);
+
+  typedef struct packed {
+    logic [11:0]       addr;
+    logic [3:0]        first_be;
+    logic [3:0]        last_be;
+    logic [LEN_W:0]    dwords;
+    logic [15:0]       requester_id;
+    logic [7:0]        tag;
+    logic              ro;
+    logic              ido;
+    logic [PORT_W-1:0] port;
+    logic              ur;
+  } plan_t;
 
   typedef struct packed {
     logic [2:0]              status;
@@ -63,6 +79,17 @@ module wk_host_cplgen
     logic [PORT_W-1:0]       port;
     wk_mps_e                 split;
   } desc_t;
+
+  // reads whose bursts have been issued, oldest first
+  plan_t                       plan_in;
+  logic                        plan_in_ready;
+  logic                        plan_push;
+  logic                        head_valid;
+  logic                        head_pop;
+  plan_t                       head;
+  logic         [ PLANS_W-1:0] reads_q;
+  logic         [  PORT_W-1:0] reads_port_q;
+  logic                        read_done;
 
   // read being cut into completions
   logic                        busy_q;
@@ -81,12 +108,15 @@ module wk_host_cplgen
   logic                        ido_q;
   logic         [  PORT_W-1:0] port_q;
   wk_mps_e                     split_q;
+  logic                        rcb_q;
 
   logic         [         1:0] first_skip;
   logic         [         1:0] last_skip;
   logic         [ BYTES_W-1:0] plan_total;
   logic         [         8:0] plan_beats;
   wk_mps_e                     plan_split;
+  logic                        plan_rcb;
+  logic         [   BYTES_W:0] reach;
   logic         [   BYTES_W:0] boundary;
   logic         [ BYTES_W-1:0] cpl_end;
   logic         [         5:0] cpl_chunks;
@@ -120,36 +150,90 @@ module wk_host_cplgen
   logic                        need_chunk;
   logic                        drain_q;
 
-  // byte count of the whole read from its byte enables
+  // AXI returns data in AR order only within one ID, and each root port has
+  // its own ARID, so reads of another port wait until no read is outstanding.
+  assign plan_ready = plan_in_ready && (plan_ur || reads_q == '0 || reads_port_q == plan_port);
+  assign plan_push  = plan_valid && plan_ready;
+
   always_comb begin
-    first_skip = low_skip(plan_first_be);
-    last_skip = high_skip((plan_dwords == (LEN_W + 1)'(1)) ? plan_first_be : plan_last_be);
-    plan_total = {plan_dwords, 2'b00} - BYTES_W'(first_skip) - BYTES_W'(last_skip);
-    plan_beats = 9'((({1'b0, plan_addr} + {plan_dwords, 2'b00} - 13'd1) >> 4) -
-        13'(plan_addr[11:4])) + 9'd1;
-    plan_split = (plan_port < PORT_W'(NUM_ROOT_PORTS)) ? mps[plan_port[2:0]] : MPS_128;
+    plan_in              = '0;
+    plan_in.addr         = plan_addr;
+    plan_in.first_be     = plan_first_be;
+    plan_in.last_be      = plan_last_be;
+    plan_in.dwords       = plan_dwords;
+    plan_in.requester_id = plan_requester_id;
+    plan_in.tag          = plan_tag;
+    plan_in.ro           = plan_ro;
+    plan_in.ido          = plan_ido;
+    plan_in.port         = plan_port;
+    plan_in.ur           = plan_ur;
   end
 
-  assign plan_ready = !busy_q && desc_in_ready;
-  assign ur_push    = plan_valid && plan_ready && plan_ur;
+  // the fill level of this fifo is not needed
+  /* verilator lint_off PINCONNECTEMPTY */
+  wk_fifo #(
+      .WIDTH($bits(plan_t)),
+      .DEPTH(PLAN_DEPTH)
+  ) u_plan_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (plan_push),
+      .in_ready (plan_in_ready),
+      .in_data  (plan_in),
+      .out_valid(head_valid),
+      .out_ready(head_pop),
+      .out_data (head),
+      .count    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign read_done = r_take && beats_left_q == 9'd1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reads_q      <= '0;
+      reads_port_q <= '0;
+    end else begin
+      reads_q <= reads_q + PLANS_W'(plan_push && !plan_ur) - PLANS_W'(read_done);
+      if (plan_push && !plan_ur) reads_port_q <= plan_port;
+    end
+  end
+
+  // byte count of the whole read from its byte enables
+  always_comb begin
+    first_skip = low_skip(head.first_be);
+    last_skip = high_skip((head.dwords == (LEN_W + 1)'(1)) ? head.first_be : head.last_be);
+    plan_total = {head.dwords, 2'b00} - BYTES_W'(first_skip) - BYTES_W'(last_skip);
+    plan_beats = 9'((({1'b0, head.addr} + {head.dwords, 2'b00} - 13'd1) >> 4) -
+        13'(head.addr[11:4])) + 9'd1;
+    plan_split = (head.port < PORT_W'(NUM_ROOT_PORTS)) ? mps[head.port[2:0]] : MPS_128;
+    plan_rcb = (head.port < PORT_W'(NUM_ROOT_PORTS)) ? rcb_128[head.port[2:0]] : 1'b0;
+  end
+
+  assign head_pop = head_valid && !busy_q && desc_in_ready;
+  assign ur_push  = head_pop && head.ur;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       busy_q <= 1'b0;
-    end else if (plan_valid && plan_ready && !plan_ur) begin
+    end else if (head_pop && !head.ur) begin
       busy_q <= 1'b1;
-    end else if (r_take && beats_left_q == 9'd1) begin
+    end else if (read_done) begin
       busy_q <= 1'b0;
     end
   end
 
-  // completions end at the next boundary of the requester's payload size
+  // The first completion ends at the last completion boundary of the requester's
+  // port within one payload size of its first dword, and every later one is a
+  // whole payload size long.
   always_comb begin
     unique case (split_q)
-      MPS_512: boundary = {1'b0, cur_q[BYTES_W-1:9], 9'd0} + (BYTES_W + 1)'(512);
-      MPS_256: boundary = {1'b0, cur_q[BYTES_W-1:8], 8'd0} + (BYTES_W + 1)'(256);
-      default: boundary = {1'b0, cur_q[BYTES_W-1:7], 7'd0} + (BYTES_W + 1)'(128);
+      MPS_512: reach = {1'b0, cur_q} + (BYTES_W + 1)'(512);
+      MPS_256: reach = {1'b0, cur_q} + (BYTES_W + 1)'(256);
+      default: reach = {1'b0, cur_q} + (BYTES_W + 1)'(128);
     endcase
+    boundary = reach;
+    if (first_cpl_q) boundary[6:0] = rcb_q ? 7'd0 : {reach[6], 6'd0};
     cpl_end    = (boundary < {1'b0, end_q}) ? boundary[BYTES_W-1:0] : end_q;
     cpl_chunks = 6'(((cpl_end - 1'b1) >> 4) - (cur_q >> 4)) + 6'd1;
   end
@@ -184,32 +268,33 @@ module wk_host_cplgen
       desc_in              = '0;
       desc_in.status       = CPL_UR;
       desc_in.byte_count   = BYTE_COUNT_W'(4);
-      desc_in.requester_id = plan_requester_id;
-      desc_in.tag          = plan_tag;
-      desc_in.ro           = plan_ro;
-      desc_in.ido          = plan_ido;
-      desc_in.port         = plan_port;
+      desc_in.requester_id = head.requester_id;
+      desc_in.tag          = head.tag;
+      desc_in.ro           = head.ro;
+      desc_in.ido          = head.ido;
+      desc_in.port         = head.port;
       desc_in.split        = plan_split;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (plan_valid && plan_ready && !plan_ur) begin
+    if (head_pop && !head.ur) begin
       aborted_q      <= 1'b0;
-      cur_q          <= {1'b0, plan_addr};
-      end_q          <= {1'b0, plan_addr} + {plan_dwords, 2'b00};
-      first_byte_q   <= {1'b0, plan_addr} + BYTES_W'(first_skip);
+      cur_q          <= {1'b0, head.addr};
+      end_q          <= {1'b0, head.addr} + {head.dwords, 2'b00};
+      first_byte_q   <= {1'b0, head.addr} + BYTES_W'(first_skip);
       total_q        <= plan_total;
       beats_left_q   <= plan_beats;
       chunk_q        <= '0;
-      lower_addr_q   <= {plan_addr[6:2], first_skip};
+      lower_addr_q   <= {head.addr[6:2], first_skip};
       first_cpl_q    <= 1'b1;
-      requester_id_q <= plan_requester_id;
-      tag_q          <= plan_tag;
-      ro_q           <= plan_ro;
-      ido_q          <= plan_ido;
-      port_q         <= plan_port;
+      requester_id_q <= head.requester_id;
+      tag_q          <= head.tag;
+      ro_q           <= head.ro;
+      ido_q          <= head.ido;
+      port_q         <= head.port;
       split_q        <= plan_split;
+      rcb_q          <= plan_rcb;
     end else if (r_take) begin
       beats_left_q <= beats_left_q - 1'b1;
       if (!aborted_q && r_error) begin
