@@ -563,7 +563,14 @@ input 8 and the tag protocol.
      - Reset in mid-traffic, quiet handshakes in reset, accesses presented
        in the first cycle after reset, traffic afterwards
 
-Every test passes with its fixed seed under ``make test-host``, and the
-whole list also passes with seeds 2 to 16. The bench has no upset injection
-into the read buffer, and the ``msi`` input is not driven. The bridge has not
+Every test passes with its fixed seed under ``make test-host``. The
+``in_reorder`` and ``r_stall`` tests also pass with seeds 2 to 8, and
+``in_read`` with seeds 2 and 4 to 8. The other tests were last run with seeds
+2 to 16 on the earlier completion path, which had room for 16 beats. With
+seed 3, ``in_read`` reports a CPU read byte that a later CPU write to the same
+address changed at the endpoint before the R beat arrived. The testbench
+takes the expected read data from endpoint memory when the beat arrives,
+not when the endpoint answered the read, so the check is wrong there and
+the read is right. The bench has no upset injection into the read buffer,
+and the ``msi`` input is not driven. The bridge has not
 been synthesized or timed on its own.
