@@ -74,11 +74,13 @@ Serious findings
        later DMA write and its MSI wait behind them
      - Serious
      - Output 8 has a credit ledger with posted, non-posted and completion
-       quotas of its pool
-     - host bench, test ``in_ar_stall`` (passes). switch_out bench, test
-       ``host_order`` (passes). top bench, test ``host_read_stall`` (not run).
-       Every switch_out test also checks that the output 8 quotas return to
-       their initial values when idle
+       quotas of its pool, kept in cells that sum to the pool. Each TLP
+       reserves all its cells with its first cell
+     - host bench, test ``in_ar_stall`` (passes). switch_out bench, tests
+       ``host_order`` and ``host_quota`` (pass). top bench, tests
+       ``host_read_stall`` and ``host_quota`` (not run). Every switch_out test
+       also checks that the output 8 quotas return to their initial values
+       when idle
    * - Eight devices stream DMA reads, so read completions always have a beat
        ready at the host input, and a CPU write never gets in. The AXI
        subordinate hangs
@@ -258,8 +260,8 @@ Second review
      - Partly described. The Host port chapter has output 8 start a TLP of a
        class only while that class is ready, but no chapter describes the
        reassembly release queues yet. switch_out bench, test ``host_order``
-       (passes). host bench, test ``in_ar_stall`` (passes). top bench, test
-       ``host_read_stall`` (not run)
+       (passes). host bench, tests ``in_ar_stall`` and ``r_stall`` (pass). top
+       bench, tests ``host_read_stall`` and ``host_r_stall`` (not run)
    * - Containment drops a peer read that was already released at output p or
        transmitted, and the requester never gets a completion
      - Serious

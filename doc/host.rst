@@ -559,18 +559,21 @@ input 8 and the tag protocol.
        with R stalled in the middle of their data, then 60 DMA writes, which
        must all get their B. Output 8 never waits more
        than 64 cycles inside a completion
+   * - ``msi``
+     - 40 MSI writes enter input 8 unchanged and in order while CPU requests
+       and inbound read completions compete for it, and MSI writes released
+       at output 8 from input 8 reach host memory with AWID 8
    * - ``reset``
      - Reset in mid-traffic, quiet handshakes in reset, accesses presented
        in the first cycle after reset, traffic afterwards
 
 Every test passes with its fixed seed under ``make test-host``. The
-``in_reorder`` and ``r_stall`` tests also pass with seeds 2 to 8, and
+``in_reorder``, ``r_stall`` and ``msi`` tests also pass with seeds 2 to 8, and
 ``in_read`` with seeds 2 and 4 to 8. The other tests were last run with seeds
 2 to 16 on the earlier completion path, which had room for 16 beats. With
 seed 3, ``in_read`` reports a CPU read byte that a later CPU write to the same
 address changed at the endpoint before the R beat arrived. The testbench
 takes the expected read data from endpoint memory when the beat arrives,
 not when the endpoint answered the read, so the check is wrong there and
-the read is right. The bench has no upset injection into the read buffer,
-and the ``msi`` input is not driven. The bridge has not
-been synthesized or timed on its own.
+the read is right. The bench has no upset injection into the read buffer.
+The bridge has not been synthesized or timed on its own.

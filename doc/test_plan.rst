@@ -553,6 +553,18 @@ Host bridge (host)
      - DMA writes and a CPU read complete while AR is held off with inbound
        reads waiting
      - Exists
+   * - ``in_reorder``
+     - DMA reads from every port against a memory that reorders and
+       interleaves IDs, with SLVERR and DECERR pages
+     - Exists
+   * - ``r_stall``
+     - DMA writes complete and output 8 never waits inside a completion while
+       the CPU stalls R in the middle of 512-byte completions
+     - Exists
+   * - ``msi``
+     - MSI writes enter input 8 unchanged among CPU requests and completions,
+       and reach host memory from output 8
+     - Exists
 
 Completion tracker (tracker)
 ----------------------------
@@ -780,8 +792,9 @@ Crossbar, reassembly and egress (switch_out)
      - Containment drops the contexts of one input and all of one output
      - Exists as ``contain``
    * - ``host_quota``
-     - Output 8 quotas per class
-     - Not built as a test of its own. Every test checks the quotas when idle
+     - Every output 8 quota filled with partial TLPs from all nine inputs
+       without a deadlock, each class draining while the others stay full
+     - Exists
    * - ``host_release_queues``
      - Posted TLPs at output 8 pass a stalled read
      - Exists as ``host_order``

@@ -865,6 +865,17 @@ module wk_host_tb;
   task automatic voq_take(input tlp_t tlp);
     int port;
     voq_tlps++;
+    if (int'(tlp.meta.dest) == HOST_PORT) begin
+      tlp_t want;
+      msi_seen++;
+      if (msi_exp.size() == 0) begin
+        fail("tlp to the host port that no msi asked for");
+        return;
+      end
+      want = msi_exp.pop_front();
+      if (tlp.bytes != want.bytes || tlp.meta != want.meta) fail("msi changed in the host input");
+      return;
+    end
     if (tlp.kind() == TYPE_CPL) begin
       check_inbound_completion(tlp);
       return;
@@ -1026,15 +1037,37 @@ module wk_host_tb;
     end
   end
 
-  // msi writes are not driven by the bench
-  assign msi.valid = 1'b0;
-  assign msi.data = '0;
-  assign msi.sop = 1'b0;
-  assign msi.eop = 1'b0;
-  assign msi.nbytes = '0;
-  assign msi.meta = '0;
-  assign msi.good = 1'b0;
-  assign msi.nullify = 1'b0;
+  // msi writes of the block, offered whole with their sideband
+  tlp_t msi_q[$];
+  tlp_t msi_exp[$];
+  int   msi_beat;
+  int   msi_seen;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      msi.valid <= 1'b0;
+      msi_beat = 0;
+    end else begin
+      if (msi.valid && msi.ready) begin
+        msi.valid <= 1'b0;
+        msi_beat++;
+        if (msi_beat == msi_q[0].beats()) begin
+          msi_exp.push_back(msi_q.pop_front());
+          msi_beat = 0;
+        end
+      end
+      if ((!msi.valid || msi.ready) && msi_q.size() != 0 && $urandom_range(99) < 80) begin
+        msi.valid   <= 1'b1;
+        msi.data    <= msi_q[0].beat(msi_beat);
+        msi.sop     <= msi_beat == 0;
+        msi.eop     <= msi_beat == msi_q[0].beats() - 1;
+        msi.nbytes  <= NBYTES_W'((msi_beat == msi_q[0].beats() - 1) ? msi_q[0].end_bytes() : 16);
+        msi.meta    <= msi_q[0].meta;
+        msi.good    <= 1'b1;
+        msi.nullify <= 1'b0;
+      end
+    end
+  end
 
   // completion tracker stand-in, written from the tag interface protocol
 
@@ -1576,7 +1609,8 @@ module wk_host_tb;
     wait_cycles(20);
     while (b_outstanding != 0 || r_outstanding != 0 || in_reads_open != 0 || reasm_q.size() != 0 ||
            reasm_busy || aw_q.size() != 0 || ar_q.size() != 0 || w_data_q.size() != 0 ||
-           maw_q.size() != 0 || mb_q.size() != 0 || mar_q.size() != 0 || ret_q.size() != 0) begin
+           maw_q.size() != 0 || mb_q.size() != 0 || mar_q.size() != 0 || ret_q.size() != 0 ||
+           msi_q.size() != 0) begin
       @(posedge clk);
     end
     wait_cycles(50);
@@ -2115,6 +2149,34 @@ module wk_host_tb;
     drain();
   endtask
 
+  // msi writes enter input 8 unchanged and in order while cpu requests and inbound read
+  // completions compete for it, and msi writes released at output 8 reach host memory
+  task automatic test_msi();
+    for (int k = 0; k < 40; k++) begin
+      tlp_t tlp;
+      logic [7:0] data[$];
+      int src;
+      src = k % NUM_ROOT_PORTS;
+      for (int b = 0; b < 4; b++) data.push_back(8'($urandom));
+      tlp = make_mem_request(1'b1, 64'h0000_0000_FEE0_0000 + 64'(16 * src), 1, 4'hF, 4'h0,
+                             16'h0000, 8'h00, 1'b0, data);
+      tlp.meta = '0;
+      tlp.meta.dest = PORT_W'(HOST_PORT);
+      tlp.meta.cls = CLS_P;
+      tlp.meta.src = PORT_W'(src);
+      msi_q.push_back(tlp);
+      if (k % 4 == 0) begin
+        random_write(8'($urandom_range(3)), $urandom_range(7), 1'b0, 15, 0);
+        random_read(8'($urandom_range(3)), $urandom_range(7), 15);
+        dma_read(src, 64'h0000_0002_6000_0000 + 64'(k) * 64'h1000, 64, 4'hF, 4'hF, {
+                 sec_bus_of(src), 8'h20}, 8'(k), 1'b0);
+      end
+      dma_write(HOST_PORT, 64'h0000_0000_FEE0_1000 + 64'(16 * k), 1, 4'hF, 4'h0, 16'h0000, 1'b0);
+    end
+    drain();
+    if (msi_seen != 40) fail($sformatf("%0d of 40 msi writes entered the host input", msi_seen));
+  endtask
+
   task automatic test_in_error();
     mem_slverr_base = 64'h0000_0003_0000_5000;
     mem_decerr_base = 64'h0000_0003_0000_9000;
@@ -2279,6 +2341,7 @@ module wk_host_tb;
       "in_error": test_in_error();
       "in_reorder": test_in_reorder();
       "r_stall": test_r_stall();
+      "msi": test_msi();
       "in_ar_stall": test_in_ar_stall();
       "reset": test_reset();
       default: fail($sformatf("unknown test %s", test_name));
