@@ -135,7 +135,6 @@ module wk_lp_phy
       int cost;
       int budget;
       budget = rx_budget + rate_milli();
-      if (budget > 1000 * (BEAT_BYTES + FRAMING)) budget = 1000 * (BEAT_BYTES + FRAMING);
       if (!rx_open && state == PHY_UP && port_state.to_block.size() != 0) begin
         rx_packet = port_state.to_block.pop_front();
         rx_offset = 0;
@@ -166,6 +165,9 @@ module wk_lp_phy
         end
       end
       port_state.tx_busy = rx_open;
+
+      // cap what is carried, not what is spent, so a beat every cycle keeps the full rate
+      if (budget > 1000 * (BEAT_BYTES + FRAMING)) budget = 1000 * (BEAT_BYTES + FRAMING);
       rx_budget <= budget;
     end
   end
@@ -183,7 +185,6 @@ module wk_lp_phy
     end else begin
       int budget;
       budget = tx_budget + rate_milli();
-      if (budget > 1000 * (BEAT_BYTES + FRAMING)) budget = 1000 * (BEAT_BYTES + FRAMING);
 
       // held outputs while stalled
       if (tx_stalled && !(link_disable && !link_disable_prev)) begin
@@ -238,6 +239,7 @@ module wk_lp_phy
       tx_data_held <= tx_data;
       tx_sop_held <= tx_sop;
       tx_eop_held <= tx_eop;
+      if (budget > 1000 * (BEAT_BYTES + FRAMING)) budget = 1000 * (BEAT_BYTES + FRAMING);
       tx_ready <= state == PHY_UP && budget >= 0;
       tx_budget <= budget;
     end
