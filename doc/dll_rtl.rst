@@ -49,6 +49,10 @@ Ports
    * - ``link_*``, ``rx_*``, ``tx_*``
      - 
      - Link group of one root port, as at the top level
+   * - ``fc_init2``
+     - out
+     - The port is in FC_INIT2, in which received TLPs already pass to the
+       ingress
    * - ``rx_tlp`` (``wk_tlp_if.src``)
      - out
      - Cut-through TLP stream toward the ingress, ``good`` on the last beat.

@@ -67,6 +67,9 @@ Ports
      - out
      - One-cycle pulse for each message dropped quietly, for the port's
        MSG_DROPPED counter
+   * - ``fc_init2``
+     - in
+     - The port's data link layer is in FC_INIT2
 
 Pipeline
 --------
@@ -119,8 +122,11 @@ request's last beat, as a one-beat completion with ``meta.dest`` equal to the
 port itself and ``meta.cls`` CLS_CPL. The rejected request sent no beat of its
 own, so that slot is always free and no completion queue is needed.
 
-When ``contained[p]``, ``blocked[p]`` or Secondary Bus Reset is asserted, the
-unit empties its pipeline in the same cycle. If a forwarded TLP was open toward
+When ``contained[p]`` or Secondary Bus Reset is asserted, or ``blocked[p]``
+while the data link layer is not in FC_INIT2, the unit empties its pipeline in
+the same cycle. A port in FC_INIT2 is blocked toward the other inputs, but the
+TLPs its link delivers then are taken, because the TLP whose good LCRC ends
+FC_INIT2 reaches the ingress before the port is in DL_Active. If a forwarded TLP was open toward
 the store, one closing beat follows with ``eop`` set and ``good`` 0, so that
 the store releases its cells. Nothing else is accepted, no error is raised and
 no credit is settled while the port is off. A first beat in the cycle after
@@ -382,6 +388,9 @@ is off, one event at a time and the ledger bounds.
      - Containment, link down and Secondary Bus Reset in mid-TLP and before
        the first beat leaves, ledger and INTx reset, a TLP in the first cycle
        after release
+   * - ``fc_init2``
+     - With ``blocked[p]`` high in FC_INIT2, writes and a read from the link
+       reach the store, and traffic continues once the port is in DL_Active
    * - ``reset``
      - Block reset in mid-TLP and a TLP in the first cycle after it
    * - ``random``

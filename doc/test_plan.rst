@@ -348,6 +348,10 @@ Ingress transaction layer (ingress)
    * - ``contain``
      - Nothing is accepted while the port is contained or in port reset
      - Exists
+   * - ``fc_init2``
+     - TLPs that the link delivers in FC_INIT2, while the port is still
+       blocked toward the other inputs, reach the store
+     - Exists
    * - ``reset``
      - Reset in mid-traffic, initial credits after it
      - Exists

@@ -32,6 +32,7 @@ module wk_dll_tb;
   wk_width_e                link_width;
   logic                     link_disable;
   logic                     link_retrain;
+  logic                     fc_init2;
   logic                     phy_rx_valid;
   logic      [  BEAT_W-1:0] phy_rx_data;
   logic                     phy_rx_sop;
@@ -110,6 +111,7 @@ module wk_dll_tb;
       .link_width  (link_width),
       .link_disable(link_disable),
       .link_retrain(link_retrain),
+      .fc_init2    (fc_init2),
       .rx_valid    (rx_valid),
       .rx_data     (rx_data),
       .rx_sop      (rx_sop),

@@ -24,6 +24,7 @@ module wk_ingress_tb;
   wk_err_if err ();
   logic [3:0] intx;
   logic msg_dropped;
+  logic fc_init2;
 
   wk_tl_ingress #(
       .PORT(PORT)
@@ -39,7 +40,8 @@ module wk_ingress_tb;
       .contain(contain),
       .err(err),
       .intx(intx),
-      .msg_dropped(msg_dropped)
+      .msg_dropped(msg_dropped),
+      .fc_init2(fc_init2)
   );
 
   // configuration seen by the unit
@@ -1366,6 +1368,23 @@ module wk_ingress_tb;
     endcase
   endtask
 
+  // a port in fc_init2 is blocked toward the other inputs, and still takes what its link
+  // delivers, because the tlp that ends fc_init2 arrives before dl_active
+  task automatic test_fc_init2();
+    port_off_set(1, 1'b1);
+    fc_init2 = 1'b1;
+    fc.init_done = 1'b0;
+    repeat (4) @(negedge clk);
+    for (int i = 0; i < 4; i++) send(mwr(mem_window_base(i % 3 + 1), 1 + 8 * i));
+    send(mrd(mem_window_base(2), 16));
+    drain();
+    fc_init2 = 1'b0;
+    port_off_set(1, 1'b0);
+    fc.init_done = 1'b1;
+    for (int i = 0; i < 4; i++) send(mwr(mem_window_base(3), 8 + 8 * i));
+    drain();
+  endtask
+
   task automatic test_contain();
     for (int how = 0; how < 3; how++) begin
       tlp_bytes_t b;
@@ -1520,6 +1539,7 @@ module wk_ingress_tb;
     hot_reset = 1'b0;
     contained = '0;
     blocked = '0;
+    fc_init2 = 1'b0;
     fc.init_done = 1'b0;
     default_config();
     model_reset();
@@ -1539,6 +1559,7 @@ module wk_ingress_tb;
       "overflow": test_overflow();
       "credits": test_credits();
       "contain": test_contain();
+      "fc_init2": test_fc_init2();
       "reset": test_reset();
       "random": test_random();
       default: $fatal(1, "unknown test %s", test_name);

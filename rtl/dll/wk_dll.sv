@@ -14,6 +14,7 @@ module wk_dll
     input  wk_width_e link_width,
     output logic      link_disable,
     output logic      link_retrain,
+    output logic      fc_init2,
 
     input logic                   rx_valid,
     input logic    [  BEAT_W-1:0] rx_data,
@@ -341,6 +342,9 @@ module wk_dll
       link_retrain <= (cfg.retrain || replay_retrain) && link_up;
     end
   end
+
+  // a tlp received in fc_init2 is passed on, and its good lcrc can be what ends fc_init2
+  assign fc_init2      = state == DL_FC_INIT2;
 
   // status toward the configuration space
   assign cfg.link_up   = link_up;

@@ -61,6 +61,7 @@ module wk_root_port
   wk_err_if ingress_err ();
   wk_err_if egress_err ();
   wk_discard_if dll_discard ();
+  logic fc_init2;
   wk_discard_if egress_discard ();
 
   wk_dll #(
@@ -73,6 +74,7 @@ module wk_root_port
       .link_width  (link_width),
       .link_disable(link_disable),
       .link_retrain(link_retrain),
+      .fc_init2    (fc_init2),
       .rx_valid    (rx_valid),
       .rx_data     (rx_data),
       .rx_sop      (rx_sop),
@@ -113,7 +115,8 @@ module wk_root_port
       .contain    (contain),
       .err        (ingress_err),
       .intx       (intx),
-      .msg_dropped(msg_dropped)
+      .msg_dropped(msg_dropped),
+      .fc_init2   (fc_init2)
   );
 
   wk_tl_egress #(

@@ -16,7 +16,10 @@ module wk_tl_ingress
     wk_err_if.src            err,
 
     output logic [3:0] intx,
-    output logic       msg_dropped
+    output logic       msg_dropped,
+
+    // the data link layer is in fc_init2
+    input logic fc_init2
 );
 
   localparam int UPDATE_WAIT = 32;
@@ -315,12 +318,16 @@ module wk_tl_ingress
   logic                              dropped_q;
   logic         [               3:0] intx_q;
 
-  // port reset and containment take effect in the cycle they are seen
-  assign port_off = contain.blocked[PORT] || contain.contained[PORT] || cfg.hot_reset;
+  // Port reset and containment take effect in the cycle they are seen. A port
+  // in fc_init2 is still blocked toward the other inputs, but a tlp received
+  // then is taken, because the one whose good lcrc ends fc_init2 reaches the
+  // ingress before dl_active.
+  assign port_off = (contain.blocked[PORT] && !fc_init2) || contain.contained[PORT] ||
+      cfg.hot_reset;
   assign rx.ready = 1'b1;
 
   // receive stage
-  assign rx_take  = rx.valid && !port_off && (rx.sop || in_tlp_q);
+  assign rx_take = rx.valid && !port_off && (rx.sop || in_tlp_q);
   assign rx_index = rx.sop ? '0 : index_q;
 
   always_ff @(posedge clk) begin
