@@ -277,8 +277,7 @@ Data link layer (dll)
      - Exists
    * - ``tx_latency``, ``rx_latency``
      - The data link layer's share of the idle latency, 2 cycles each way
-     - Exists. ``rx_latency`` fails for packets whose last beat carries more
-       than 6 bytes (known issue)
+     - Exists
    * - ``ack_mid_replay``
      - An Ack during a replay frees packets ahead of the walk, which skips them
        and reads no freed word
@@ -764,7 +763,8 @@ Crossbar, reassembly and egress (switch_out)
      - TLPs released whole in release order
      - Exists as ``random``
    * - ``mps_check``
-     - TLPs above the current MPS dropped at the egress, logged and refunded
+     - TLPs above the current MPS dropped at the egress, counted as discards of
+       their class without an error, and refunded
      - Exists as ``mps_discard``
    * - ``uerr_discard``
      - A TLP with a flagged beat is discarded and counted
