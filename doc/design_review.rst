@@ -280,13 +280,17 @@ Second review
      - Serious
      - Adopted rule: one grant may move two cells of a VOQ over two crossbar
        lanes, with credits and pool cells reserved for both
-     - Partly built. A grant moves the next cell of the same TLP as its second
-       cell, but not the first cell of the next TLP, so the 20-byte and 36-byte
-       mix still moves one cell per grant (known issues). voq bench, test
-       ``two_cell_throughput`` (passes). switch_out bench, tests ``two_cell``,
-       ``two_cell_contain`` and ``two_cell_ledger`` (pass). sched bench, tests
-       ``two_cell_tlp``, ``two_cell_next``, ``two_cell_stays`` and
-       ``two_cell_weights`` (pass). top bench, ``make link-util`` (not run)
+     - Built. A grant moves the next cell of the same TLP, or the first cell
+       of the unit behind a head with one cell left when that unit is eligible
+       and its credits fit with the first cell's. A one-cell unit behind is
+       not offered from a queue deeper than three units (known issues). voq
+       bench, tests ``two_cell_throughput``, ``two_cell_next_throughput``,
+       ``two_cell_next_credits``, ``two_cell_next_order``,
+       ``two_cell_next_posted`` and ``two_cell_pack_random``. switch_out
+       bench, tests ``two_cell``, ``two_cell_contain`` and ``two_cell_ledger``,
+       whose second cells may start a TLP. sched bench, tests ``two_cell_tlp``,
+       ``two_cell_next``, ``two_cell_stays``, ``two_cell_weights`` and
+       ``two_cell_mix``. top bench, ``make link-util`` (not run on this RTL)
 
 Review of the change
 --------------------

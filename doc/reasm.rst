@@ -329,8 +329,8 @@ Killed host requests
 
 A host request whose tag ended while it was queued in input 8 crosses with
 ``kill`` set on its first beat (see the switch chapter). That beat is always
-on lane 0, because the second cell of a grant continues the TLP of the first,
-and the arrival stores no ``kill`` for lane 1. The bit is stored in
+on lane 0, because input 8 never puts the start of a host request in the
+second cell of a grant, and the arrival stores no ``kill`` for lane 1. The bit is stored in
 the beat sideband of the pool cell, and the unit is completed and released
 like any other, so the other TLPs of a packed cell are kept. When the request
 reaches the head of the output FIFO, the reader drops it whole without

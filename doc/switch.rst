@@ -161,6 +161,9 @@ queue per bank. Two entries are not enough with two-cell grants. A small TLP
 of three or four beats and a one-beat TLP behind it commit in consecutive
 cycles, and the next one-beat TLP two cycles later, so bank 0 can receive
 words in phases 0, 1 and 3 while the crossbar reads it in phases 1 and 2.
+The depth comes from this analysis and is checked, not proven, by an assertion
+that no write queue is pushed while full, under random small TLPs with
+two-cell grants (voq test ``two_cell_pack_random``).
 
 The host input admits at most one new TLP every two cycles, drops ``ready``
 for a cycle after a one-beat TLP, and admits a new TLP only while at least 14
@@ -229,13 +232,13 @@ hold:
 * The cell's summed header and data need stays within the partner's initial
   advertisement for that class, taken as the largest credit value the output
   has shown since its port last came up.
-* When the cell is also the head, the decision falls in phase 0 or 1 and the
-  cell is not being granted in that cycle.
+* When the cell is the head or the unit just behind the head, the decision
+  falls in phase 0 or 1 and the cell is not being granted in that cycle.
 
 A TLP whose relaxation differs from the cell's first TLP is never packed with
 it, so every TLP of a cell qualifies for the relaxation the cell uses. The last
 rule keeps the need that the scheduler sampled in phase 3 exact for the cell it
-grants in phase 0. A TLP that commits in the cycle its cell is granted opens a
+grants in phase 0, on either lane. A TLP that commits in the cycle its cell is granted opens a
 new cell.
 
 A TLP may start on an odd beat only when the even beat before it is still held
@@ -312,8 +315,9 @@ Crossbar timing
    * - T+1
      - Bank 0 read of the first cell
    * - T+2
-     - Link read back, the address of the second cell. Bank 0 read of the
-       second cell. Link read of the second cell when the TLP goes on
+     - Link read back, the address of the second cell, unless it starts the
+       unit behind the head. Bank 0 read of the second cell. Link read of the
+       second cell when the TLP goes on
    * - T+3
      - Bank 1 read of the first cell, which returns to the free list
    * - T+4
@@ -339,8 +343,8 @@ checked against the completion tracker in the cycle it is on lane 0 of
 ``kill`` is set on that beat when ``depart.live`` is 0. A request whose tag
 ended while it was queued is therefore never carried out. The output drops it
 and counts it in HOST_DISCARDS. The other inputs never raise ``check`` or
-``kill``. Lane 1 never carries the start of a TLP (see `Two-cell grants`_), so
-its ``kill`` is always 0.
+``kill``. Lane 1 never carries the start of a host request (see `Two-cell
+grants`_), so its ``kill`` is always 0.
 
 Credit return
 -------------
@@ -450,15 +454,44 @@ registered selection and at once by ``pool_ok``, ``blocked`` of output j and
 Two-cell grants
 ~~~~~~~~~~~~~~~
 
-When the selected head unit has at least two cells left, the selection also
-offers its next cell on ``need_second`` (``valid`` and ``cont`` set, no
-credits, the class of the head). That cell continues the same TLP, so its
-credits were reserved with the TLP's first cell. A grant with ``grant_two``
-takes both cells, the VOQ's cell count drops by two, and the second cell
-leaves on lane 1 in the same beats as the first. A second cell that starts
-another unit of the sub-queue is not offered (see `Limits`_). The scheduler
-may still grant one cell when both are offered, and a ``grant_two`` for a
-head that cannot give two cells raises ERR_UNCORR_INTERNAL.
+The selection also offers a second cell of the selected sub-queue on
+``need_second``:
+
+* When the head unit has two cells or more left, the second cell is its next
+  cell. It continues the same TLP, so ``valid`` and ``cont`` are set and no
+  credits are asked, because they were reserved with the TLP's first cell.
+* When the head unit has one cell left, the second cell is the first cell of
+  the unit behind it, with ``cont`` clear and the header and data need of that
+  unit. It is offered only when the class was also selected in the previous
+  timeslot, that unit is eligible under the ordering rules above, no other
+  input holds the claim of the class at the output, and, for a unit of one
+  cell, at most one more unit follows it. At input 8 a non-posted
+  unit is never offered this way, because the departure check looks at lane 0
+  only.
+
+The unit behind the head is the tail while the sub-queue holds two units, and
+otherwise the VOQ's successor register. When a unit of the selected class is
+appended behind the head and one other unit, that other unit is copied from
+the tail registers into the successor register, and a successor read ahead
+never replaces one of the selected class. Because the selected class is
+registered at the end of the selection cycle, these rules cover the offered
+unit from that cycle on only when the class does not change, which is why a
+changed class offers no unit behind. The offered unit is therefore still in
+registers when the grant arrives.
+
+A grant with ``grant_two`` takes both cells, the VOQ's cell count drops by
+two, and the second cell leaves on lane 1 in the same beats as the first. When
+the second cell starts the unit behind, its address comes from that unit's
+first cell at the grant instead of a link read, the head unit ends, and the
+unit behind becomes the head with its first cell gone, or ends as well when it
+has one cell. Both units return their credits and update the posted counts in
+the grant cycle. When both end, the new head is the tail, the unit appended in
+that cycle, or, only when appends deepened the queue after the offer, a
+descriptor loaded from the last cell of the unit behind.
+
+The scheduler may grant one cell when two are offered, and a ``grant_two``
+for a head that cannot give the offered second cell raises
+ERR_UNCORR_INTERNAL.
 
 Credit need
 ~~~~~~~~~~~
@@ -617,14 +650,38 @@ TLP becomes more than five pieces.
      - ``dbe_uerr`` with every offered second cell granted, so flagged second
        cells are checked as well
      - Passes
+   * - ``two_cell_next_throughput``
+     - 64 alternating 20-byte and 36-byte writes, one cell each, streamed at
+       the input's full rate. The last cell must leave within 24 cycles of the
+       last TLP with two-cell grants and sooner than with one cell per grant,
+       and 4 grants or more take the unit behind the head
+     - Passes (10 cycles, against 232 with one cell per grant)
+   * - ``two_cell_next_credits``
+     - A unit behind whose credits fit only without the head's waits for its
+       own grant, and goes with the head when both fit
+     - Passes
+   * - ``two_cell_next_order``
+     - A strict completion behind a relaxed one is not offered while a posted
+       write that arrived before both is stuck
+     - Passes
+   * - ``two_cell_next_posted``
+     - A read behind a read is not offered while a posted write that entered
+       between them is stuck, and goes in the same grant without it
+     - Passes
+   * - ``two_cell_pack_random``
+     - 3000 TLPs of one to four beats toward three outputs, every offered
+       second cell granted, with the bank write queue assertion armed. 50
+       grants or more take the unit behind the head
+     - Passes
 
 Limits
 ------
 
-* The second cell of a grant is only ever the next cell of the same TLP. The
-  first cell of the next unit of the sub-queue (the next TLP or the next
-  packed cell) is not offered, so alternating short TLPs in cells of their own
-  still move one cell per grant.
+* A one-cell unit behind the head is not offered while two units or more
+  follow it, because a grant ending both would have to load the new head from
+  the descriptor memory and would lose the next timeslot. A deep queue of
+  one-cell units therefore moves one cell per grant until three units are
+  left.
 * The skid queue of a root-port input holds four beats. It relies on the
   link delivering beats no faster than Gen3 x4 allows, because the ingress
   cannot be held back. A stream that arrives at one beat per cycle for longer

@@ -984,7 +984,7 @@ copy, at the next falling clock edge.
    * - ``link_util_mixed`` (make target)
      - The same for alternating 76-byte and 16-byte TLPs, alternating
        20-byte and 36-byte TLPs, and 68-byte TLPs, the smallest that take two
-       cells. Expected to miss 95% until two-cell grants are built
+       cells
      - Exists
    * - ``random_all``
      - Random mixed traffic on all ports with back-pressure on all channels
@@ -1163,9 +1163,9 @@ Known issues
 
 Failing tests, missed targets and features not yet built are kept in the known
 issues of the README. Several tests of this plan wait for features that are not
-built. Two-cell grants pair only cells of one TLP, so the 20-byte and 36-byte
-mix of ``link_util_mixed`` is expected to miss the 95% target, and its measured
-figure will be recorded here when it runs.
+built. The link utilization runs have not been measured on the RTL with
+two-cell grants into the unit behind the head, and their figures will be
+recorded here when they run.
 The forwarded-request table is built and has a bench of its own, but the block
 does not instantiate it yet, so the ``contain_peer_*``, ``contain_cpl_*`` and
 ``peer_table_full`` tests cannot pass until it is connected. A device that

@@ -17,7 +17,10 @@ module wk_voq_chk
     input logic                                beat_valid,
     input logic                                beat_sop,
     input logic                                beat_eop,
+    input logic                                second_cell,
     input logic                                second_sop,
+    input logic                                second_eop,
+    input logic [    BEAT_W-1:0]               second_data,
     input logic                                reinit,
     input logic                                pool_pop,
     input logic                                pool_ok,
@@ -133,9 +136,60 @@ module wk_voq_chk
   a_beat_in_cell :
   assert property (@(posedge clk) disable iff (!rst_n) (beat_valid || beat_sop || beat_eop) |-> cell_valid);
 
-  // lane 1 carries the next cell of the tlp on lane 0, never a new start
-  a_second_no_sop :
-  assert property (@(posedge clk) disable iff (!rst_n) !second_sop);
+  // Lane 1 carries the next cell of the tlp on lane 0, or the first cell of
+  // the unit behind it, which then starts on beat 0 and follows a lane 0 cell
+  // whose last start or end beat closed its tlp. A lane 0 cell with neither
+  // is the middle of a long tlp.
+  logic first_seen_q;
+  logic first_open_q;
+  logic first_seen;
+  logic first_open;
+  logic second_starts_q;
+
+  always_comb begin
+    first_seen = (phase == 2'd0) ? 1'b0 : first_seen_q;
+    first_open = (phase == 2'd0) ? 1'b0 : first_open_q;
+    if (beat_valid && (beat_sop || beat_eop)) begin
+      first_seen = 1'b1;
+      first_open = !beat_eop;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      first_seen_q    <= 1'b0;
+      first_open_q    <= 1'b0;
+      second_starts_q <= 1'b0;
+    end else begin
+      first_seen_q <= first_seen;
+      first_open_q <= first_open;
+      if (phase == 2'd0) second_starts_q <= second_cell && second_sop;
+    end
+  end
+
+  a_second_start_beat0 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      second_sop && phase != 2'd0 |-> second_starts_q)
+  else $error("lane 1 starts a tlp inside a cell it did not start");
+
+  a_second_after_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cell_valid && phase == 2'd3 && second_starts_q |-> first_seen && !first_open)
+  else $error("lane 1 starts a tlp while lane 0 is inside one");
+
+  if (INPUT == HOST_PORT) begin : g_host_lane
+    logic [4:0] kind;
+    logic [2:0] format;
+
+    assign kind   = tlp_type(second_data);
+    assign format = tlp_fmt(second_data);
+
+    a_second_no_request :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        second_sop |-> kind[4:3] == TYPE_MSG_HI || kind == TYPE_CPL || kind == TYPE_CPL_LOCKED ||
+        ((format == FMT_3DW_DATA || format == FMT_4DW_DATA) && kind == TYPE_MEM))
+    else $error("host request starts on lane 1");
+  end
 
   a_one_take :
   assert property (@(posedge clk) disable iff (!rst_n) !(grant && flush_take));

@@ -403,6 +403,7 @@ module wk_voq_harness
   int rr = 0;
   int pair_percent = 0;
   int pairs_granted = 0;
+  int next_pairs_granted = 0;
   typedef struct {
     int       out;
     wk_need_t need;
@@ -524,6 +525,7 @@ module wk_voq_harness
         avail_data[j][second.cls] = avail_data[j][second.cls] - int'(second.data);
       end
       if (grant_two_q) pairs_granted++;
+      if (grant_two_q && !second.cont) next_pairs_granted++;
       grants.push_back('{out: j, need: need, second: second, two: grant_two_q, at: cycle});
       if (verbose) $display("%0t grant %0d need %p", $time, j, need);
     end

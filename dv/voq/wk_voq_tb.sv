@@ -913,6 +913,191 @@ module wk_voq_tb;
     two_cell_done();
   endtask
 
+  function automatic voq_tlp short_write(int j, int dw);
+    voq_tlp t;
+    int s = h.next_serial();
+    t = make_mwr(s, addr_of(s), dw);
+    t.dest = j;
+    return t;
+  endfunction
+
+  task automatic next_pairs_done(int least);
+    $display("two-cell grants %0d, %0d of them into the unit behind", h.pairs_granted,
+             h.next_pairs_granted);
+    if (h.next_pairs_granted < least) begin
+      h.fail($sformatf(
+             "%0d grants took the unit behind the head, expected %0d or more",
+             h.next_pairs_granted,
+             least
+             ));
+    end
+  endtask
+
+  // Alternating 20-byte and 36-byte writes take a cell each and arrive about
+  // every 3.5 cycles. One cell per grant falls behind the stream, two cells
+  // per grant keep up with it. The lag is counted from the last tlp sent to
+  // its cell on the crossbar.
+  task automatic stream_short_writes(int pairs_percent, output int lag);
+    int cells;
+    h.pair_percent = pairs_percent;
+    while (!h.tlp_in.ready) @(posedge clk);
+    cells = h.cells_seen;
+    for (int n = 0; n < 64; n++) h.send(short_write(2, (n % 2 == 0) ? 2 : 6));
+    lag = h.cycle;
+    while (h.cells_seen - cells < 64 && h.cycle - lag < 2000) @(posedge clk);
+    lag = h.cycle - lag;
+    h.wait_drained();
+  endtask
+
+  task automatic t_two_cell_next_throughput();
+    int single_lag;
+    int pair_lag;
+    stream_short_writes(0, single_lag);
+    stream_short_writes(100, pair_lag);
+    $display("last cell left %0d cycles after the last tlp with one cell per grant, %0d with two",
+             single_lag, pair_lag);
+    if (pair_lag > 24) h.fail($sformatf("two-cell grants fell %0d cycles behind", pair_lag));
+    if (pair_lag >= single_lag) h.fail("two-cell grants did not shorten the queue");
+    h.check_returns();
+    next_pairs_done(4);
+  endtask
+
+  // The unit behind fits only with the credits of the head, so it waits.
+  task automatic t_two_cell_next_credits();
+    voq_tlp first;
+    voq_tlp second;
+    two_cell_on();
+    h.auto_return = 0;
+    h.set_credits(5, CLS_P, 1, 64);
+    h.grant_enable = 0;
+    first = short_write(5, 2);
+    second = short_write(5, 6);
+    h.send(first);
+    h.send(second);
+    repeat (8) @(posedge clk);
+    h.grant_enable = 1;
+    repeat (60) @(posedge clk);
+    if (still_queued(5, first)) h.fail("first write did not leave on its credits");
+    if (!still_queued(5, second)) h.fail("second write left without credits");
+    if (h.next_pairs_granted != 0) h.fail("unit behind granted beyond the credits");
+    h.give_credits(5, CLS_P, 1, 64);
+    h.wait_drained();
+
+    // with room for both, one grant takes both
+    h.grant_enable = 0;
+    h.set_credits(5, CLS_P, 2, 4);
+    h.send(short_write(5, 2));
+    h.send(short_write(5, 6));
+    repeat (8) @(posedge clk);
+    h.grant_enable = 1;
+    h.wait_drained();
+    h.auto_return = 1;
+    h.check_returns();
+    next_pairs_done(1);
+  endtask
+
+  // A strict completion behind a relaxed one is not offered while a posted
+  // write that came before both is stuck.
+  task automatic t_two_cell_next_order();
+    voq_tlp p;
+    voq_tlp relaxed;
+    voq_tlp strict;
+    int s;
+    two_cell_on();
+    hold_posted(4, p);
+    h.grant_enable = 0;
+    s = h.next_serial();
+    relaxed = make_cpl(s, 2, 7'h10, 8, 1);
+    relaxed.ro = 1;
+    relaxed.dest = 4;
+    s = h.next_serial();
+    strict = make_cpl(s, 2, 7'h14, 8);
+    strict.dest = 4;
+    h.send(relaxed);
+    h.send(strict);
+    repeat (8) @(posedge clk);
+    h.grant_enable = 1;
+    repeat (200) @(posedge clk);
+    if (still_queued(4, relaxed)) h.fail("relaxed completion did not pass the posted write");
+    if (!still_queued(4, strict)) h.fail("strict completion passed the posted write");
+    release_posted(4);
+    h.check_returns();
+    if (h.next_pairs_granted != 0) h.fail("strict completion offered behind a relaxed one");
+  endtask
+
+  // A read behind a read is not offered when a posted write entered the voq
+  // between them and has not left.
+  task automatic t_two_cell_next_posted();
+    voq_tlp p;
+    voq_tlp earlier;
+    voq_tlp later;
+    int s;
+    two_cell_on();
+    h.set_credits(6, CLS_P, 0, 0);
+    h.grant_enable = 0;
+    s = h.next_serial();
+    earlier = make_mrd(s, addr_of(s), 4);
+    earlier.dest = 6;
+    h.send(earlier);
+    p = short_write(6, 4);
+    h.send(p);
+    s = h.next_serial();
+    later = make_mrd(s, addr_of(s), 4);
+    later.dest = 6;
+    h.send(later);
+    repeat (8) @(posedge clk);
+    h.grant_enable = 1;
+    repeat (200) @(posedge clk);
+    if (still_queued(6, earlier)) h.fail("first read did not leave");
+    if (!still_queued(6, later)) h.fail("second read passed the posted write");
+    release_posted(6);
+    h.check_returns();
+    if (h.next_pairs_granted != 0) h.fail("read offered behind a posted write");
+
+    // Without the write between them, both leave in one grant. The first one
+    // uses IDO, which keeps the two reads out of one cell.
+    h.grant_enable = 0;
+    for (int n = 0; n < 2; n++) begin
+      s = h.next_serial();
+      later = make_mrd(s, addr_of(s), 4, 4'hF, 4'hF, n == 0);
+      later.ido = n == 0;
+      later.dest = 6;
+      h.send(later);
+    end
+    repeat (8) @(posedge clk);
+    h.grant_enable = 1;
+    h.wait_drained();
+    h.check_returns();
+    next_pairs_done(1);
+  endtask
+
+  // Small tlps of one to four beats commit and pack while two-cell grants
+  // read bank 0, so the bank write queues see their busiest patterns.
+  task automatic t_two_cell_pack_random();
+    two_cell_on();
+    for (int n = 0; n < 3000; n++) begin
+      voq_tlp t;
+      int j = $urandom % 3;
+      int pick = $urandom % 4;
+      int s = h.next_serial();
+      if (pick == 0) begin
+        t = make_mrd(s, addr_of(s), 1 + $urandom % 16);
+      end else if (pick == 1) begin
+        t = make_cpl(s, $urandom % 5, 7'($urandom), 4 * (1 + $urandom % 8));
+        t.ro = ($urandom % 4) == 0;
+      end else begin
+        t = make_mwr(s, addr_of(s), 1 + $urandom % 12);
+      end
+      t.dest = j;
+      h.send(t, ($urandom % 4 == 0) ? 1 : 0);
+      if (n % 200 == 100) h.grant_percent = 30 + $urandom % 71;
+    end
+    h.grant_percent = 100;
+    h.wait_drained(100000);
+    h.check_returns();
+    next_pairs_done(50);
+  endtask
+
   initial begin
     if ($test$plusargs("trace")) begin
       $dumpfile("voq.fst");
@@ -969,6 +1154,11 @@ module wk_voq_tb;
         t_dbe();
         two_cell_done();
       end
+      "two_cell_next_throughput": t_two_cell_next_throughput();
+      "two_cell_next_credits": t_two_cell_next_credits();
+      "two_cell_next_order": t_two_cell_next_order();
+      "two_cell_next_posted": t_two_cell_next_posted();
+      "two_cell_pack_random": t_two_cell_pack_random();
       default: h.fail($sformatf("unknown test %s", test));
     endcase
     $display("test %s: %0d tlps delivered, %0d cells, %0d packed cells, %0d discards", test,

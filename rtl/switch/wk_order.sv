@@ -31,6 +31,7 @@ module wk_order
 
   // head selection pipeline
   logic      [   NUM_SQ-1:0]                                     order_ok_q;
+  logic      [   NUM_SQ-1:0]                                     next_ok_q;
   logic      [NUM_PORTS-1:0][            2:0]                    older_q;
   logic      [   NUM_SQ-1:0]                                     credit_ok;
   logic      [   NUM_SQ-1:0]                                     waiting;
@@ -69,7 +70,8 @@ module wk_order
         if (ord.posted_in && ord.posted_in_voq == PORT_W'(j))
           posted_in_q[j] <= posted_in_q[j] + 1'b1;
         if (ord.posted_out && ord.posted_out_voq == PORT_W'(j)) begin
-          posted_out_q[j] <= posted_out_q[j] + STAMP_W'(ord.posted_out_tlps);
+          posted_out_q[j] <= posted_out_q[j] + STAMP_W'(ord.posted_out_tlps[0]) +
+              STAMP_W'(ord.posted_out_tlps[1]);
         end
         if (ord.unit_in && ord.unit_in_voq == PORT_W'(j)) arrival_q[j] <= arrival_q[j] + 1'b1;
       end
@@ -77,15 +79,16 @@ module wk_order
 
     // queued posted tlps per id hash
     for (genvar h = 0; h < NUM_HASH; h++) begin : g_hash
-      logic [ TLPS_W-1:0] leaving;
+      logic [   TLPS_W:0] leaving;
       logic [STAMP_W-1:0] count_next;
 
       always_comb begin
         leaving = '0;
         if (ord.posted_out && ord.posted_out_voq == PORT_W'(j)) begin
-          for (int k = 0; k < CELL_BEATS; k++) begin
-            if (TLPS_W'(k) < ord.posted_out_tlps && ord.posted_out_hash[k] == HASH_W'(h)) begin
-              leaving = leaving + 1'b1;
+          for (int u = 0; u < 2; u++) begin
+            for (int k = 0; k < CELL_BEATS; k++) begin
+              if (TLPS_W'(k) < ord.posted_out_tlps[u] && ord.posted_out_hash[u][k] == HASH_W'(h))
+                leaving = leaving + 1'b1;
             end
           end
         end
@@ -143,17 +146,29 @@ module wk_order
       logic [STAMP_W-1:0] behind;
       logic               stamp_ok;
       logic               ido_ok;
+      logic [STAMP_W-1:0] next_behind;
+      logic               next_stamp_ok;
+      logic               next_ido_ok;
 
-      assign behind   = posted_out_q[j] - ord.head[S].stamp;
+      assign behind = posted_out_q[j] - ord.head[S].stamp;
       assign stamp_ok = !behind[STAMP_W-1];
-      assign ido_ok   = ord.head[S].ido && ido_clear_q[j][ord.head[S].hash];
+      assign ido_ok = ord.head[S].ido && ido_clear_q[j][ord.head[S].hash];
 
+      assign next_behind = posted_out_q[j] - ord.next[S].stamp;
+      assign next_stamp_ok = !next_behind[STAMP_W-1];
+      assign next_ido_ok = ord.next[S].ido && ido_clear_q[j][ord.next[S].hash];
+
+      // A host request never starts on lane 1, where the departure check does not look.
       always_ff @(posedge clk) begin
         if (!rst_n) begin
           order_ok_q[S] <= 1'b0;
+          next_ok_q[S]  <= 1'b0;
         end else begin
           order_ok_q[S] <= ord.head[S].valid &&
               (c == int'(CLS_P) || ord.head[S].cont || ord.head[S].relax || stamp_ok || ido_ok);
+          next_ok_q[S] <= ord.next[S].valid &&
+              !(INPUT == HOST_PORT && c == int'(CLS_NP)) &&
+              (c == int'(CLS_P) || ord.next[S].relax || next_stamp_ok || next_ido_ok);
         end
       end
     end
@@ -175,12 +190,16 @@ module wk_order
 
   // credits, claims and the choice of each voq's head, in phase 2
   for (genvar j = 0; j < NUM_PORTS; j++) begin : g_select
-    logic      [NUM_CLASSES-1:0] candidate;
-    logic      [NUM_CLASSES-1:0] locked;
-    logic      [NUM_CLASSES-1:0] chosen;
-    logic                        any;
-    wk_class_e                   cls;
-    logic      [            1:0] mps;
+    logic      [NUM_CLASSES-1:0]                  candidate;
+    logic      [NUM_CLASSES-1:0]                  claimed;
+    logic      [NUM_CLASSES-1:0][ NEED_HDR_W-1:0] next_hdr;
+    logic      [NUM_CLASSES-1:0][NEED_DATA_W-1:0] next_data;
+    logic      [NUM_CLASSES-1:0]                  next_offer;
+    logic      [NUM_CLASSES-1:0]                  locked;
+    logic      [NUM_CLASSES-1:0]                  chosen;
+    logic                                         any;
+    wk_class_e                                    cls;
+    logic      [            1:0]                  mps;
 
     assign mps = (credit[j].mps == MPS_128 || credit[j].mps == MPS_256) ? credit[j].mps : 2'd2;
 
@@ -189,7 +208,6 @@ module wk_order
 
       wk_credit_t avail;
       logic       fits;
-      logic       claimed;
 
       assign avail = credit[j].avail[c];
       // completions cut at a 64-byte boundary may take one piece less
@@ -198,8 +216,12 @@ module wk_order
       assign need_data[j][c] = ord.head[S].need_data[mps];
       assign fits = (avail.hdr_inf || HDR_CREDIT_W'(need_hdr[j][c]) <= avail.hdr) &&
           (avail.data_inf || DATA_CREDIT_W'(need_data[j][c]) <= avail.data);
-      assign claimed = credit[j].claim_valid[c] && credit[j].claim_src[c] != PORT_W'(INPUT);
-      assign credit_ok[S] = fits && !claimed;
+      assign claimed[c] = credit[j].claim_valid[c] && credit[j].claim_src[c] != PORT_W'(INPUT);
+      assign credit_ok[S] = fits && !claimed[c];
+      assign next_hdr[c] = ord.next[S].need_hdr[mps] -
+          NEED_HDR_W'(ord.next[S].short_rcb[mps] && !rcb_128[j]);
+      assign next_data[c] = ord.next[S].need_data[mps];
+      assign next_offer[c] = next_ok_q[S] && ord.next[S].valid && !claimed[c];
       assign locked[c] = ord.head[S].valid && ord.head[S].cont;
       assign candidate[c] = order_ok_q[S] && ord.head[S].valid && !ord.head[S].cont && credit_ok[S];
       assign waiting[S] = ord.head[S].valid && !ord.head[S].cont && order_ok_q[S] && !credit_ok[S];
@@ -235,11 +257,21 @@ module wk_order
         need_q[j].hdr <= (|locked) ? '0 : HDR_CREDIT_W'(need_hdr[j][cls]);
         need_q[j].data <= (|locked) ? '0 : DATA_CREDIT_W'(need_data[j][cls]);
 
-        // the next cell of the head unit continues its tlp and needs no credits
+        // The next cell of the head unit continues its tlp and needs no
+        // credits. A head with one cell left offers the first cell of the
+        // unit behind it instead, with that unit's own need, but only when the
+        // class stays selected. The store keeps that unit in registers for the
+        // registered class, which changes only at the end of this cycle.
         second_q[j] <= '0;
-        second_q[j].valid <= any && ord.head[j*NUM_CLASSES+int'(cls)].pair;
-        second_q[j].cont <= 1'b1;
         second_q[j].cls <= cls;
+        if (ord.head[j*NUM_CLASSES+int'(cls)].pair) begin
+          second_q[j].valid <= any;
+          second_q[j].cont  <= 1'b1;
+        end else begin
+          second_q[j].valid <= any && next_offer[cls] && cls == sel_cls_q[j];
+          second_q[j].hdr   <= HDR_CREDIT_W'(next_hdr[cls]);
+          second_q[j].data  <= DATA_CREDIT_W'(next_data[cls]);
+        end
       end
     end
 

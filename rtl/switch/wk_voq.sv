@@ -79,10 +79,14 @@ module wk_voq
   // head side
   logic                                                           take_valid;
   logic                                                           take_two;
+  logic                                                           take_next;
   logic        [          SQ_W-1:0]                               take_sq;
   wk_take_e                                                       take_kind;
   wk_mps_e                                                        take_split;
   logic        [        NUM_SQ-1:0]                               completing;
+  logic        [        NUM_SQ-1:0]                               completing_next;
+  logic        [        NUM_SQ-1:0]                               next_valid;
+  wk_unit_t    [        NUM_SQ-1:0]                               next_unit;
   logic        [        NUM_SQ-1:0]                               head_valid;
   wk_unit_t    [        NUM_SQ-1:0]                               head_unit;
   logic        [        NUM_SQ-1:0][ VOQ_CELL_W-1:0]              head_cur;
@@ -95,8 +99,9 @@ module wk_voq
   logic                                                           done_valid;
   wk_take_e                                                       done_kind;
   wk_class_e                                                      done_cls;
-  logic        [        TLPS_W-1:0]                               done_tlps;
-  logic        [   NEED_DATA_W-1:0]                               done_data;
+  logic        [          TLPS_W:0]                               done_tlps;
+  logic        [          TLPS_W:0]                               done_hdr;
+  logic        [     NEED_DATA_W:0]                               done_data;
   logic                                                           link_dbe;
   logic                                                           desc_dbe;
 
@@ -106,6 +111,7 @@ module wk_voq
   logic        [          SQ_W-1:0]                               grant_sq;
   logic                                                           second_unoffered;
   logic                                                           grant_pair;
+  logic                                                           grant_next;
   wk_mps_e                                                        grant_split;
   logic        [               1:0]                               send_read;
   logic        [               1:0][ VOQ_CELL_W-1:0]              send_addr;
@@ -231,50 +237,51 @@ module wk_voq
       .INPUT  (INPUT),
       .UNITS_W(UNITS_W)
   ) u_tail (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .reinit        (reinit),
-      .phase         (sched.phase),
-      .commit        (commit),
-      .stage         (stage),
-      .unit_cell_ok  (unit_cell_ok),
-      .unit_cell     (unit_cell),
-      .unit_cell_take(unit_cell_take),
-      .unit_count    (unit_count),
-      .completing    (completing),
-      .posted_count  (ord.posted_count),
-      .arrival_count (ord.arrival_count),
-      .initial_credit(ord.initial_credit),
-      .flushing      (flushing),
-      .move_valid    (move_valid),
-      .move_unit     (move_unit),
-      .move_ready    (move_ready),
-      .append_valid  (append_valid),
-      .append_sq     (append_sq),
-      .append_unit   (append_unit),
-      .pack_valid    (pack_valid),
-      .pack_sq       (pack_sq),
-      .pack_unit     (pack_unit),
-      .tail          (tail),
-      .desc_write    (desc_write),
-      .desc_addr     (desc_addr),
-      .desc_data     (desc_data),
-      .bank_push     (small_push),
-      .bank_addr     (small_addr),
-      .bank_data     (small_data),
-      .posted_in     (ord.posted_in),
-      .posted_in_voq (ord.posted_in_voq),
-      .posted_in_hash(ord.posted_in_hash),
-      .unit_in       (ord.unit_in),
-      .unit_in_voq   (ord.unit_in_voq),
-      .stored        (stored),
-      .stored_cls    (stored_cls),
-      .divert_valid  (divert_valid),
-      .divert_port   (divert_port),
-      .divert_cls    (divert_cls),
-      .drop_valid    (drop_valid),
-      .drop_cls      (drop_cls),
-      .drop_data     (drop_data)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .reinit         (reinit),
+      .phase          (sched.phase),
+      .commit         (commit),
+      .stage          (stage),
+      .unit_cell_ok   (unit_cell_ok),
+      .unit_cell      (unit_cell),
+      .unit_cell_take (unit_cell_take),
+      .unit_count     (unit_count),
+      .completing     (completing),
+      .completing_next(completing_next),
+      .posted_count   (ord.posted_count),
+      .arrival_count  (ord.arrival_count),
+      .initial_credit (ord.initial_credit),
+      .flushing       (flushing),
+      .move_valid     (move_valid),
+      .move_unit      (move_unit),
+      .move_ready     (move_ready),
+      .append_valid   (append_valid),
+      .append_sq      (append_sq),
+      .append_unit    (append_unit),
+      .pack_valid     (pack_valid),
+      .pack_sq        (pack_sq),
+      .pack_unit      (pack_unit),
+      .tail           (tail),
+      .desc_write     (desc_write),
+      .desc_addr      (desc_addr),
+      .desc_data      (desc_data),
+      .bank_push      (small_push),
+      .bank_addr      (small_addr),
+      .bank_data      (small_data),
+      .posted_in      (ord.posted_in),
+      .posted_in_voq  (ord.posted_in_voq),
+      .posted_in_hash (ord.posted_in_hash),
+      .unit_in        (ord.unit_in),
+      .unit_in_voq    (ord.unit_in_voq),
+      .stored         (stored),
+      .stored_cls     (stored_cls),
+      .divert_valid   (divert_valid),
+      .divert_port    (divert_port),
+      .divert_cls     (divert_cls),
+      .drop_valid     (drop_valid),
+      .drop_cls       (drop_cls),
+      .drop_data      (drop_data)
   );
 
   // head units
@@ -296,10 +303,12 @@ module wk_voq
       .desc_data      (desc_data),
       .take_valid     (take_valid),
       .take_two       (take_two),
+      .take_next      (take_next),
       .take_sq        (take_sq),
       .take_kind      (take_kind),
       .take_split     (take_split),
       .completing     (completing),
+      .completing_next(completing_next),
       .head_valid     (head_valid),
       .head_unit      (head_unit),
       .head_cur       (head_cur),
@@ -313,8 +322,11 @@ module wk_voq
       .second_dbe     (second_dbe),
       .unit_count     (unit_count),
       .cells          (ord.cells),
+      .next_valid     (next_valid),
+      .next_unit      (next_unit),
       .sel_cls        (ord.sel_cls),
       .summary        (ord.head),
+      .next_summary   (ord.next),
       .head_new       (ord.head_new),
       .posted_out     (ord.posted_out),
       .posted_out_voq (ord.posted_out_voq),
@@ -324,6 +336,7 @@ module wk_voq
       .done_kind      (done_kind),
       .done_cls       (done_cls),
       .done_tlps      (done_tlps),
+      .done_hdr       (done_hdr),
       .done_data      (done_data),
       .link_req       (link_req),
       .link_addr      (link_addr),
@@ -360,19 +373,57 @@ module wk_voq
   assign grant = sched.grant_valid && sched.phase == 2'd0 && grant_voq < PORT_W'(NUM_PORTS) &&
       !flushing[grant_voq] && head_valid[grant_sq] && !head_busy[grant_sq];
 
-  // The second cell of a grant is the next cell of the head unit. One granted
+  // The second cell of a grant is the next cell of the head unit, or the
+  // first cell of the unit behind a head with one cell left. One granted
   // where none was offered would leave its reservation behind.
   assign grant_pair = grant && sched.grant_two && head_left[grant_sq] > CELLS_W'(1);
+  assign grant_next = grant && sched.grant_two && head_left[grant_sq] == CELLS_W'(1) &&
+      next_valid[grant_sq];
   assign second_unoffered = sched.grant_valid && sched.grant_two && sched.phase == 2'd0 &&
       grant_voq < PORT_W'(NUM_PORTS) &&
-      (!sched.need_second[grant_voq].valid || (grant && !grant_pair));
+      (!sched.need_second[grant_voq].valid || (grant && !grant_pair && !grant_next));
 
   assign take_valid = grant || flush_take;
-  assign take_two = grant_pair;
+  assign take_two = grant_pair || grant_next;
+  assign take_next = grant_next;
   assign take_sq = grant ? grant_sq : flush_sq;
   assign take_kind = grant ? TAKE_SEND : flush_kind;
   assign take_split = ord.sel_split[grant_voq];
   assign grant_split = head_started[grant_sq] ? head_split[grant_sq] : ord.sel_split[grant_voq];
+
+  // cell patterns of both lanes, lane 1 from the unit behind on a grant_next
+  logic    [1:0]                      lane_single;
+  logic    [1:0][CELL_BEATS-1:0]      lane_valid;
+  logic    [1:0][CELL_BEATS-1:0]      lane_sop;
+  logic    [1:0][CELL_BEATS-1:0]      lane_eop;
+  logic    [1:0][CELL_BEATS-1:0][3:0] lane_bytes;
+  logic    [1:0]                      lane_first;
+  logic    [1:0]                      lane_last;
+  wk_mps_e [1:0]                      lane_split;
+  logic    [1:0]                      lane_corrupt;
+
+  always_comb begin
+    lane_single  = {1'b0, head_unit[grant_sq].cells == CELLS_W'(1)};
+    lane_valid   = {2{head_unit[grant_sq].beat_valid}};
+    lane_sop     = {2{head_unit[grant_sq].beat_sop}};
+    lane_eop     = {2{head_unit[grant_sq].beat_eop}};
+    lane_bytes   = {2{head_unit[grant_sq].beat_bytes}};
+    lane_first   = {1'b0, !head_started[grant_sq]};
+    lane_last    = {head_left[grant_sq] == CELLS_W'(2), head_left[grant_sq] == CELLS_W'(1)};
+    lane_split   = {2{grant_split}};
+    lane_corrupt = {2{head_corrupt[grant_sq]}};
+    if (grant_next) begin
+      lane_single[1]  = next_unit[grant_sq].cells == CELLS_W'(1);
+      lane_valid[1]   = next_unit[grant_sq].beat_valid;
+      lane_sop[1]     = next_unit[grant_sq].beat_sop;
+      lane_eop[1]     = next_unit[grant_sq].beat_eop;
+      lane_bytes[1]   = next_unit[grant_sq].beat_bytes;
+      lane_first[1]   = 1'b1;
+      lane_last[1]    = next_unit[grant_sq].cells == CELLS_W'(1);
+      lane_split[1]   = ord.sel_split[grant_voq];
+      lane_corrupt[1] = 1'b0;
+    end
+  end
 
   wk_voq_send #(
       .INPUT(INPUT)
@@ -382,17 +433,19 @@ module wk_voq
       .reinit       (reinit),
       .phase        (sched.phase),
       .grant        (grant),
-      .grant_two    (grant_pair),
+      .grant_two    (take_two),
+      .grant_next   (grant_next),
       .grant_cell   (head_cur[grant_sq]),
-      .grant_single ({1'b0, head_unit[grant_sq].cells == CELLS_W'(1)}),
-      .grant_valid  ({2{head_unit[grant_sq].beat_valid}}),
-      .grant_sop    ({2{head_unit[grant_sq].beat_sop}}),
-      .grant_eop    ({2{head_unit[grant_sq].beat_eop}}),
-      .grant_bytes  ({2{head_unit[grant_sq].beat_bytes}}),
-      .grant_first  ({1'b0, !head_started[grant_sq]}),
-      .grant_last   ({head_left[grant_sq] == CELLS_W'(2), head_left[grant_sq] == CELLS_W'(1)}),
-      .grant_split  ({2{grant_split}}),
-      .grant_corrupt({2{head_corrupt[grant_sq]}}),
+      .next_cell    (next_unit[grant_sq].first),
+      .grant_single (lane_single),
+      .grant_valid  (lane_valid),
+      .grant_sop    (lane_sop),
+      .grant_eop    (lane_eop),
+      .grant_bytes  (lane_bytes),
+      .grant_first  (lane_first),
+      .grant_last   (lane_last),
+      .grant_split  (lane_split),
+      .grant_corrupt(lane_corrupt),
       .second_cell  (second_cell),
       .second_dbe   (second_dbe),
       .read_req     (send_read),
@@ -641,7 +694,7 @@ module wk_voq
       acc_data_next[ret_pick] -= ACC_DATA_W'(credit_ret_data(acc_data_q[ret_pick]));
     end
     if (done_valid) begin
-      acc_hdr_next[done_cls] += ACC_HDR_W'(head_unit[take_sq].ret_hdr);
+      acc_hdr_next[done_cls] += ACC_HDR_W'(done_hdr);
       acc_data_next[done_cls] += ACC_DATA_W'(done_data);
     end
     if (drop_valid) begin

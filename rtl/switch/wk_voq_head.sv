@@ -20,13 +20,16 @@ module wk_voq_head
     input logic     [VOQ_CELL_W-1:0] desc_addr,
     input wk_unit_t                  desc_data,
 
-    // one cell, or two of one unit, leave a head unit
+    // one cell or two leave a head unit, the second either its own next
+    // cell or the first cell of the unit behind it (take_next)
     input  logic                  take_valid,
     input  logic                  take_two,
+    input  logic                  take_next,
     input  logic     [  SQ_W-1:0] take_sq,
     input  wk_take_e              take_kind,
     input  wk_mps_e               take_split,
     output logic     [NUM_SQ-1:0] completing,
+    output logic     [NUM_SQ-1:0] completing_next,
 
     // head units
     output logic     [    NUM_SQ-1:0]                 head_valid,
@@ -43,21 +46,27 @@ module wk_voq_head
     output logic     [    NUM_SQ-1:0][   UNITS_W-1:0] unit_count,
     output logic     [ NUM_PORTS-1:0][  WEIGHT_W-1:0] cells,
 
-    // ordering engine
-    input  wk_class_e [ NUM_PORTS-1:0]             sel_cls,
-    output wk_head_t  [    NUM_SQ-1:0]             summary,
-    output logic      [    NUM_SQ-1:0]             head_new,
-    output logic                                   posted_out,
-    output logic      [    PORT_W-1:0]             posted_out_voq,
-    output logic      [    TLPS_W-1:0]             posted_out_tlps,
-    output logic      [CELL_BEATS-1:0][HASH_W-1:0] posted_out_hash,
+    // unit behind a head with one cell left
+    output logic     [NUM_SQ-1:0] next_valid,
+    output wk_unit_t [NUM_SQ-1:0] next_unit,
 
-    // units that left or were discarded
-    output logic                        done_valid,
-    output wk_take_e                    done_kind,
-    output wk_class_e                   done_cls,
-    output logic      [     TLPS_W-1:0] done_tlps,
-    output logic      [NEED_DATA_W-1:0] done_data,
+    // ordering engine
+    input  wk_class_e [NUM_PORTS-1:0]                             sel_cls,
+    output wk_head_t  [   NUM_SQ-1:0]                             summary,
+    output wk_head_t  [   NUM_SQ-1:0]                             next_summary,
+    output logic      [   NUM_SQ-1:0]                             head_new,
+    output logic                                                  posted_out,
+    output logic      [   PORT_W-1:0]                             posted_out_voq,
+    output logic      [          1:0][    TLPS_W-1:0]             posted_out_tlps,
+    output logic      [          1:0][CELL_BEATS-1:0][HASH_W-1:0] posted_out_hash,
+
+    // units that left or were discarded, two of one sub-queue at most
+    output logic                      done_valid,
+    output wk_take_e                  done_kind,
+    output wk_class_e                 done_cls,
+    output logic      [     TLPS_W:0] done_tlps,
+    output logic      [     TLPS_W:0] done_hdr,
+    output logic      [NEED_DATA_W:0] done_data,
 
     // next-cell links written by the ingress side
     input  logic                  link_req,
@@ -155,6 +164,9 @@ module wk_voq_head
   wk_unit_t                             desc_back_unit;
   logic                                 take_last;
   logic     [   CELLS_W-1:0]            take_count;
+  logic                                 next_last;
+  wk_unit_t                             taken_next;
+  logic     [           1:0]            append_ends;
 
   // the current cell that returns this cycle is used at once, for a grant in the same cycle
   for (genvar s = 0; s < NUM_SQ; s++) begin : g_head
@@ -173,12 +185,53 @@ module wk_voq_head
   assign cells        = cells_q;
   assign head_new     = new_q;
 
-  assign take_count   = CELLS_W'(1) + CELLS_W'(take_two);
+  assign take_count   = CELLS_W'(1) + CELLS_W'(take_two && !take_next);
   assign take_last    = left_q[take_sq] == take_count;
+  assign taken_next   = next_unit[take_sq];
+  assign next_last    = take_valid && take_next && taken_next.cells == CELLS_W'(1);
 
   always_comb begin
     completing = '0;
     completing[take_sq] = take_valid && take_last;
+    completing_next = '0;
+    completing_next[take_sq] = next_last;
+  end
+
+  // The unit behind the head is the tail, or the successor register when it
+  // holds this class. A successor read with a double-bit error is not offered.
+  // A one-cell unit behind is offered only while the unit after it is the
+  // tail or nothing, so that a grant ending both units finds the new head in
+  // registers. The head is loaded from the descriptor memory only when appends
+  // between the offer and the grant deepened the queue.
+  for (genvar s = 0; s < NUM_SQ; s++) begin : g_next
+    localparam int J = s / NUM_CLASSES;
+    localparam wk_class_e C = wk_class_e'(s % NUM_CLASSES);
+
+    logic from_tail;
+    logic from_succ;
+    logic offer;
+
+    assign from_tail = units_q[s] == UNITS_W'(2);
+    assign from_succ = units_q[s] > UNITS_W'(2) && succ_valid_q[J] && succ_cls_q[J] == C &&
+        !succ_corrupt_q[J];
+    assign next_valid[s] = valid_q[s] && left_q[s] == CELLS_W'(1) && (from_tail || from_succ);
+    assign next_unit[s] = from_tail ? tail[s] : succ_q[J];
+    assign offer = next_valid[s] &&
+        (next_unit[s].cells != CELLS_W'(1) || units_q[s] <= UNITS_W'(3));
+
+    assign next_summary[s] = '{
+            valid: offer,
+            cont: 1'b0,
+            pair: next_unit[s].cells > CELLS_W'(1),
+            stamp: next_unit[s].tag.stamp,
+            arrival: next_unit[s].arrival,
+            relax: next_unit[s].relax,
+            ido: next_unit[s].ido,
+            hash: next_unit[s].hash,
+            need_hdr: next_unit[s].need_hdr,
+            need_data: next_unit[s].need_data,
+            short_rcb: next_unit[s].short_rcb
+        };
   end
 
   // summary for head selection
@@ -202,14 +255,20 @@ module wk_voq_head
   assign done_valid = take_valid && take_last && take_kind != TAKE_MOVE;
   assign done_kind = take_kind;
   assign done_cls = unit_q[take_sq].ret_cls;
-  assign done_tlps = unit_q[take_sq].tlps;
-  assign done_data = unit_q[take_sq].ret_data;
+  assign done_tlps = (TLPS_W + 1)'(unit_q[take_sq].tlps) +
+      (TLPS_W + 1)'(next_last ? taken_next.tlps : '0);
+  assign done_hdr = (TLPS_W + 1)'(unit_q[take_sq].ret_hdr) +
+      (TLPS_W + 1)'(next_last ? taken_next.ret_hdr : '0);
+  assign done_data = (NEED_DATA_W + 1)'(unit_q[take_sq].ret_data) +
+      (NEED_DATA_W + 1)'(next_last ? taken_next.ret_data : '0);
 
   assign posted_out = take_valid && take_last && take_kind == TAKE_SEND &&
       take_sq % SQ_W'(NUM_CLASSES) == SQ_W'(CLS_P);
   assign posted_out_voq = PORT_W'(take_sq / SQ_W'(NUM_CLASSES));
-  assign posted_out_tlps = unit_q[take_sq].tlps;
-  assign posted_out_hash = unit_q[take_sq].tag.posted_hash;
+  assign posted_out_tlps[0] = unit_q[take_sq].tlps;
+  assign posted_out_tlps[1] = next_last ? taken_next.tlps : '0;
+  assign posted_out_hash[0] = unit_q[take_sq].tag.posted_hash;
+  assign posted_out_hash[1] = taken_next.tag.posted_hash;
 
   // head registers
   always_ff @(posedge clk) begin
@@ -235,7 +294,7 @@ module wk_voq_head
           count = count + WEIGHT_W'(append_unit.cells);
         end
         if (take_valid && take_sq / SQ_W'(NUM_CLASSES) == SQ_W'(j)) begin
-          count = count - WEIGHT_W'(take_count);
+          count = count - WEIGHT_W'(1) - WEIGHT_W'(take_two);
         end
         cells_q[j] <= count;
       end
@@ -243,6 +302,8 @@ module wk_voq_head
       for (int s = 0; s < NUM_SQ; s++) begin
         logic                    take_here;
         logic                    end_here;
+        logic                    next_here;
+        logic                    next_end_here;
         logic                    append_here;
         logic      [UNITS_W-1:0] remaining;
         int                      j;
@@ -252,8 +313,10 @@ module wk_voq_head
         cls = wk_class_e'(s % NUM_CLASSES);
         take_here = take_valid && take_sq == SQ_W'(s);
         end_here = take_here && take_last;
+        next_here = take_here && take_next;
+        next_end_here = next_here && next_last;
         append_here = append_valid && append_sq == SQ_W'(s);
-        remaining = units_q[s] - UNITS_W'(end_here);
+        remaining = units_q[s] - UNITS_W'(end_here) - UNITS_W'(next_end_here);
         units_q[s] <= remaining + UNITS_W'(append_here);
 
         // next cell of a long tlp, which a take in the same cycle reads on from
@@ -275,8 +338,17 @@ module wk_voq_head
           if (!take_last) link_wait_q[s] <= 1'b1;
         end
 
-        // next head unit
-        if (end_here || (append_here && units_q[s] == '0)) begin
+        // next head unit, the one behind when it crossed its first cell and goes on
+        if (next_here && !next_last) begin
+          new_q[s] <= 1'b1;
+          valid_q[s] <= 1'b1;
+          unit_q[s] <= taken_next;
+          left_q[s] <= taken_next.cells - CELLS_W'(1);
+          started_q[s] <= 1'b1;
+          split_q[s] <= take_split;
+          corrupt_q[s] <= 1'b0;
+          link_wait_q[s] <= 1'b1;
+        end else if (end_here || (append_here && units_q[s] == '0)) begin
           new_q[s] <= 1'b1;
           started_q[s] <= 1'b0;
           corrupt_q[s] <= 1'b0;
@@ -291,7 +363,7 @@ module wk_voq_head
             unit_q[s]  <= (pack_valid && pack_sq == SQ_W'(s)) ? pack_unit : tail[s];
             cur_q[s]   <= tail[s].first;
             left_q[s]  <= tail[s].cells;
-          end else if (succ_valid_q[j] && succ_cls_q[j] == cls) begin
+          end else if (succ_valid_q[j] && succ_cls_q[j] == cls && !next_end_here) begin
             valid_q[s] <= 1'b1;
             unit_q[s] <= succ_q[j];
             cur_q[s] <= succ_q[j].first;
@@ -301,7 +373,7 @@ module wk_voq_head
             valid_q[s] <= 1'b0;
             load_wait_q[s] <= 1'b1;
             load_sent_q[s] <= 1'b0;
-            load_addr_q[s] <= unit_q[s].last;
+            load_addr_q[s] <= next_end_here ? taken_next.last : unit_q[s].last;
           end
         end else if (pack_valid && pack_sq == SQ_W'(s) && units_q[s] == UNITS_W'(1)) begin
           unit_q[s] <= pack_unit;
@@ -324,16 +396,38 @@ module wk_voq_head
       // successors
       for (int j = 0; j < NUM_PORTS; j++) begin
         logic [SQ_W-1:0] s;
+        logic            keep;
         s = sq_index(PORT_W'(j), succ_cls_q[j]);
+        keep = succ_valid_q[j] && succ_cls_q[j] == sel_cls[j];
         if (take_valid && take_last && take_sq == s) succ_valid_q[j] <= 1'b0;
         if (desc_back && !desc_pipe_load_q[1] && desc_pipe_voq_q[1] == VOQ_W'(j) &&
-            !prefetch_cancel_q && !completing[prefetch_sq_q]) begin
+            !prefetch_cancel_q && !completing[prefetch_sq_q] && !keep) begin
           succ_valid_q[j] <= 1'b1;
           succ_cls_q[j] <= wk_class_e'(desc_pipe_sq_q[1] % SQ_W'(NUM_CLASSES));
           succ_q[j] <= desc_back_unit;
           succ_corrupt_q[j] <= desc_ram_dbe;
         end
+
+        // An append behind a head and one unit keeps that unit as the
+        // successor, because an offered second cell must still be there at
+        // the grant and its descriptor is not readable yet.
+        if (append_valid && append_sq / SQ_W'(NUM_CLASSES) == SQ_W'(j) &&
+            append_sq % SQ_W'(NUM_CLASSES) == SQ_W'(sel_cls[j]) &&
+            units_q[append_sq] - UNITS_W'(append_ends) == UNITS_W'(2)) begin
+          succ_valid_q[j] <= 1'b1;
+          succ_cls_q[j] <= sel_cls[j];
+          succ_q[j] <= tail[append_sq];
+          succ_corrupt_q[j] <= 1'b0;
+        end
       end
+    end
+  end
+
+  // units of the append's sub-queue that end in this cycle
+  always_comb begin
+    append_ends = '0;
+    if (take_valid && take_sq == append_sq) begin
+      append_ends = 2'(take_last) + 2'(next_last);
     end
   end
 
@@ -410,22 +504,23 @@ module wk_voq_head
   // A take reads the link of its current cell in the take cycle. A two-cell
   // take that does not end its unit reads the link of its second cell when
   // that returns, two cycles later, and the flush is held off in that cycle.
-  // Chain writes use the other cycles.
+  // A take whose second cell starts the unit behind reads that cell's link
+  // instead, unless the unit has one cell. Chain writes use the other cycles.
   assign link_back = link_ram_rvalid && link_pipe_q[1];
   assign cur_back  = link_back && link_pipe_kind_q[1] == LINK_CUR;
   assign link_busy = link_back && link_pipe_kind_q[1] == LINK_CHAIN;
 
   always_comb begin
     link_read      = 1'b0;
-    link_read_addr = head_cur[take_sq];
+    link_read_addr = take_next ? taken_next.first : head_cur[take_sq];
     link_read_sq   = take_sq;
-    link_read_kind = take_two ? (take_last ? LINK_SECOND : LINK_CHAIN) : LINK_CUR;
+    link_read_kind = (take_two && !take_next) ? (take_last ? LINK_SECOND : LINK_CHAIN) : LINK_CUR;
     if (link_busy) begin
       link_read      = 1'b1;
       link_read_addr = link_ram_rdata[VOQ_CELL_W-1:0];
       link_read_sq   = link_pipe_sq_q[1];
       link_read_kind = LINK_CUR;
-    end else if (take_valid && (take_two || !take_last)) begin
+    end else if (take_valid && (take_next ? !next_last : (take_two || !take_last))) begin
       link_read = 1'b1;
     end
   end

@@ -12,7 +12,9 @@ module wk_voq_send
     // granted cells, in the grant cycle
     input logic                                          grant,
     input logic                                          grant_two,
+    input logic                                          grant_next,
     input logic    [VOQ_CELL_W-1:0]                      grant_cell,
+    input logic    [VOQ_CELL_W-1:0]                      next_cell,
     input logic    [           1:0]                      grant_single,
     input logic    [           1:0][CELL_BEATS-1:0]      grant_valid,
     input logic    [           1:0][CELL_BEATS-1:0]      grant_sop,
@@ -23,7 +25,7 @@ module wk_voq_send
     input wk_mps_e [           1:0]                      grant_split,
     input logic    [           1:0]                      grant_corrupt,
 
-    // address of the second cell, two cycles after the grant
+    // address of a second cell of the same unit, two cycles after the grant
     input logic [VOQ_CELL_W-1:0] second_cell,
     input logic                  second_dbe,
 
@@ -55,6 +57,9 @@ module wk_voq_send
   wk_send_t [           1:0]                 out_q;
   wk_send_t [           1:0]                 granted;
   logic     [           1:0][VOQ_CELL_W-1:0] cell_q;
+  logic                                      next_q;
+  logic     [VOQ_CELL_W-1:0]                 next_cell_q;
+  logic     [VOQ_CELL_W-1:0]                 second_addr;
   logic     [VOQ_CELL_W-1:0]                 second_free_q;
   logic                                      second_free_valid_q;
   logic     [           1:0][    BEAT_W-1:0] low_q;
@@ -106,19 +111,24 @@ module wk_voq_send
       end
     end
     if (phase == 2'd0 && grant) begin
-      read_q[0] <= granted[0];
-      read_q[1] <= granted[1];
-      cell_q[0] <= grant_cell;
+      read_q[0]   <= granted[0];
+      read_q[1]   <= granted[1];
+      cell_q[0]   <= grant_cell;
+      next_q      <= grant_next;
+      next_cell_q <= next_cell;
     end
     if (phase == 2'd2) begin
-      cell_q[1] <= second_cell;
-      if (second_dbe) read_q[1].corrupt <= 1'b1;
+      cell_q[1] <= second_addr;
+      if (second_dbe && !next_q) read_q[1].corrupt <= 1'b1;
     end
     if (phase == 2'd3) begin
       out_q[0] <= read_q[0];
       out_q[1] <= read_q[1];
     end
   end
+
+  // the first cell of the unit behind is known at the grant
+  assign second_addr = next_q ? next_cell_q : second_cell;
 
   always_comb begin
     read_req  = '0;
@@ -127,7 +137,7 @@ module wk_voq_send
       2'd1: read_req[0] = read_q[0].valid;
       2'd2: begin
         read_req[0]  = read_q[1].valid;
-        read_addr[0] = second_cell;
+        read_addr[0] = second_addr;
       end
       2'd3: read_req[1] = read_q[0].valid;
       default: read_req[1] = out_q[1].valid;
@@ -220,7 +230,7 @@ module wk_voq_send
     logic [       2:0] format;
     logic [       4:0] kind;
 
-    // lane 0 only, a second cell never starts a tlp
+    // lane 0 only, a host request never starts in a second cell
     assign beat_sop = out_q[0].valid && out_q[0].beat_valid[phase] && out_q[0].beat_sop[phase];
     assign beat_uerr = out_q[0].valid && (lane_uerr[0] || out_q[0].corrupt);
     assign beat_data = out_q[0].valid ? lane_data[0] : '0;

@@ -20,6 +20,7 @@ module wk_voq_tail
     // sub-queue state kept by the head side
     input logic       [   NUM_SQ-1:0][    UNITS_W-1:0] unit_count,
     input logic       [   NUM_SQ-1:0]                  completing,
+    input logic       [   NUM_SQ-1:0]                  completing_next,
     input logic       [NUM_PORTS-1:0][    STAMP_W-1:0] posted_count,
     input logic       [NUM_PORTS-1:0][    STAMP_W-1:0] arrival_count,
     input wk_credit_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] initial_credit,
@@ -151,7 +152,7 @@ module wk_voq_tail
     wk_credit_t adv;
 
     old_tail = tail_q[sq];
-    units_now = unit_count[sq] - UNITS_W'(completing[sq]);
+    units_now = unit_count[sq] - UNITS_W'(completing[sq]) - UNITS_W'(completing_next[sq]);
     adv = initial_credit[dest][cls];
     merge_hit = merge_valid_q && merge_cell_q == old_tail.last && fill_q[sq][0] &&
         {1'b0, merge_pos_q} == fill_q[sq] - 3'd1;
@@ -166,9 +167,10 @@ module wk_voq_tail
         (adv.data_inf ||
          DATA_CREDIT_W'(old_tail.need_data[0]) + DATA_CREDIT_W'(small_data) <= adv.data);
 
-    // A head cell takes no tlp after the need it shows the scheduler was
-    // sampled, because the grant reserves exactly that need.
-    window_ok = units_now >= UNITS_W'(2) || phase == 2'd0 || phase == 2'd1;
+    // A cell at the head, or just behind it, takes no tlp after the need it
+    // shows the scheduler was sampled, because the grant reserves exactly that
+    // need.
+    window_ok = units_now > UNITS_W'(2) || phase == 2'd0 || phase == 2'd1;
 
     pack = busy && !commit.long_tlp && units_now != '0 && open_q[sq] && window_ok && posted_ok &&
         alike && old_tail.ret_cls == ret_cls && 4'(start) + 4'(beats) <= 4'(FULL) && credit_ok &&
@@ -314,7 +316,8 @@ module wk_voq_tail
   end
 
   // descriptor of the old tail, unless it is the head
-  assign left = unit_count[append_sq] - UNITS_W'(completing[append_sq]);
+  assign left = unit_count[append_sq] - UNITS_W'(completing[append_sq]) -
+      UNITS_W'(completing_next[append_sq]);
 
   always_ff @(posedge clk) begin
     if (!rst_n || reinit) begin
