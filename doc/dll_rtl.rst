@@ -94,11 +94,14 @@ taken from the first beat and compared with NEXT_RCV_SEQ when the last beat
 is checked, one cycle after it arrived.
 
 The TLP stream toward the ingress is shifted down by the two sequence bytes.
-Output beat k is formed when packet beat k + 1 arrives, so the first output
-beat holds the whole header. A packet whose last beat carries more than six
-bytes ends with one more output beat from that beat alone. The last output
-beat, with the verdict, leaves two cycles after the last packet beat. A packet
-cut short by a new start flag ends with a closing beat that has ``good`` 0.
+Output beat k is formed from packet beats k and k + 1, and it is registered in
+the cycle that packet beat k + 1 arrives, so it leaves one cycle behind the
+link. The last output beat waits one more cycle for the LCRC and carries the
+verdict, two cycles after the last packet beat. When the last packet beat
+carries more than six bytes, the output beat it completes leaves early as
+usual, and the rest of that packet beat forms the last output beat. A packet
+cut short by a new start flag or a DLLP ends with a closing beat that has
+``good`` 0.
 
 Acks are coalesced on a timer that starts when a TLP is accepted while no Ack
 is pending. ``wk_dll_tx`` takes an Ack or Nak as soon as it is due and the
@@ -232,7 +235,8 @@ knobs it sets directly. The bench plays the egress and the
 ingress, compares every TLP in both directions with what was sent, checks
 that every replayed packet is bit for bit its first whole transmission, checks
 the LCRC and CRC of everything the block sends against the bit-serial
-references of ``wk_link_pkg``, checks that no whole nullified packet carries a
+CRCs of ``wk_tb_pkg``, which the partner bench checks against the
+specification's examples, checks that no whole nullified packet carries a
 good LCRC, and can inject Ack and Nak DLLPs between the partner's packets.
 ``dv/chk/wk_dll_chk.sv`` holds the assertions on the transmit handshake, the
 packet structure of both streams, the buffer and unacknowledged limits and the
