@@ -494,7 +494,8 @@ TLPs are the ones it queued. The checkers ``wk_reasm_chk``, ``wk_tl_egress_chk``
 
 Every test ends with every pool empty, every reservation returned, every ledger
 at the partner's initial credits and every quota full. The tests are run with
-seed 1.
+seed 1, and ``host_quota``, ``host_order`` and ``two_cell`` also pass with
+seeds 2 to 5.
 
 Limits
 ------
