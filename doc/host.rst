@@ -281,14 +281,16 @@ Output 8 and the manager
 
 Output 8 releases whole TLPs with ``meta.cls`` and starts a TLP of a class
 only while ``host_ready`` is set for it. Posted is always ready. Non-posted
-is ready while the bridge's queue of 16 read requests has at least 4 free
-entries. Completion is ready while at most 4 beats wait in the completion
-path's 48-beat queue and at most 7 of its 24 result entries are in use. When
-output 8 starts a completion, up to 10 beats and TLPs of earlier completions
-may still be on their way, and the largest completion is 33 beats, so every
-completion that output 8 starts is taken whole even when R is stalled. Output
-8 never waits for the bridge in the middle of a unit, and a stalled R channel
-holds back only completions. Tag end events and register read data wait
+is ready while at most 10 requests wait in the bridge's queue of 24, which
+leaves room for the 10 requests of earlier units that may be on their way
+and a packed unit of 4. Completion is ready while at most 4 beats wait in
+the completion path's 48-beat queue and at most 7 of its 24 result entries
+are in use. When output 8 starts a completion, up to 10 beats and TLPs of
+earlier completions may still be on their way, and the largest completion is
+33 beats, so every completion that output 8 starts is taken whole even when
+R is stalled. Output 8 waits for the bridge in the middle of a unit only
+when the write channels hold back a posted write, so a stalled AR or R
+channel holds back only its own class. Tag end events and register read data wait
 while more than 7 result entries are in use. Output 8 names the input that sent each TLP in ``meta.src``, and the
 bridge takes the source port from it, never from a requester or completer ID,
 because a device may send before its bus number is programmed.

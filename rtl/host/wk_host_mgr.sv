@@ -78,7 +78,10 @@ module wk_host_mgr
 );
 
   localparam int DEPTH_W = $clog2(MGR_WRITE_DEPTH);
-  localparam int NP_DEPTH = 16;
+  localparam int NP_DEPTH = 24;
+  // Output 8 may have sent up to 10 requests of earlier units, and a packed
+  // unit holds up to 4, when it sees room, so all 14 must still fit.
+  localparam int NP_ROOM = NP_DEPTH - 14;
   localparam int NP_COUNT_W = $clog2(NP_DEPTH + 1);
 
   typedef enum logic [1:0] {
@@ -287,9 +290,8 @@ module wk_host_mgr
 
   assign np_push = take && f_sop && f_cls == CLS_NP;
 
-  // Output 8 starts a read only while four entries are free, which covers
-  // the reads already on their way.
-  assign np_room = rst_n && np_count <= NP_COUNT_W'(NP_DEPTH - 4);
+  // output 8 starts a read only while the reads already on their way fit
+  assign np_room = rst_n && np_count <= NP_COUNT_W'(NP_ROOM);
 
   wk_fifo #(
       .WIDTH($bits(np_t)),
