@@ -561,6 +561,9 @@ input 8 and the tag protocol.
        with R stalled in the middle of their data, then 60 DMA writes, which
        must all get their B. Output 8 never waits more
        than 64 cycles inside a completion
+   * - ``in_ar_lag``
+     - 60 DMA writes complete while AR is held off with 60 reads waiting and
+       output 8 decides on ``host_ready`` as it was 10 cycles earlier
    * - ``msi``
      - 40 MSI writes enter input 8 unchanged and in order while CPU requests
        and inbound read completions compete for it, and MSI writes released

@@ -565,6 +565,10 @@ Host bridge (host)
      - DMA writes complete and output 8 never waits inside a completion while
        the CPU stalls R in the middle of 512-byte completions
      - Exists
+   * - ``in_ar_lag``
+     - DMA writes complete with AR held while output 8 starts reads on a late
+       ``host_ready``
+     - Exists
    * - ``msi``
      - MSI writes enter input 8 unchanged among CPU requests and completions,
        and reach host memory from output 8

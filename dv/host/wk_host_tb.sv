@@ -973,6 +973,18 @@ module wk_host_tb;
     return CLS_NP;
   endfunction
 
+  // Output 8 sees host_ready some cycles before its start reaches the bridge, so
+  // the stand-in can decide on host_ready as it was ready_lag cycles earlier.
+  localparam int READY_HISTORY = 16;
+  int ready_lag = 0;
+  logic [READY_HISTORY-1:0][NUM_CLASSES-1:0] ready_history;
+
+  always @(posedge clk) ready_history <= {ready_history[READY_HISTORY-2:0], host_ready};
+
+  function automatic logic ready_seen(input wk_class_e cls);
+    return (ready_lag == 0) ? host_ready[cls] : ready_history[ready_lag-1][cls];
+  endfunction
+
   task automatic reasm_send(input tlp_t tlp, input int port, input int delay = 0);
     reasm_q.push_back('{tlp: tlp, due: cycle + delay, port: port, group: -1 - port});
   endtask
@@ -1003,7 +1015,9 @@ module wk_host_tb;
           if (!seen.exists(
                   key
               ) && (cls == CLS_P || !posted[reasm_q[k].port]) && reasm_q[k].due <= cycle &&
-                  host_ready[cls])
+                  ready_seen(
+                  cls
+              ))
             candidates.push_back(k);
           seen[key] = 1'b1;
           if (cls == CLS_P) posted[reasm_q[k].port] = 1'b1;
@@ -1040,8 +1054,8 @@ module wk_host_tb;
   // msi writes of the block, offered whole with their sideband
   tlp_t msi_q[$];
   tlp_t msi_exp[$];
-  int   msi_beat;
-  int   msi_seen;
+  int msi_beat;
+  int msi_seen;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -2158,8 +2172,8 @@ module wk_host_tb;
       int src;
       src = k % NUM_ROOT_PORTS;
       for (int b = 0; b < 4; b++) data.push_back(8'($urandom));
-      tlp = make_mem_request(1'b1, 64'h0000_0000_FEE0_0000 + 64'(16 * src), 1, 4'hF, 4'h0,
-                             16'h0000, 8'h00, 1'b0, data);
+      tlp = make_mem_request(1'b1, 64'h0000_0000_FEE0_0000 + 64'(16 * src), 1, 4'hF, 4'h0, 16'h0000,
+                             8'h00, 1'b0, data);
       tlp.meta = '0;
       tlp.meta.dest = PORT_W'(HOST_PORT);
       tlp.meta.cls = CLS_P;
@@ -2175,6 +2189,29 @@ module wk_host_tb;
     end
     drain();
     if (msi_seen != 40) fail($sformatf("%0d of 40 msi writes entered the host input", msi_seen));
+  endtask
+
+  // a held AR channel with output 8 deciding on a late host_ready still lets every
+  // dma write through
+  task automatic test_in_ar_lag();
+    int writes;
+    ready_lag   = 10;
+    mem_ar_rate = 0;
+    for (int k = 0; k < 60; k++) begin
+      dma_read(k % 8, 64'h0000_0005_4000_0000 + 64'(k) * 64'h1000, 1, 4'hF, 4'h0, {
+               sec_bus_of(k % 8), 8'h00}, 8'(k), 1'b0);
+    end
+    wait_cycles(300);
+    for (int k = 0; k < 60; k++) begin
+      dma_write((k + 3) % 8, 64'h0000_0005_5000_0000 + 64'(k) * 64'h1000, 16, 4'hF, 4'hF, {
+                sec_bus_of((k + 3) % 8), 8'h10}, 1'b0);
+    end
+    wait_cycles(4000);
+    writes = 0;
+    for (int id = 0; id < NUM_PORTS; id++) writes += b_count[id];
+    if (writes != 60) fail($sformatf("%0d of 60 writes answered while reads were stalled", writes));
+    mem_ar_rate = 100;
+    drain();
   endtask
 
   task automatic test_in_error();
@@ -2342,6 +2379,7 @@ module wk_host_tb;
       "in_reorder": test_in_reorder();
       "r_stall": test_r_stall();
       "msi": test_msi();
+      "in_ar_lag": test_in_ar_lag();
       "in_ar_stall": test_in_ar_stall();
       "reset": test_reset();
       default: fail($sformatf("unknown test %s", test_name));
