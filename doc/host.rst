@@ -557,7 +557,8 @@ input 8 and the tag protocol.
        bursts of different IDs in random order and interleaves their beats.
        Several reads are outstanding at once
    * - ``r_stall``
-     - Eight 4 KB CPU reads, answered with completions of up to 512 bytes,
+     - Eight 4 KB CPU reads, answered with completions of up to 512 bytes
+       that output 8 starts on ``host_ready`` as it was 10 cycles earlier,
        with R stalled in the middle of their data, then 60 DMA writes, which
        must all get their B. Output 8 never waits more
        than 64 cycles inside a completion

@@ -2139,8 +2139,9 @@ module wk_host_tb;
   // output 8 never waits long in the middle of a completion
   task automatic test_r_stall();
     int writes;
-    // completions of up to 512 bytes, 33 beats each
+    // completions of up to 512 bytes, 33 beats each, started on a late host_ready
     ep_cpl_blocks = 8;
+    ready_lag = 10;
     for (int k = 0; k < 8; k++)
       cpu_read(8'(k), mem_addr(k, 32'h3000), 255, 4, 2'b01, READ_MEM, 2'b00);
     wait_cycles(400);
