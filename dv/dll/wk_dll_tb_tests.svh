@@ -38,6 +38,7 @@ task automatic drop_expectations();
   egress_nullify_q.delete();
   expect_partner_q.delete();
   wk_lp_pkg::lp[PORT].tx_q.delete();
+  wk_lp_pkg::lp[PORT].rx_q.delete();
   expect_block_q.delete();
   forget_sent();
   forget_limits();
@@ -634,6 +635,9 @@ task automatic test_reset_mid();
   egress_eager = 1'b1;
   send_block(make_tlp(0, 4, 1));
   repeat (3) @(posedge clk);
+
+  // a tlp that the partner finished in the reset cycle was sent before the reset
+  wk_lp_pkg::lp[PORT].rx_q.delete();
   rst_n <= 1'b1;
   phy_train(RATE_GEN3, WIDTH_X4);
   early = 0;
