@@ -169,7 +169,6 @@ module wk_root_port
       .rsv_ret_hdr  (rsv_ret_hdr)
   );
 
-
   // requests from root-port inputs arriving at output p, completions leaving input p
   for (genvar lane = 0; lane < XBAR_LANES; lane++) begin : g_lane
     logic [2:0] arrive_format;
