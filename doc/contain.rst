@@ -510,7 +510,8 @@ Timing
 Each part was synthesized with Yosys and ABC against the ASAP7 RVT slow-corner
 libraries at 2,604 ps and timed with OpenSTA, with 100 ps of input delay, an
 ideal clock and no wire load. These are estimates before placement, and the
-sign-off flows have not been run.
+sign-off flows have not been run. The figures for ``wk_contain_seq`` predate the
+ANSWER step, and ``wk_peer_table`` has not been synthesized on its own.
 
 .. list-table::
    :header-rows: 1
