@@ -153,27 +153,26 @@ that waits for its completion holds back only the responses of its own ID.
 Among responses that are ready together, the lowest of the 16 response
 entries goes first.
 
-Each W beat stands for the 16-byte block that its beat address falls in. The
-dwords of the burst that have at least one strobe set are taken in beat
-order and joined into one memory write while all of these hold:
+Each W beat stands for the 16-byte block that its beat address falls in, and
+only the strobes of its active lanes count. Consecutive narrow beats of an
+INCR or WRAP burst that climb through one block are first collected into one
+view of that block, so each block reaches the splitter once. The strobed
+bytes are then taken in beat order, and each run of consecutive addresses
+becomes one memory write, cut at every 512-byte boundary. A run continues
+from one dword into the next only from byte 3 into byte 0, so a dword whose
+strobes have a gap ends one write and starts another. A memory write
+therefore never holds more than 512 bytes and never crosses a 4 KB boundary.
+Its First DW BE and Last DW BE mark its first and last byte (Last DW BE is 0
+for a write of one dword). A FIXED burst gives one write or more per beat,
+the wrap point of a WRAP burst starts a new write, and a burst with no strobe
+set sends nothing.
 
-- The dword follows the previous one in the same beat, or it is dword 0 of
-  a beat whose block follows the previous beat's block.
-- The previous dword has all four strobes set, or it is the first dword of
-  the write and its strobes run without a gap up to byte 3.
-- The dword's strobes run without a gap from byte 0.
-- The dword does not start a 512-byte aligned block.
-
-A dword without strobes ends the write. A memory write therefore never holds
-more than 512 bytes and never crosses a 4 KB boundary. Its First DW BE is the
-strobes of its first dword, its Last DW BE those of its last dword (0 for a
-write of one dword). Narrow beats in one block, FIXED bursts and the wrap
-point of a WRAP burst always start a new write. A burst with no strobe set
-sends nothing.
+The splitter closes at most one write per cycle, and a beat with two gaps in
+one dword takes one cycle per write it ends.
 
 Memory writes use a 3 DW header below 4 GB and a 4 DW header above, with TC
-0, attributes 0 and tag 0. Their sideband is the target port, class posted
-and order ID 0x0000.
+0, RO 0, tag 0, and IDO equal to IDO Request Enable of the target port. Their
+sideband is the target port, class posted, the same IDO and order ID 0x0000.
 
 The write response of a burst is returned only after the last memory write
 of the burst, and every memory write of the earlier bursts, has been
@@ -200,21 +199,30 @@ answered SLVERR with all ones.
    * - WRAP of 16-byte beats
      - One memory read of the whole aligned wrap container. The beats return
        in wrap order from the read buffer
-   * - FIXED, or narrow INCR or WRAP of more than one beat
+   * - Narrow INCR of more than one beat
+     - One memory read of the bytes from the start address to the end of the
+       last beat. The beats play back from the read buffer
+   * - Narrow WRAP
+     - One memory read of the whole aligned wrap container (the size times
+       the beat count). The beats play back from the read buffer in wrap
+       order
+   * - FIXED of more than one beat
      - One memory read per beat, each of the bytes of its beat and each with
        its own read slot
 
 A memory read covers whole dwords, with First and Last DW BE marking the
 first and last byte wanted. It uses a 3 DW header below 4 GB and a 4 DW
-header above. Its tag comes
+header above, and carries IDO as memory writes do. Its tag comes
 from the tracker, with byte count and lower address of the first
 completion. The bytes of an R beat outside the bytes of its read, including
 the unwanted bytes of the first and last dword, are returned as zero.
 
 R data for one ID returns in AR order. The oldest outstanding read of an ID
 streams its completion data to R as it arrives. A read that is issued behind
-another read of the same ID, and every WRAP read, reserves its length in the
-read buffer before its request is sent, and waits for room. It plays back
+another read of the same ID, every WRAP read and every narrow read of more
+than one beat reserves its length in the read buffer before its request is
+sent, and waits for room. A narrow beat played back from the buffer carries
+only its active lanes, and its other bytes are zero. It plays back
 from the buffer once all its data has arrived and every earlier read of its
 ID has finished on R. Beats of different IDs may interleave beat by beat.
 64 reads with different IDs can be outstanding at once.
@@ -513,7 +521,8 @@ input 8 and the tag protocol.
      - 64 reads of 4 KB with different IDs sent before any completion returns,
        without the read buffer
    * - ``fixed_wrap``
-     - FIXED, WRAP and narrow reads and writes
+     - FIXED, WRAP and narrow reads and writes, byte beats that join into one
+       write, and one read request per narrow INCR or WRAP burst
    * - ``decerr``
      - Unmapped accesses, a blocked port, configuration space no port
        forwards, register and bus 0 accesses, multi-beat register bursts

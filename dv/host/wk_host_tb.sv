@@ -229,7 +229,7 @@ module wk_host_tb;
     assign route[port].hot_reset      = 1'b0;
     assign route[port].mps            = port_mps[port];
     assign route[port].rcb_128        = port_rcb128[port];
-    assign route[port].ido_req_en     = 1'b1;
+    assign route[port].ido_req_en     = port % 2 == 0;
     assign route[port].ido_cpl_en     = port_ido_cpl[port];
     assign route[port].link_disable   = 1'b0;
     assign route[port].retrain        = 1'b0;
@@ -821,6 +821,8 @@ module wk_host_tb;
     if (int'(tlp.meta.dest) != want.port)
       fail($sformatf("write tlp to port %0d, expected %0d", tlp.meta.dest, want.port));
     if (tlp.meta.cls != (cfg ? CLS_NP : CLS_P)) fail("write tlp class");
+    if (tlp.ido() != (!cfg && want.port % 2 == 0))
+      fail($sformatf("write tlp to port %0d with ido %0d", want.port, tlp.ido()));
     if (tlp.length() != want.dwords || tlp.dwords() != want.dwords)
       fail($sformatf(
            "write tlp at %h has %0d dwords, expected %0d at %h",
@@ -885,6 +887,8 @@ module wk_host_tb;
     end else begin
       if (tlp.requester_id() != HOST_ID) fail("read request requester id");
       if (int'(tlp.meta.dest) != port || tlp.meta.cls != CLS_NP) fail("read request sideband");
+      if (tlp.ido() != (tlp.kind() == TYPE_MEM && port % 2 == 0))
+        fail($sformatf("read request to port %0d with ido %0d", port, tlp.ido()));
       if (tlp.kind() == TYPE_MEM) begin
         cpu_reads_seen++;
         read_tag[tlp.tag()] = tlp.address();
@@ -1754,6 +1758,8 @@ module wk_host_tb;
   endtask
 
   task automatic test_fixed_wrap();
+    int requests;
+    requests = cpu_reads_seen;
     ep_delay = 20;
     for (int k = 0; k < 40; k++) begin
       int port;
@@ -1761,9 +1767,12 @@ module wk_host_tb;
       int len;
       port = $urandom_range(7);
       base = mem_addr(port, $urandom_range(32'hFFF0) & ~32'h0F);
-      // fixed bursts, full and narrow
-      cpu_read(8'($urandom_range(3)), base + 64'($urandom_range(15) & 12), $urandom_range(7),
-               4 - $urandom_range(1) * 2, 2'b00, READ_MEM, 2'b00);
+      // fixed bursts, full and narrow, one request per beat
+      len  = $urandom_range(7);
+      cpu_read(8'($urandom_range(3)), base + 64'($urandom_range(15) & 12), len, 4 - $urandom_range(1
+               ) * 2, 2'b00, READ_MEM, 2'b00);
+      // one request for each of the three bursts below
+      requests += len + 4;
       // wrap bursts of 2, 4, 8 and 16 beats from any beat of the container
       len = (2 << $urandom_range(3)) - 1;
       cpu_read(8'($urandom_range(3)), base & ~64'hFF | 64'(16 * $urandom_range(len)), len, 4, 2'b10,
@@ -1782,9 +1791,15 @@ module wk_host_tb;
       shaped_write(8'($urandom_range(3)), mem_addr(
                    port, 32'h4_0000 + 32'h100 * k + 32'(4 * $urandom_range(3))), $urandom_range(9),
                    2, 2'b01, port);
+      // narrow byte beats that join into one write
+      shaped_write(8'($urandom_range(3)), mem_addr(
+                   port, 32'h5_0000 + 32'h100 * k + 32'($urandom_range(15))), $urandom_range(15), 0,
+                   2'b01, port);
       wait_cycles(30);
     end
     drain();
+    if (cpu_reads_seen != requests)
+      fail($sformatf("%0d read requests, expected %0d", cpu_reads_seen, requests));
   endtask
 
   task automatic test_decerr();

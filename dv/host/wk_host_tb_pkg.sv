@@ -237,75 +237,48 @@ package wk_host_tb_pkg;
     logic [7:0]  data[$];
   } mem_write_t;
 
-  function automatic logic be_high(input logic [3:0] be);
-    return be == 4'hF || be == 4'hE || be == 4'hC || be == 4'h8;
-  endfunction
-
-  function automatic logic be_low(input logic [3:0] be);
-    return be == 4'hF || be == 4'h7 || be == 4'h3 || be == 4'h1;
-  endfunction
-
-  // Dwords with a strobe set join one write while they follow each other in
-  // one beat or across beats whose 16-byte blocks follow each other. Inner
-  // dwords must be whole, the first may lack low bytes and the last high
-  // bytes. A write never crosses a 512-byte boundary.
+  // Strobed bytes in the active lanes, taken in beat order, form runs of
+  // consecutive addresses, and each run is cut at every multiple of 512.
   function automatic void split_write(input logic [63:0] addr, input int len, input int size,
                                       input logic [1:0] burst, input logic [127:0] data[$],
                                       input logic [15:0] strb[$], ref mem_write_t writes[$]);
-    mem_write_t cur;
-    logic open;
-    int prev_beat;
-    int prev_lane;
-    logic [63:0] prev_block;
-    logic prev_full_or_first;
-    logic [3:0] prev_be;
-    open = 1'b0;
-    prev_beat = -10;
-    prev_lane = 0;
-    prev_block = '0;
-    prev_full_or_first = 1'b0;
-    prev_be = '0;
+    logic [63:0] byte_addr [$];
+    logic [ 7:0] byte_value[$];
+    int          first;
     for (int beat = 0; beat <= len; beat++) begin
-      logic [63:0] block;
-      block = beat_address(addr, len, size, burst, beat) >> 4;
-      for (int lane = 0; lane < 4; lane++) begin
-        logic [3:0] be;
-        logic adjacent;
-        logic [63:0] dw_addr;
-        be = strb[beat][4*lane+:4];
-        dw_addr = {block[59:0], 2'(lane), 2'b00};
-        if (be == 0) begin
-          if (open) writes.push_back(cur);
-          open = 1'b0;
-          continue;
-        end
-        adjacent = (beat == prev_beat && lane == prev_lane + 1) ||
-            (beat == prev_beat + 1 && lane == 0 && prev_lane == 3 && block == prev_block + 1);
-        if (open && adjacent && (prev_be == 4'hF || (cur.dwords == 1 && be_high(
-                prev_be
-            ))) && be_low(
-                be
-            ) && dw_addr[8:0] != 0) begin
-          cur.dwords++;
-          cur.last_be = be;
-        end else begin
-          if (open) writes.push_back(cur);
-          open = 1'b1;
-          cur.addr = dw_addr;
-          cur.dwords = 1;
-          cur.first_be = be;
-          cur.last_be = 4'h0;
-          cur.data.delete();
-        end
-        for (int k = 0; k < 4; k++) cur.data.push_back(data[beat][32*lane+8*k+:8]);
-        prev_beat = beat;
-        prev_lane = lane;
-        prev_block = block;
-        prev_be = be;
-        prev_full_or_first = 1'b1;
+      logic [63:0] beat_addr;
+      logic [15:0] lanes;
+      beat_addr = beat_address(addr, len, size, burst, beat);
+      lanes = beat_lanes(beat_addr, size);
+      for (int lane = 0; lane < 16; lane++) begin
+        if (!lanes[lane] || !strb[beat][lane]) continue;
+        byte_addr.push_back({beat_addr[63:4], 4'(lane)});
+        byte_value.push_back(data[beat][8*lane+:8]);
       end
     end
-    if (open) writes.push_back(cur);
+    first = 0;
+    while (first < byte_addr.size()) begin
+      mem_write_t        cur;
+      int                last;
+      logic       [63:0] dw_first;
+      logic       [63:0] dw_last;
+      last = first;
+      while (last + 1 < byte_addr.size() && byte_addr[last+1] == byte_addr[last] + 1 &&
+             byte_addr[last+1][8:0] != 0)
+      last++;
+      dw_first     = byte_addr[first] >> 2;
+      dw_last      = byte_addr[last] >> 2;
+      cur.addr     = dw_first << 2;
+      cur.dwords   = int'(dw_last - dw_first) + 1;
+      cur.first_be = 4'hF << byte_addr[first][1:0];
+      cur.last_be  = 4'hF >> (2'd3 - byte_addr[last][1:0]);
+      if (cur.dwords == 1) cur.first_be = cur.first_be & cur.last_be;
+      for (int k = 0; k < int'(byte_addr[first][1:0]); k++) cur.data.push_back(8'h00);
+      for (int k = first; k <= last; k++) cur.data.push_back(byte_value[k]);
+      while (cur.data.size() < 4 * cur.dwords) cur.data.push_back(8'h00);
+      writes.push_back(cur);
+      first = last + 1;
+    end
   endfunction
 
 endpackage

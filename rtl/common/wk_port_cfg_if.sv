@@ -15,10 +15,7 @@ interface wk_port_cfg_if;
   // pci express capability controls
   wk_mps_e                 mps;
   logic                    rcb_128;
-  // a root port originates no requests, so this enable has no user in the datapath
-  /* verilator lint_off UNUSEDSIGNAL */
   logic                    ido_req_en;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                    ido_cpl_en;
   logic                    link_disable;
   logic                    retrain;
@@ -54,6 +51,6 @@ interface wk_port_cfg_if;
   );
   modport route(
       input mem_base, mem_limit, pref_base, pref_limit, sec_bus, sub_bus, mem_enable,
-      bus_master, mps, rcb_128, ido_cpl_en
+      bus_master, mps, rcb_128, ido_req_en, ido_cpl_en
   );
 endinterface

@@ -93,6 +93,7 @@ module wk_host_bridge
   logic    [NUM_ROOT_PORTS-1:0][  7:0] sec_bus;
   logic    [NUM_ROOT_PORTS-1:0][  7:0] sub_bus;
   logic    [NUM_ROOT_PORTS-1:0]        mem_enable;
+  logic    [NUM_ROOT_PORTS-1:0]        ido_req_en;
   logic    [NUM_ROOT_PORTS-1:0]        ido_cpl_en;
   wk_mps_e [NUM_ROOT_PORTS-1:0]        mps;
 
@@ -104,6 +105,7 @@ module wk_host_bridge
     assign sec_bus[port]    = route[port].sec_bus;
     assign sub_bus[port]    = route[port].sub_bus;
     assign mem_enable[port] = route[port].mem_enable;
+    assign ido_req_en[port] = route[port].ido_req_en;
     assign ido_cpl_en[port] = route[port].ido_cpl_en;
     assign mps[port]        = route[port].mps;
   end
@@ -124,6 +126,7 @@ module wk_host_bridge
       .sub_bus   (sub_bus),
       .mem_enable(mem_enable),
       .blocked   (contain.blocked[NUM_ROOT_PORTS-1:0]),
+      .ido_req_en(ido_req_en),
       .dec       (wr_dec)
   );
 
@@ -137,6 +140,7 @@ module wk_host_bridge
       .sub_bus   (sub_bus),
       .mem_enable(mem_enable),
       .blocked   (contain.blocked[NUM_ROOT_PORTS-1:0]),
+      .ido_req_en(ido_req_en),
       .dec       (rd_dec)
   );
 

@@ -11,6 +11,7 @@ module wk_host_decode
     input  logic         [NUM_ROOT_PORTS-1:0][  7:0] sub_bus,
     input  logic         [NUM_ROOT_PORTS-1:0]        mem_enable,
     input  logic         [NUM_ROOT_PORTS-1:0]        blocked,
+    input  logic         [NUM_ROOT_PORTS-1:0]        ido_req_en,
     output wk_host_dec_t                             dec
 );
 
@@ -72,6 +73,7 @@ module wk_host_decode
       dec.target  = DEC_MEM;
       dec.port    = PORT_W'(mem_port);
       dec.blocked = blocked[mem_port];
+      dec.ido     = ido_req_en[mem_port];
     end
   end
 

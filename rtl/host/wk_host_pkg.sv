@@ -51,6 +51,7 @@ package wk_host_pkg;
     logic [PORT_W-1:0] port;
     logic              type1;
     logic              blocked;
+    logic              ido;
   } wk_host_dec_t;
 
   // one beat of a cpu request toward the host input
@@ -76,6 +77,9 @@ package wk_host_pkg;
     logic                    buffered;
     logic                    wrap;
     logic [3:0]              wrap_start;
+    logic                    narrow;
+    logic [2:0]              size;
+    logic [11:0]             addr;
     logic                    half0;
     logic [RDBUF_ADDR_W-1:0] base;
     logic [BYTES_W-1:0]      total;
@@ -136,13 +140,13 @@ package wk_host_pkg;
 
   // memory request header, 3 or 4 dwords by address
   function automatic logic [BEAT_W-1:0] mem_request_hdr(
-      input logic write, input logic [63:2] addr, input logic [LEN_W-1:0] length,
+      input logic write, input logic ido, input logic [63:2] addr, input logic [LEN_W-1:0] length,
       input logic [3:0] first_be, input logic [3:0] last_be);
     logic [BEAT_W-1:0] hdr;
     logic wide;
     wide = addr[63:32] != '0;
     hdr = '0;
-    hdr[31:0] = hdr_dw0({1'b0, write, wide}, TYPE_MEM, 1'b0, 1'b0, length);
+    hdr[31:0] = hdr_dw0({1'b0, write, wide}, TYPE_MEM, 1'b0, ido, length);
     hdr[63:32] = be32({HOST_BRIDGE_ID, 8'h00, last_be, first_be});
     if (wide) begin
       hdr[95:64]  = be32(addr[63:32]);
@@ -211,6 +215,16 @@ package wk_host_pkg;
       4'b001?: return 2'd2;
       default: return 2'd3;
     endcase
+  endfunction
+
+  // lowest run of consecutive set bits
+  function automatic logic [3:0] low_run(input logic [3:0] strobes);
+    logic [3:0] run;
+    run = '0;
+    for (int k = 0; k < 4; k++) begin
+      run[k] = strobes[k] && (k == 0 || run[k-1] || (strobes & ((4'd1 << k) - 4'd1)) == '0);
+    end
+    return run;
   endfunction
 
   // order hash of a pcie id

@@ -55,6 +55,7 @@ module wk_host_rdbuf
     logic                    synth;
     logic                    new_word;
     logic                    half;
+    logic [AXI_STRB_W-1:0]   lanes;
     logic [1:0]              resp;
     logic [AXI_SUB_ID_W-1:0] id;
     logic                    rlast;
@@ -99,6 +100,10 @@ module wk_host_rdbuf
   logic                             pb_first_q;
   logic          [RDBUF_ADDR_W-1:0] pb_word_q;
   logic          [     BEATS_W-1:0] pb_rel;
+  logic          [            11:0] pb_addr_q;
+  logic          [            11:0] pb_next_addr;
+  logic          [  AXI_STRB_W-1:0] pb_lanes;
+  logic          [             7:0] narrow_rel;
   logic          [RDBUF_ADDR_W-1:0] pb_word;
   logic                             pb_new_word;
   logic                             pb_need_read;
@@ -179,9 +184,34 @@ module wk_host_rdbuf
   assign play_ready      = rst_n && pb_state_q == PB_IDLE;
   assign slot            = pb_slot_q;
 
+  // A narrow read walks its beat addresses, and each beat shows only its own
+  // lanes of the block it falls in.
+  always_comb begin
+    logic [11:0] size_bytes;
+    logic [11:0] aligned;
+    logic [11:0] wrap_bytes;
+    logic [ 4:0] lane_end;
+
+    size_bytes   = 12'd1 << pb_info_q.size;
+    aligned      = pb_addr_q & ~(size_bytes - 12'd1);
+    wrap_bytes   = 12'(pb_info_q.nbeats) << pb_info_q.size;
+    pb_next_addr = aligned + size_bytes;
+    if (pb_info_q.wrap && (pb_next_addr & (wrap_bytes - 12'd1)) == '0) begin
+      pb_next_addr = pb_next_addr - wrap_bytes;
+    end
+    lane_end = 5'(aligned[3:0]) + 5'(size_bytes);
+    for (int k = 0; k < AXI_STRB_W; k++) begin
+      pb_lanes[k] = !pb_info_q.narrow || (4'(k) >= pb_addr_q[3:0] && 5'(k) < lane_end);
+    end
+    narrow_rel = pb_addr_q[11:4] - pb_info_q.addr[11:4] + 8'(pb_info_q.half0) +
+        8'(pb_info_q.wrap_start);
+  end
+
   always_comb begin
     pb_rel = BEATS_W'(pb_info_q.half0) + pb_beat_q;
-    if (pb_info_q.wrap) begin
+    if (pb_info_q.narrow) begin
+      pb_rel = BEATS_W'(narrow_rel);
+    end else if (pb_info_q.wrap) begin
       pb_rel = (BEATS_W'(pb_info_q.wrap_start) + pb_beat_q) & (pb_info_q.nbeats - 1'b1);
     end
   end
@@ -198,6 +228,7 @@ module wk_host_rdbuf
     pb_desc.synth     = pb_info_q.error;
     pb_desc.new_word  = pb_need_read;
     pb_desc.half      = pb_rel[0];
+    pb_desc.lanes     = pb_lanes;
     pb_desc.resp      = pb_info_q.error ? pb_info_q.resp : RESP_OKAY;
     pb_desc.id        = pb_info_q.id;
     pb_desc.rlast     = pb_last && pb_info_q.rlast_en;
@@ -223,10 +254,12 @@ module wk_host_rdbuf
     if (pb_state_q == PB_START) begin
       pb_info_q  <= info;
       pb_beat_q  <= info.sent;
+      pb_addr_q  <= info.addr;
       pb_first_q <= 1'b1;
     end
     if (pb_go) begin
       pb_beat_q  <= pb_beat_q + 1'b1;
+      pb_addr_q  <= pb_next_addr;
       pb_first_q <= 1'b0;
       if (pb_need_read) pb_word_q <= pb_word;
     end
@@ -277,6 +310,9 @@ module wk_host_rdbuf
     word = desc.new_word ? word_head : word_q;
     pb_dbe = !desc.synth && word[RDBUF_DATA_W];
     pb_data = desc.half ? word[RDBUF_DATA_W-1:AXI_DATA_W] : word[AXI_DATA_W-1:0];
+    for (int k = 0; k < AXI_STRB_W; k++) begin
+      if (!desc.lanes[k]) pb_data[8*k+:8] = 8'h00;
+    end
     pb_valid = desc_valid && (!desc.new_word || word_valid);
     pb_beat = '{
         id: desc.id,

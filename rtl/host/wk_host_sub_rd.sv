@@ -72,12 +72,15 @@ module wk_host_sub_rd
   wk_host_target_e                    bu_target_q;
   logic            [      PORT_W-1:0] bu_port_q;
   logic                               bu_type1_q;
+  logic                               bu_ido_q;
   kind_e                              bu_kind_q;
   logic            [             1:0] bu_resp_q;
+  logic                               bu_narrow_q;
   logic            [             7:0] beat_q;
   logic            [  AXI_ADDR_W-1:0] beat_addr_q;
 
   kind_e                              kind;
+  logic                               narrow;
   logic            [             1:0] local_resp;
   logic            [  AXI_ADDR_W-1:0] size_bytes;
   logic            [  AXI_ADDR_W-1:0] wrap_bytes;
@@ -132,23 +135,32 @@ module wk_host_sub_rd
   // burst classification, a configuration or register access is one beat inside one dword
   assign one_dw = ar_len_q == 8'd0 && ar_size_q <= 3'd2;
 
+  // narrow incr and wrap bursts of several beats are read whole and played
+  // back from the read buffer
   always_comb begin
-    logic crosses;
+    logic [11:0] first_aligned;
+    logic [12:0] burst_end;
+    logic        crosses;
 
-    crosses    = 9'(ar_addr_q[11:4]) + 9'(ar_len_q) > 9'd255;
-    kind       = KIND_LOCAL;
-    local_resp = RESP_SLVERR;
+    first_aligned = ar_addr_q[11:0] & ~((12'd1 << ar_size_q) - 12'd1);
+    burst_end     = 13'(first_aligned) + (13'({1'b0, ar_len_q} + 9'd1) << ar_size_q);
+    crosses       = burst_end > 13'd4096;
+    kind          = KIND_LOCAL;
+    narrow        = 1'b0;
+    local_resp    = RESP_SLVERR;
     unique case (dec.target)
       DEC_MEM: begin
         if (dec.blocked || ar_size_q > 3'd4) begin
           kind = KIND_LOCAL;
-        end else if (ar_burst_q == BURST_WRAP && ar_size_q == 3'd4) begin
-          kind = KIND_WRAP;
-        end else if (ar_burst_q == BURST_INCR && ar_size_q == 3'd4) begin
-          kind = crosses ? KIND_LOCAL : KIND_WHOLE;
         end else if (ar_len_q == 8'd0 && ar_burst_q != 2'b11) begin
           kind = KIND_WHOLE;
-        end else if (ar_burst_q != 2'b11) begin
+        end else if (ar_burst_q == BURST_WRAP) begin
+          kind   = KIND_WRAP;
+          narrow = ar_size_q != 3'd4;
+        end else if (ar_burst_q == BURST_INCR) begin
+          kind   = crosses ? KIND_LOCAL : KIND_WHOLE;
+          narrow = ar_size_q != 3'd4;
+        end else if (ar_burst_q == BURST_FIXED) begin
           kind = KIND_BEATS;
         end
       end
@@ -184,8 +196,10 @@ module wk_host_sub_rd
       bu_target_q <= dec.target;
       bu_port_q   <= dec.port;
       bu_type1_q  <= dec.type1;
+      bu_ido_q    <= dec.ido;
       bu_kind_q  <= kind;
       bu_resp_q  <= local_resp;
+      bu_narrow_q <= narrow && kind != KIND_LOCAL;
     end
     if (ar_take) begin
       beat_q <= '0;
@@ -272,12 +286,15 @@ module wk_host_sub_rd
     alloc_info.nbeats = (bu_kind_q == KIND_BEATS) ? BEATS_W'(1) : BEATS_W'(bu_len_q) + 1'b1;
     alloc_info.wrap = bu_kind_q == KIND_WRAP;
     alloc_info.wrap_start = 4'((bu_addr_q - start) >> 4);
+    alloc_info.narrow = bu_narrow_q;
+    alloc_info.size = bu_size_q;
+    alloc_info.addr = bu_addr_q[11:0];
     alloc_info.replicate = bu_kind_q == KIND_CFG || bu_kind_q == KIND_MMIO;
     alloc_info.resp = bu_resp_q;
     alloc_info.error = bu_kind_q == KIND_LOCAL;
     alloc_words           = (bu_kind_q == KIND_LOCAL) ? '0 :
         WORDS_W'(last_byte[BYTES_W-1:5] - start[BYTES_W-1:5]) + 1'b1;
-    alloc_force_buffer = bu_kind_q == KIND_WRAP;
+    alloc_force_buffer = bu_kind_q == KIND_WRAP || bu_narrow_q;
   end
 
   always_comb begin
@@ -296,7 +313,8 @@ module wk_host_sub_rd
     if (bu_kind_q == KIND_CFG) begin
       header = cfg_request_hdr(1'b0, bu_type1_q, bu_addr_q[27:2], dw_be);
     end else begin
-      header = mem_request_hdr(1'b0, start[AXI_ADDR_W-1:2], dwords[LEN_W-1:0], first_be, last_be);
+      header = mem_request_hdr(1'b0, bu_ido_q, start[AXI_ADDR_W-1:2], dwords[LEN_W-1:0], first_be,
+                               last_be);
     end
   end
 
@@ -307,7 +325,7 @@ module wk_host_sub_rd
     req_in.eop = 1'b1;
     req_in.nbytes     = (bu_kind_q != KIND_CFG && start[AXI_ADDR_W-1:32] != '0) ? NBYTES_W'(16) :
         NBYTES_W'(12);
-    req_in.meta = host_meta(bu_port_q, CLS_NP, 1'b0, 1'b0, MPS_512);
+    req_in.meta = host_meta(bu_port_q, CLS_NP, 1'b0, bu_ido_q, MPS_512);
     req_in.need_tag = 1'b1;
     req_in.cfg = bu_kind_q == KIND_CFG;
     req_in.byte_count = (bu_kind_q == KIND_CFG) ? BYTE_COUNT_W'(4) : total[BYTE_COUNT_W-1:0];

@@ -73,6 +73,7 @@ module wk_host_sub_wr
     logic                  share_last;
     logic                  cfg;
     logic                  type1;
+    logic                  ido;
     logic [PORT_W-1:0]     port;
     logic [BENTRY_W-1:0]   entry;
   } desc_t;
@@ -128,27 +129,35 @@ module wk_host_sub_wr
   logic                                              first_beat_q;
   logic         [  AXI_ADDR_W-1:0]                   beat_addr_q;
   logic                                              contig_q;
-  logic         [             2:0]                   cursor_q;
+  logic         [  AXI_STRB_W-1:0]                   consumed_q;
   logic                                              pushed_q;
   logic                                              open_q;
   logic         [  AXI_ADDR_W-3:0]                   start_q;
   logic         [             7:0]                   dwords_q;
   logic         [             3:0]                   first_be_q;
   logic         [             3:0]                   last_be_q;
-  logic         [             1:0]                   last_lane_q;
+  logic         [  AXI_STRB_W-1:0]                   acc_strb_q;
+  logic         [  AXI_DATA_W-1:0]                   acc_data_q;
   logic                                              mmio_busy_q;
   logic         [    BENTRY_W-1:0]                   mmio_entry_q;
 
   logic         [  AXI_ADDR_W-1:0]                   beat_addr;
-  logic         [             3:0][             3:0] be;
-  logic         [             3:0]                   en;
+  logic         [  AXI_ADDR_W-1:0]                   aligned;
+  logic         [  AXI_STRB_W-1:0]                   lanes;
+  logic         [  AXI_STRB_W-1:0]                   beat_strb;
+  logic         [  AXI_STRB_W-1:0]                   view_strb;
+  logic         [  AXI_DATA_W-1:0]                   view_data;
+  logic         [  AXI_STRB_W-1:0]                   remain;
+  logic         [  AXI_STRB_W-1:0]                   taken;
+  logic         [  AXI_STRB_W-1:0]                   left;
+  logic                                              block_open;
+  logic                                              absorb;
   logic                                              open_n;
   logic         [  AXI_ADDR_W-3:0]                   start_n;
   logic         [             7:0]                   dwords_n;
   logic         [             3:0]                   first_be_n;
   logic         [             3:0]                   last_be_n;
-  logic         [             1:0]                   last_lane_n;
-  logic         [             2:0]                   close_at;
+  logic                                              close;
   logic                                              share_last;
   logic                                              segment;
   logic                                              single;
@@ -166,6 +175,7 @@ module wk_host_sub_wr
   logic         [  AXI_ADDR_W-1:0]                   wrap_bytes;
   logic         [             3:0]                   lane_be;
   logic         [            31:0]                   lane_data;
+  logic         [             3:0][             3:0] raw_be;
 
   logic                                              desc_push;
   desc_t                                             desc_in;
@@ -284,88 +294,114 @@ module wk_host_sub_wr
     endcase
   end
 
-  always_comb begin
-    logic [AXI_ADDR_W-1:0] aligned;
+  assign aligned = beat_addr & ~(size_bytes - 1'b1);
 
-    aligned     = beat_addr & ~(size_bytes - 1'b1);
+  always_comb begin
     next_addr   = aligned + size_bytes;
-    next_contig = (burst.size == 3'd4) || (next_addr[3:0] == 4'd0);
+    next_contig = next_addr[3:0] == 4'd0;
+    block_open  = next_addr[3:0] != 4'd0 && !w_beat.last;
     if (burst.burst == BURST_FIXED) begin
       next_addr   = beat_addr;
       next_contig = 1'b0;
+      block_open  = 1'b0;
     end else if (burst.burst == BURST_WRAP && (next_addr & (wrap_bytes - 1'b1)) == '0) begin
       next_addr   = next_addr - wrap_bytes;
       next_contig = 1'b0;
+      block_open  = 1'b0;
     end
   end
 
-  // byte enables of each dword
+  // active lanes of the beat
   always_comb begin
-    for (int dw = 0; dw < 4; dw++) begin
-      be[dw] = w_beat.strb[4*dw+:4];
-      en[dw] = |be[dw];
+    logic [4:0] lane_end;
+
+    lane_end = 5'(aligned[3:0]) + 5'(size_bytes);
+    for (int k = 0; k < AXI_STRB_W; k++) begin
+      lanes[k] = 4'(k) >= beat_addr[3:0] && 5'(k) < lane_end;
     end
   end
 
-  // Walk the dwords from the cursor and stop at the first place where the
-  // open tlp has to end. Interior dwords must be full, the first may only
-  // miss low bytes and the last only high bytes.
-  always_comb begin
-    logic join_dw;
-    logic prev_ok;
+  // Narrow beats that climb through one block are collected into one view
+  // before the walk, because the former takes each block's data from a
+  // single data beat.
+  assign beat_strb = w_beat.strb & lanes;
+  assign view_strb = acc_strb_q | beat_strb;
 
-    join_dw     = 1'b0;
-    prev_ok     = 1'b0;
-    open_n      = open_q;
-    start_n     = start_q;
-    dwords_n    = dwords_q;
-    first_be_n  = first_be_q;
-    last_be_n   = last_be_q;
-    last_lane_n = last_lane_q;
-    close_at    = 3'd5;
+  always_comb begin
+    for (int k = 0; k < AXI_STRB_W; k++) begin
+      view_data[8*k+:8] = acc_strb_q[k] ? acc_data_q[8*k+:8] : w_beat.data[8*k+:8];
+    end
+  end
+
+  assign remain = view_strb & ~consumed_q;
+
+  always_comb begin
+    for (int dw = 0; dw < 4; dw++) raw_be[dw] = w_beat.strb[4*dw+:4];
+  end
+
+  // Walk the dwords of the view and stop where the open tlp has to end.
+  // A tlp continues only from byte 3 of one dword into byte 0 of the next,
+  // so a dword with two runs of strobes ends one tlp and starts another, and
+  // a tlp still open after the walk ends on byte 3 of dword 3.
+  always_comb begin
+    logic [3:0] rest;
+    logic [3:0] run;
+    logic       end3;
+    logic       stop;
+    logic       join_dw;
+
+    open_n     = open_q;
+    start_n    = start_q;
+    dwords_n   = dwords_q;
+    first_be_n = first_be_q;
+    last_be_n  = last_be_q;
+    end3       = open_q;
+    taken      = '0;
+    close      = 1'b0;
+    stop       = 1'b0;
     for (int dw = 0; dw < 4; dw++) begin
-      if (dw >= int'(cursor_q) && close_at == 3'd5) begin
-        prev_ok = (last_be_n == 4'hF) ||
-            (dwords_n == 8'd1 && (first_be_n == 4'h8 || first_be_n == 4'hC || first_be_n == 4'hE));
-        join_dw = open_n && en[dw] && prev_ok &&
-            (be[dw] == 4'h1 || be[dw] == 4'h3 || be[dw] == 4'h7 || be[dw] == 4'hF) &&
-            !(dw == 0 && beat_addr[8:4] == 5'd0) &&
-            (dw != 0 || (contig_q && last_lane_n == 2'd3));
+      rest = remain[4*dw+:4];
+      run  = low_run(rest);
+      if (!stop) begin
+        join_dw = open_n && rest[0] && end3 && (dw != 0 || (contig_q && beat_addr[8:4] != 5'd0));
         if (open_n && !join_dw) begin
-          close_at = 3'(dw);
-        end else if (join_dw) begin
-          dwords_n    = dwords_n + 1'b1;
-          last_be_n   = be[dw];
-          last_lane_n = 2'(dw);
-        end else if (en[dw]) begin
-          open_n      = 1'b1;
-          start_n     = {beat_addr[AXI_ADDR_W-1:4], 2'(dw)};
-          dwords_n    = 8'd1;
-          first_be_n  = be[dw];
-          last_be_n   = be[dw];
-          last_lane_n = 2'(dw);
+          close = 1'b1;
+          stop  = 1'b1;
+        end else if (rest != 4'h0) begin
+          if (join_dw) begin
+            dwords_n = dwords_n + 1'b1;
+          end else begin
+            open_n     = 1'b1;
+            start_n    = {beat_addr[AXI_ADDR_W-1:4], 2'(dw)};
+            dwords_n   = 8'd1;
+            first_be_n = run;
+          end
+          last_be_n      = run;
+          end3           = run[3];
+          taken[4*dw+:4] = run;
+          if (!run[3]) begin
+            close = 1'b1;
+            stop  = 1'b1;
+          end
         end
       end
     end
-    if (close_at == 3'd5 && w_beat.last && open_n) close_at = 3'd4;
+    if (!stop && open_n && w_beat.last) close = 1'b1;
   end
 
-  always_comb begin
-    share_last = 1'b0;
-    for (int dw = 1; dw < 4; dw++) begin
-      if (dw >= int'(close_at) && close_at != 3'd0) share_last = share_last || en[dw];
-    end
-  end
+  assign left = remain & ~taken;
+  assign share_last = close && taken != '0 && left != '0;
 
-  // one closed tlp or one beat per cycle
-  assign need_push = !pushed_q && (|en) && close_at != 3'd0;
-  assign seg_go = burst_valid && w_valid && segment && (!need_push || data_in_ready) &&
-      (close_at == 3'd5 || desc_in_ready);
-  assign seg_close = seg_go && close_at != 3'd5;
-  assign seg_beat_done = seg_go && (close_at == 3'd5 || close_at == 3'd4);
+  // one closed tlp or one view per cycle
+  assign absorb = burst_valid && w_valid && segment && block_open;
+  assign need_push = !pushed_q && taken != '0;
+  assign seg_go = burst_valid && w_valid && segment && !block_open &&
+      (!need_push || data_in_ready) && (!close || desc_in_ready);
+  assign seg_close = seg_go && close;
+  assign seg_beat_done = seg_go && (!close || left == '0);
 
   // single-beat configuration and register writes, everything else is drained
-  assign lane_be = be[burst.addr[3:2]];
+  assign lane_be = raw_be[burst.addr[3:2]];
   assign lane_data = w_beat.data[32*burst.addr[3:2]+:32];
 
   always_comb begin
@@ -388,7 +424,7 @@ module wk_host_sub_wr
   assign mmio_data = lane_data;
   assign mmio_be = lane_be;
 
-  assign w_ready = seg_beat_done || local_go;
+  assign w_ready = seg_beat_done || local_go || absorb;
   assign seg_burst_done = (seg_beat_done || local_go) && w_beat.last;
   assign burst_ready = seg_burst_done;
   assign discard = local_go && w_beat.last && burst.dec.target == DEC_MEM;
@@ -405,6 +441,7 @@ module wk_host_sub_wr
       desc_in.first_be   = first_be_n;
       desc_in.last_be    = (dwords_n == 8'd1) ? 4'h0 : last_be_n;
       desc_in.share_last = share_last;
+      desc_in.ido        = burst.dec.ido;
     end else begin
       desc_in.start    = burst.addr[AXI_ADDR_W-1:2];
       desc_in.dwords   = 8'd1;
@@ -422,7 +459,8 @@ module wk_host_sub_wr
     if (!rst_n) begin
       first_beat_q <= 1'b1;
       contig_q     <= 1'b0;
-      cursor_q     <= '0;
+      consumed_q   <= '0;
+      acc_strb_q   <= '0;
       pushed_q     <= 1'b0;
       open_q       <= 1'b0;
       mmio_busy_q  <= 1'b0;
@@ -433,30 +471,30 @@ module wk_host_sub_wr
       else if (mmio_done) mmio_busy_q <= 1'b0;
 
       if (seg_go && need_push) pushed_q <= 1'b1;
-      if (seg_close && close_at != 3'd4) begin
-        open_q   <= 1'b0;
-        cursor_q <= close_at;
+      if (seg_close) begin
+        open_q     <= 1'b0;
+        consumed_q <= consumed_q | taken;
       end
       if (seg_beat_done) begin
-        open_q   <= (close_at == 3'd4) ? 1'b0 : open_n;
-        cursor_q <= '0;
-        pushed_q <= 1'b0;
+        open_q     <= !close && open_n;
+        consumed_q <= '0;
+        pushed_q   <= 1'b0;
       end
-      if (w_ready) begin
-        first_beat_q <= w_beat.last;
-        contig_q     <= next_contig && !w_beat.last;
-      end
+      if (absorb) acc_strb_q <= view_strb;
+      else if (seg_beat_done) acc_strb_q <= '0;
+      if (w_ready) first_beat_q <= w_beat.last;
+      if (w_ready && !absorb) contig_q <= next_contig && !w_beat.last;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (seg_beat_done && close_at == 3'd5) begin
-      start_q     <= start_n;
-      dwords_q    <= dwords_n;
-      first_be_q  <= first_be_n;
-      last_be_q   <= last_be_n;
-      last_lane_q <= last_lane_n;
+    if (seg_beat_done && !close) begin
+      start_q    <= start_n;
+      dwords_q   <= dwords_n;
+      first_be_q <= first_be_n;
+      last_be_q  <= last_be_n;
     end
+    if (absorb) acc_data_q <= view_data;
     if (w_ready) beat_addr_q <= next_addr;
     if (mmio_valid && mmio_ready) mmio_entry_q <= burst.entry;
   end
@@ -486,7 +524,7 @@ module wk_host_sub_wr
       .rst_n    (rst_n),
       .in_valid (data_push),
       .in_ready (data_in_ready),
-      .in_data  (w_beat.data),
+      .in_data  (view_data),
       .out_valid(data_valid),
       .out_ready(data_pop),
       .out_data (data_head),
@@ -506,7 +544,8 @@ module wk_host_sub_wr
     if (desc.cfg) begin
       header = cfg_request_hdr(1'b1, desc.type1, desc.start[25:0], desc.first_be);
     end else begin
-      header = mem_request_hdr(1'b1, desc.start, LEN_W'(desc.dwords), desc.first_be, desc.last_be);
+      header = mem_request_hdr(1'b1, desc.ido, desc.start, LEN_W'(desc.dwords), desc.first_be,
+                               desc.last_be);
     end
   end
 
@@ -520,7 +559,7 @@ module wk_host_sub_wr
     form.sop        = out_beat_q == '0;
     form.eop        = out_beat_q == out_beats - 1'b1;
     form.nbytes     = form.eop ? end_bytes(hdr_dw[1:0] + desc.dwords[1:0]) : NBYTES_W'(16);
-    form.meta       = host_meta(desc.port, desc.cfg ? CLS_NP : CLS_P, 1'b0, 1'b0, MPS_512);
+    form.meta       = host_meta(desc.port, desc.cfg ? CLS_NP : CLS_P, 1'b0, desc.ido, MPS_512);
     form.need_tag   = desc.cfg;
     form.cfg        = desc.cfg;
     form.write      = 1'b1;
