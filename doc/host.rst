@@ -72,7 +72,11 @@ Ports
      - Scrub slot of the read buffer
    * - ``err``
      - ``wk_err_if.src``
-     - Error events of port 8
+     - Error events of port 8, and unexpected completions
+   * - ``err_port``
+     - out
+     - Root port that sent the completion of an ERR_UNEXPECTED_CPL event on
+       ``err``, valid with it
 
 Address map
 -----------
@@ -463,7 +467,8 @@ Error events
      - Cause
      - Header logged
    * - ``ERR_UNEXPECTED_CPL``
-     - A completion at output 8 that matches no tag
+     - A completion at output 8 that matches no tag. The block logs it
+       against the root port named on ``err_port``, not against port 8
      - The completion's
    * - ``ERR_POISONED``
      - A completion of a CPU read with EP set

@@ -105,6 +105,7 @@ module wk_host_tb;
   wk_contain_if contain ();
   wk_scrub_if scrub ();
   wk_err_if err ();
+  logic [PORT_W-1:0] err_port;
 
   // the block enables the bridge once all of its memories are initialized, here only the read buffer
   wk_host_bridge dut (
@@ -179,7 +180,8 @@ module wk_host_tb;
       .route        (route),
       .contain      (contain),
       .scrub        (scrub),
-      .err          (err)
+      .err          (err),
+      .err_port     (err_port)
   );
 
   // bench knobs

@@ -80,7 +80,10 @@ module wk_host_bridge
     wk_port_cfg_if.route route[NUM_ROOT_PORTS],
     wk_contain_if.unit contain,
     wk_scrub_if.ram scrub,
-    wk_err_if.src err
+    wk_err_if.src err,
+
+    // root port of an unexpected completion reported on err
+    output logic [PORT_W-1:0] err_port
 );
 
   localparam int ROOT_PORT_W = $clog2(NUM_ROOT_PORTS);
@@ -473,6 +476,7 @@ module wk_host_bridge
   logic                    err_unexpected;
   logic                    err_poisoned;
   logic [      BEAT_W-1:0] cpl_err_hdr;
+  logic [      PORT_W-1:0] cpl_err_port;
 
   wk_host_cpl u_cpl (
       .clk                (clk),
@@ -539,7 +543,8 @@ module wk_host_bridge
       .cfg_error          (cfg_error),
       .err_unexpected     (err_unexpected),
       .err_poisoned       (err_poisoned),
-      .err_hdr            (cpl_err_hdr)
+      .err_hdr            (cpl_err_hdr),
+      .err_port           (cpl_err_port)
   );
 
   // read buffer and r channel
@@ -676,7 +681,8 @@ module wk_host_bridge
   end
 
   always_ff @(posedge clk) begin
-    err.hdr <= (err_unexpected || err_poisoned) ? cpl_err_hdr : gen_err_hdr;
+    err.hdr  <= (err_unexpected || err_poisoned) ? cpl_err_hdr : gen_err_hdr;
+    err_port <= cpl_err_port;
   end
 
 endmodule

@@ -86,7 +86,8 @@ module wk_host_cpl
     // unexpected and poisoned completions
     output logic              err_unexpected,
     output logic              err_poisoned,
-    output logic [BEAT_W-1:0] err_hdr
+    output logic [BEAT_W-1:0] err_hdr,
+    output logic [PORT_W-1:0] err_port
 );
 
   localparam int BEAT_DEPTH = 16;
@@ -252,6 +253,8 @@ module wk_host_cpl
       .out_data ({beat_data, beat_eop, beat_order}),
       .count    (beat_count)
   );
+
+  assign err_port = beat_order.src;
 
   // a completion waits for the b of every earlier write of its input
   always_comb begin

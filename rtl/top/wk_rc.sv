@@ -171,6 +171,8 @@ module wk_rc
   wk_err_if unit_err[NUM_PORTS * ERR_SRC] ();
   wk_err_if tracker_err[NUM_ROOT_PORTS] ();
   wk_err_if host_err ();
+  logic [PORT_W-1:0] host_err_port;
+  logic [NUM_ROOT_PORTS-1:0] host_unexpected;
   wk_err_if quota_err ();
   wk_upset_if upset[NUM_UPSET_SRC] ();
   wk_scrub_if scrub_ram[NUM_RAMS] ();
@@ -289,11 +291,14 @@ module wk_rc
     assign discard[NUM_ROOT_PORTS+p].port = PORT_W'(p);
     assign discard[NUM_ROOT_PORTS+p].kind = DISCARD_MSG_DROPPED;
 
-    // the host bridge reports unexpected completions with their header, so the tracker's copy is dropped
-    assign unit_err[p*ERR_SRC+3].event_pulse = tracker_err[p].event_pulse &
-        ~(NUM_ERR'(1) << ERR_UNEXPECTED_CPL);
-    assign unit_err[p*ERR_SRC+3].hdr_valid = tracker_err[p].hdr_valid;
-    assign unit_err[p*ERR_SRC+3].hdr = tracker_err[p].hdr;
+    // An unexpected completion is logged with the header that the host bridge
+    // reports, against the root port it came from, so the tracker's copy is dropped.
+    assign host_unexpected[p] = host_err.event_pulse[ERR_UNEXPECTED_CPL] &&
+        host_err_port == PORT_W'(p);
+    assign unit_err[p*ERR_SRC+3].event_pulse = (tracker_err[p].event_pulse &
+        ~(NUM_ERR'(1) << ERR_UNEXPECTED_CPL)) | (NUM_ERR'(host_unexpected[p]) << ERR_UNEXPECTED_CPL);
+    assign unit_err[p*ERR_SRC+3].hdr_valid = tracker_err[p].hdr_valid || host_unexpected[p];
+    assign unit_err[p*ERR_SRC+3].hdr = host_unexpected[p] ? host_err.hdr : tracker_err[p].hdr;
 
     assign credit[p].blocked = contain.blocked[p];
   end
@@ -448,7 +453,8 @@ module wk_rc
       .route        (port_cfg),
       .contain      (host_contain),
       .scrub        (scrub_ram[RAM_RDBUF]),
-      .err          (host_err)
+      .err          (host_err),
+      .err_port     (host_err_port)
   );
 
   wk_cpl_tracker u_tracker (
@@ -462,8 +468,9 @@ module wk_rc
       .upset  (upset[2*NUM_ROOT_PORTS])
   );
 
-  assign unit_err[HOST_PORT*ERR_SRC].event_pulse = host_err.event_pulse | quota_err.event_pulse;
-  assign unit_err[HOST_PORT*ERR_SRC].hdr_valid = host_err.hdr_valid;
+  assign unit_err[HOST_PORT*ERR_SRC].event_pulse = (host_err.event_pulse &
+      ~(NUM_ERR'(|host_unexpected) << ERR_UNEXPECTED_CPL)) | quota_err.event_pulse;
+  assign unit_err[HOST_PORT*ERR_SRC].hdr_valid = host_err.hdr_valid && !(|host_unexpected);
   assign unit_err[HOST_PORT*ERR_SRC].hdr = host_err.hdr;
   assign unit_err[HOST_PORT*ERR_SRC+3].event_pulse = '0;
   assign unit_err[HOST_PORT*ERR_SRC+3].hdr_valid = 1'b0;
