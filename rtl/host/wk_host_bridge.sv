@@ -80,7 +80,10 @@ module wk_host_bridge
     wk_port_cfg_if.route route[NUM_ROOT_PORTS],
     wk_contain_if.unit contain,
     wk_scrub_if.ram scrub,
-    wk_err_if.src err
+    wk_err_if.src err,
+
+    // root port of an unexpected completion reported on err
+    output logic [PORT_W-1:0] err_port
 );
 
   localparam int ROOT_PORT_W = $clog2(NUM_ROOT_PORTS);
@@ -93,6 +96,7 @@ module wk_host_bridge
   logic    [NUM_ROOT_PORTS-1:0][  7:0] sec_bus;
   logic    [NUM_ROOT_PORTS-1:0][  7:0] sub_bus;
   logic    [NUM_ROOT_PORTS-1:0]        mem_enable;
+  logic    [NUM_ROOT_PORTS-1:0]        ido_req_en;
   logic    [NUM_ROOT_PORTS-1:0]        ido_cpl_en;
   wk_mps_e [NUM_ROOT_PORTS-1:0]        mps;
   logic    [NUM_ROOT_PORTS-1:0]        rcb_128;
@@ -105,6 +109,7 @@ module wk_host_bridge
     assign sec_bus[port]    = route[port].sec_bus;
     assign sub_bus[port]    = route[port].sub_bus;
     assign mem_enable[port] = route[port].mem_enable;
+    assign ido_req_en[port] = route[port].ido_req_en;
     assign ido_cpl_en[port] = route[port].ido_cpl_en;
     assign mps[port]        = route[port].mps;
     assign rcb_128[port]    = route[port].rcb_128;
@@ -126,6 +131,7 @@ module wk_host_bridge
       .sub_bus   (sub_bus),
       .mem_enable(mem_enable),
       .blocked   (contain.blocked[NUM_ROOT_PORTS-1:0]),
+      .ido_req_en(ido_req_en),
       .dec       (wr_dec)
   );
 
@@ -139,6 +145,7 @@ module wk_host_bridge
       .sub_bus   (sub_bus),
       .mem_enable(mem_enable),
       .blocked   (contain.blocked[NUM_ROOT_PORTS-1:0]),
+      .ido_req_en(ido_req_en),
       .dec       (rd_dec)
   );
 
@@ -472,6 +479,7 @@ module wk_host_bridge
   logic                    err_unexpected;
   logic                    err_poisoned;
   logic [      BEAT_W-1:0] cpl_err_hdr;
+  logic [      PORT_W-1:0] cpl_err_port;
 
   wk_host_cpl u_cpl (
       .clk                (clk),
@@ -538,7 +546,8 @@ module wk_host_bridge
       .cfg_error          (cfg_error),
       .err_unexpected     (err_unexpected),
       .err_poisoned       (err_poisoned),
-      .err_hdr            (cpl_err_hdr)
+      .err_hdr            (cpl_err_hdr),
+      .err_port           (cpl_err_port)
   );
 
   // read buffer and r channel
@@ -675,7 +684,8 @@ module wk_host_bridge
   end
 
   always_ff @(posedge clk) begin
-    err.hdr <= (err_unexpected || err_poisoned) ? cpl_err_hdr : gen_err_hdr;
+    err.hdr  <= (err_unexpected || err_poisoned) ? cpl_err_hdr : gen_err_hdr;
+    err_port <= cpl_err_port;
   end
 
 endmodule

@@ -86,7 +86,8 @@ module wk_host_cpl
     // unexpected and poisoned completions
     output logic              err_unexpected,
     output logic              err_poisoned,
-    output logic [BEAT_W-1:0] err_hdr
+    output logic [BEAT_W-1:0] err_hdr,
+    output logic [PORT_W-1:0] err_port
 );
 
   // Output 8 may have started up to 10 beats (or TLPs) of earlier completions
@@ -288,6 +289,7 @@ module wk_host_cpl
   );
 
   assign beat_count = BEAT_COUNT_W'(tail_count) + BEAT_COUNT_W'(head_count);
+  assign err_port   = beat_order.src;
 
   // a completion waits for the b of every earlier write of its input
   always_comb begin
