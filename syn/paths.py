@@ -45,10 +45,12 @@ def load(path):
 
 
 stat = stat_file.read_text()
-# a hierarchical netlist gives its totals in the design hierarchy section
-total = stat[stat.find("=== design hierarchy ==="):]
+# a hierarchical netlist gives its totals in the design hierarchy section, a
+# unit without submodules in its own section
+hierarchy = stat.find("=== design hierarchy ===")
+total = stat[hierarchy:] if hierarchy >= 0 else stat
 cells = re.search(r"^\s*(\d+)\s+\S+\s+cells$", total, re.M)
-area = re.search(r"Chip area for top module .*?:\s+([\d.]+)", total)
+area = re.search(r"Chip area for (?:top )?module .*?:\s+([\d.]+)", total)
 if not cells or not area:
     sys.exit("paths: the synthesis statistics have no cell count or area")
 print(f"cells {int(cells.group(1))}")
