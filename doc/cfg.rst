@@ -302,21 +302,24 @@ held while waiting and only inside a request, and irq low after reset.
 Timing
 ------
 
-The unit was synthesized with Yosys and ABC against the ASAP7 RVT slow-corner
-libraries at 2,604 ps and timed with OpenSTA and OpenROAD's ``repair_design``
-and ``repair_timing`` before placement, with 100 ps of input delay, an ideal
-clock and no wire load. The reset net was excluded because it is not yet
-buffered. These are estimates, and the sign-off flows have not been run.
+The unit was synthesized alone with ``make synth SYNTH_TOP=wk_cfg`` at the
+ASAP7 slow corner and timed before placement at 2,604 ps, with an ideal clock,
+no wire load, the reset input untimed and a fifth of the period as input and
+output delay. No setup path fails. These are estimates, and the layout flow has
+not been run.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 14 20 44
+   :widths: 16 12 14 14 44
 
    * - Block
      - Cells
+     - Area
      - Worst slack
      - Worst path
    * - ``wk_cfg``
-     - 20,062
-     - 92 ps
-     - dword decode, a fanout of 166 left unbuffered, register write enable
+     - 29,087
+     - 3,851 um2
+     - 1,344 ps
+     - scheduler grant count input (``stat.grants``) to its block counter,
+       15 levels
