@@ -107,11 +107,14 @@ module wk_voq_chk
   a_no_ready_in_reset :
   assert property (@(posedge clk) !rst_n |-> !in_ready);
 
-  a_tlp_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) in_accept && in_sop |=> !(in_accept && in_sop))
-  else $error("two tlps started in consecutive cycles");
-
+  // The data link layer can start a tlp in the cycle after a one-beat tlp when the
+  // partner sends back to back, and a root-port input takes it into its skid queue,
+  // so only the host input is held to a gap between tlp starts.
   if (INPUT == HOST_PORT) begin : g_host
+    a_tlp_spacing :
+    assert property (@(posedge clk) disable iff (!rst_n) in_accept && in_sop |=> !(in_accept && in_sop))
+    else $error("two tlps started in consecutive cycles");
+
     a_host_rate :
     assert property (@(posedge clk) disable iff (!rst_n) in_accept && in_sop && in_eop |=> !in_accept);
   end
