@@ -154,13 +154,10 @@ function void decode(wk_axi_txn txn);
   host_reqs.push_back(req);
 endfunction
 
+// a write is decoded at its AW handshake, because the block may send the first pieces of a long
+// burst before its last W beat
 function void take_cpu_log();
-  while (cpu_log.size() != 0) begin
-    wk_axi_txn txn = cpu_log.pop_front();
-    if (txn.write) write_wait.push_back(txn);
-    else decode(txn);
-  end
-  while (write_wait.size() != 0 && write_wait[0].data_done) decode(write_wait.pop_front());
+  while (cpu_log.size() != 0) decode(cpu_log.pop_front());
 endfunction
 
 // configuration writes take effect at their b response

@@ -25,7 +25,6 @@ package wk_ref_model_pkg;
 
     wk_host_req host_reqs[$];
     wk_host_req host_tags[256];
-    wk_axi_txn write_wait[$];
     wk_forwarded forwarded[NUM_ROOT_PORTS][$];
 
     // the model's view of each root port
@@ -273,7 +272,6 @@ package wk_ref_model_pkg;
       absent.present = 1'b0;
       for (int s = 0; s < NUM_PORTS; s++) for (int d = 0; d < NUM_PORTS; d++) pairs[s][d].delete();
       host_reqs.delete();
-      write_wait.delete();
       foreach (host_tags[i]) host_tags[i] = null;
       for (int p = 0; p < NUM_ROOT_PORTS; p++) begin
         forwarded[p].delete();
