@@ -1076,6 +1076,13 @@ copy, at the next falling clock edge.
        the table holds, the table does fill, and 16 posted writes behind them
        arrive while it is full
      - Exists
+   * - ``peer_age``
+     - A device that never answers peer reads, with PEER_AGE_LIMIT set above
+       the requesters' completion timeout: each entry is freed without a
+       completion within 32 cycles of its limit, PEER_AGED counts every
+       entry, PEER_AGED_LAST holds the last one, and later peer reads to the
+       port find free entries
+     - Not built
 
 Cover points of the top level:
 
@@ -1165,8 +1172,5 @@ issues of the README. Several tests of this plan wait for features that are not
 built. Two-cell grants pair only cells of one TLP, so the 20-byte and 36-byte
 mix of ``link_util_mixed`` is expected to miss the 95% target, and its measured
 figure will be recorded here when it runs.
-The forwarded-request table is built and has a bench of its own, but the block
-does not instantiate it yet, so the ``contain_peer_*``, ``contain_cpl_*`` and
-``peer_table_full`` tests cannot pass until it is connected. A device that
-never answers a peer read holds its table entry until the entry's age limit,
-and the test of that limit waits for the limit's register.
+The ``peer_age`` test of the forwarded-request table's age limit is planned
+and not built.
