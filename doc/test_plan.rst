@@ -1097,6 +1097,13 @@ copy, at the next falling clock edge.
        the table holds, the table does fill, and 16 posted writes behind them
        arrive while it is full
      - Exists
+   * - ``peer_age``
+     - A device that never answers peer reads, with PEER_AGE_LIMIT set above
+       the requesters' completion timeout: each entry is freed without a
+       completion within 32 cycles of its limit, PEER_AGED counts every
+       entry, PEER_AGED_LAST holds the last one, and later peer reads to the
+       port find free entries
+     - Not built
 
 Cover points of the top level:
 
@@ -1190,9 +1197,7 @@ Failing tests, missed targets and features not yet built are kept in the known
 issues of the README. Several tests of this plan wait for features that are not
 built. The link utilization runs have not been measured on the RTL with
 two-cell grants into the unit behind the head, and their figures will be
-recorded here when they run.
-The forwarded-request table is built and has a bench of its own, but the block
-does not instantiate it yet, so the ``contain_peer_*``, ``contain_cpl_*`` and
-``peer_table_full`` tests cannot pass until it is connected. A device that
-never answers a peer read holds its table entry until the entry's age limit,
-and the test of that limit waits for the limit's register.
+recorded here when they run. The forwarded-request table is connected in the
+block, but the ``contain_peer_*``, ``contain_cpl_*`` and ``peer_table_full``
+tests have not yet run against it. The ``peer_age`` test of the table's age
+limit is planned and not built.
