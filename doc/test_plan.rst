@@ -518,7 +518,8 @@ Host bridge (host)
      - Exists as ``rd_buffer``
    * - ``fixed_wrap``
      - FIXED bursts as one request per beat, WRAP as the container in wrap
-       order
+       order, narrow INCR and WRAP as one request each (the request count is
+       checked), and byte beats joined into one write
      - Exists
    * - ``decerr``
      - Unmapped addresses and bad register bursts
