@@ -11,7 +11,7 @@ top_TESTS := reset_first_access smoke enumerate cpu_mem cpu_cfg dma peer reset_m
   nak_scrub_replay upset_tmr ecc_single ecc_double random_all scrub_pass
 # ci runs the reset test, the smoke test and the main-path tests that pass
 top_CI_TESTS := reset_first_access smoke enumerate cpu_cfg peer intx_msg link_faults \
-  continuation_credits
+  continuation_credits ordering mps_split_credits
 top_SEED := 1
 # the block simulates at about a thousand cycles a second, and a main-path test runs for tens of
 # thousands of cycles after its setup
@@ -21,8 +21,8 @@ top_KNOWN_FAIL := cpu_mem dma reset_mid_traffic \
   link_down_mid hot_reset link_disable_mid retrain_width timeout timeout_cfg_credits \
   timeout_departure timeout_race timer_upset_expiry contain_uncorr contain_half_xbar \
   contain_peer_table contain_peer_sent contain_peer_released contain_peer_half contain_cpl_held \
-  contain_cpl_race peer_table_full contain_host_read ordering packed_relaxation mps_change \
-  mps_split_credits claim_starvation credit_stall host_read_stall \
+  contain_cpl_race peer_table_full contain_host_read packed_relaxation mps_change \
+  claim_starvation credit_stall host_read_stall \
   host_r_stall host_arbitration host_quota cpu_read_buffer fixed_wrap seq_wrap_replay \
   nak_scrub_replay upset_tmr ecc_single ecc_double random_all scrub_pass
 # these waivers cover the whole bench build, while make lint still checks the rtl without them:
