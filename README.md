@@ -127,26 +127,22 @@ Each line gives an open problem and its reason.
 
 - The scheduler misses the occupancy and matched-weight targets (uniform 1.73 times the maximum-weight-matching model and 0.718 of its weight, diagonal 2.72 times and 0.854). At nine ports and 0.9 load a VOQ holds about one cell, so the edges that FSA-M keeps and merges are light and are fixed before the fill. Every model variant tried (`make sched-perf SCHED_PERF_VARIANTS=...`), an ideal heaviest-first fill included, stays at or above 1.73 and 2.68.
 - The scheduler meets 384 MHz before placement with only 132 ps to spare on the A1 to A3 iteration path and 140 ps on the B0 path, and has not been timed after layout.
-- The whole block was not synthesized, so only `wk_sched` has timing figures and no path of the other units has been timed (the departure check from input 8's read register through the tracker's tag state to the crossbar register among them). ABC took about 12 minutes for the 54,000 cells of `wk_sched` on the shared machine, and the block elaborates to about 20 times as much logic. `make pnr` does not exist yet.
+- The whole block was not synthesized. On the shared machine its coarse synthesis ran twice for about 25 minutes without reaching technology mapping, and ABC maps each of its 1,931 uniquified modules separately. Units were synthesized alone instead (`make synth-units`), so no path between units has been timed. The departure check from input 8's read register through the tracker's tag state to the crossbar register was only estimated from its unit segments (about 1.2 ns of logic against 2.6 ns). `make pnr` does not exist yet.
+- `wk_voq` misses 384 MHz before placement by up to 689 ps when synthesized alone for input 8 (about 230 ps with the grant's real clock-to-output arrival). The grant is decoded through the selected class and the 27 head units, and the head's completing flag then feeds the tail's packing rule, the bank write queues, the free list and the IDO counters in the same cycle (55 to 62 logic levels). Two-cell grants into the unit behind the head add the next unit's pick to the same path. Registering the selected sub-queue's state per VOQ in phase 3 is the planned fix.
 - In the top bench, reset_first_access, smoke, enumerate, cpu_cfg, peer, intx_msg, link_faults and continuation_credits pass, and `make latency` passes. Every other top test fails or has not been run on the final RTL, and stays in `dv/top/bench.mk` as a known failure. Failures seen: cpu_mem (the reference model finds no expected write for pieces of CPU writes that the host bridge cut at 512 bytes and the input cut at the MPS, not yet diagnosed between model and RTL), dma (runs to its time-out, not diagnosed), ordering (a CPU read that the model does not expect), timeout (three TLPs do not drain, and a late completion is logged against port 8 rather than port 4) and contain_uncorr (traffic does not drain and a discard count is short), both seen on the RTL before two-cell grants were merged, and fixed_wrap (the FIXED write split below). Not run on the final RTL: reset_mid_traffic, link_down_mid, hot_reset, link_disable_mid, retrain_width, timeout_cfg_credits, timeout_departure, timeout_race, timer_upset_expiry, contain_half_xbar, the contain_peer and contain_cpl tests, peer_table_full, contain_host_read, packed_relaxation, mps_change, mps_split_credits, claim_starvation, credit_stall, host_read_stall, host_r_stall, host_arbitration, host_quota, cpu_read_buffer, seq_wrap_replay, nak_scrub_replay, upset_tmr, ecc_single, ecc_double, random_all, scrub_pass, link_util and link_util_mixed. CI runs only the passing top tests, because each failing one runs for minutes.
 - The top bench simulates at about 1,000 cycles per second, so the CI subset of top tests and the top bench's build take most of the CI run, which is well over the ten-minute aim.
-- The forwarded peer request table (`wk_peer_table`) passes its own bench but is not connected in the block. Containment answers leaving input p would be held back by the port's blocked state until software releases it, so the blocked state must first be split into its input and output halves. Containment therefore does not answer peer requests already sent to the contained port, and the table's age limit has no register yet.
+- A final completion of more than one cell frees its forwarded-request table entry when its first cell leaves input p, so one that containment of p cuts off in the middle leaves its request unanswered, because the crossbar input carries no destination to follow the TLP's last cell.
+- Table answers still queued in input p when the port's link returns give their credits back to the ingress, which then advertises up to 32 completion headers too many, because the answers enter through the ingress's credit return path.
+- No top-level test covers the forwarded-request table's age limit (`peer_age` is planned in the test plan and not built).
 - A double-bit error in the free list, link or descriptor memory of input 8 leaks the affected cells, because input 8 is never reinitialized.
-- Two-cell grants pair only two cells of the same TLP, so alternating short TLPs that each take a cell of their own (20-byte and 36-byte writes) still move one cell per grant and are expected to miss the 95% link target. Link utilization has not been measured.
-- Output 8's quotas are counted in credits, not cells: posted, completion and non-posted quotas can together hold 196 cells against the 128-cell pool, so a CPU that stops taking read data can hold back DMA writes.
-- The bank write queues of a VOQ store were deepened to three entries for small TLPs that commit while a two-cell grant reads bank 0. The depth comes from a hand analysis of the commit patterns and the voq bench, not from a proof of the worst case.
-- If both cells of one grant break the reassembly cell rules, the first one's chain is not recovered until the pool is reinitialized, and a stream of corrupted packed cells on both lanes can outrun the reassembly's discard-record queue. Both are reported as internal errors.
-- A root-port VOQ input has a 4-beat skid queue in front of its split logic and the ingress has no back-pressure, so the queue relies on beats arriving no faster than the Gen3 x4 link rate. A sustained stream of one beat per cycle could overflow it.
-- A TLP dropped by the egress MPS check is logged as ERR_MALFORMED, which contains the port by default, and is not counted in the discard counters.
+- A grant takes the first cell of the unit behind a head with one cell left only when that unit is eligible, its class stays selected and, for a one-cell unit, at most one more unit follows it, so a deep queue of one-cell TLPs moves one cell per grant until three units are left. Ending both units of a deeper queue would need a descriptor load and lose the next timeslot.
+- The three-entry bank write queues of a VOQ store are checked by an assertion under a random voq test (`two_cell_pack_random`), not proven for the worst case.
+- If both cells of one grant break the reassembly cell rules, the first one's chain is not recovered until the pool is reinitialized, and a stream of corrupted packed cells on both lanes can outrun the reassembly's discard-record queue. Both are reported as internal errors. Since lane 1 can now start a TLP, this is easier to reach than before.
+- A root-port VOQ input has a 4-beat skid queue in front of its split logic and the ingress has no back-pressure, so the queue relies on beats arriving no faster than the Gen3 x4 link rate. A sustained stream of one beat per cycle could overflow it. When the partner sends back to back, the data link layer can start a TLP in the cycle after a one-beat TLP, which the skid queue takes. The ingress bench always leaves an idle cycle between TLPs, so the ingress has been checked with back-to-back TLPs only in the top bench.
 - The tag's 2-bit generation can wrap while a timed-out request is still queued in input 8. After four timeouts of the same tag index, the stale request would pass the departure check in place of the tag's current owner.
-- A gap of the egress inside a TLP that has started on the link cuts the packet short with a nullified closing beat, and the TLP reaches the partner only in the replay that the partner's Nak or the replay timer starts.
-- The receive side of the data link layer gives its verdict 3 cycles after the last packet beat, not the 2 of its latency share, when that beat carries more than 6 bytes (dll bench, test `rx_latency`). The 64-byte posted write of the idle-latency target is not affected.
-- The host bridge keeps output 8 busy while the CPU stalls R in the middle of a completion, because its completion path has room for a few beats and not for the largest completion, so posted DMA writes wait behind it.
-- The host bridge expects DMA read data in AR order across ARIDs 16 to 23, because completions are built from one queue of read plans. A subordinate that reorders different IDs is not supported.
-- An unexpected completion for a host request is logged against port 8, not the root port it came from, because the top level keeps only the host bridge's report.
-- A FIXED CPU write burst is split at DW boundaries instead of into maximal runs.
-- Two sets of link partner models still exist. The data link bench and the top bench share `wk_lp_phy` and `wk_lp_dll`, but the partner bench tests `wk_phy_model`, `wk_partner_dll` and `wk_endpoint_model` against each other, so that set and `wk_link_pkg` stay until the partner bench is rebuilt on the `wk_lp_*` models.
-- `make mutants` is not part of the CI command, because its 30 bench runs take over an hour. In its last run 28 of the 30 mutants were killed and m12 is waived. Switch_out m19 (`purge_q` never set in `wk_tl_egress_rsv`) survives, because no test checks that a contained source's reservations are purged from the egress reservation queue. Tracker m24 is killed only by the bench's cycle watchdog, which an unoptimized build does not reach within the 300-second limit, so it needs `MUTANT_OPT=-O1`. The lines of m01, m06, m13, m16 and m17 have since changed or gone, so those rows leave the table and new draws must be added.
+- The data link layer still cuts a new packet short with a nullified closing beat when the egress leaves a gap inside it. The egress checker asserts that a started TLP never gaps while its port is unblocked, which holds in every output bench test.
+- The host bridge sends the DMA reads of one root port at a time. A read from another port waits on AR until every outstanding read has returned its last beat, so R data stays in AR order under a subordinate that reorders IDs, but inbound reads from several ports do not overlap in host memory.
+- `make mutants` is not part of the CI command. After each unit bench is built once unmutated, a row costs about 2 CPU minutes of incremental build and test (the seven rows rerun after the last draw took 816 CPU seconds), so the 30 rows need about 30 minutes on two cores, against the ten-minute aim. m12 and m19 are waived as equivalent (m19: a purge of the egress reservation queue only ever finds the need that the same cycle's drop takes, seen in 264 purges of the output bench's containment tests). The other 28 rows are killed, the seven drawn or changed since the last full run each in a run of its own, the rest in that full run, which was not repeated on the final RTL.
 - The prim bench's `lfsr` test needs the default `VL_OPT=-O1`; at `-O0` it passes the 300-second limit.
 - The elab check places the 54,699 undefined constants (921,681 bits) that slang leaves on process paths which do not assign a variable, and fails if one reaches anything but a multiplexer data input. That they are never observed at a flop or output is not proven, because a two-copy equivalence check of the flattened block ran out of memory.
 - With the hierarchy kept, as the OpenROAD flow reads the design, slang ties every modport output that a unit leaves unassigned to an undefined constant, and flattening lets that constant replace the real driver in another unit (369 nets). `syn/canonicalize.tcl` drops those drivers before flattening in both `make synth` and `make elab`.
