@@ -42,7 +42,7 @@ Serious findings
        revalidation
      - voq bench, test ``continuation_credits`` (passes). sched bench, test
        ``reservation``, whose model grants continuation cells without a credit
-       test (passes). top bench, test ``continuation_credits`` (not run)
+       test (passes). top bench, test ``continuation_credits`` (passes)
    * - Input 0 holds one cell in VOQ (0,0) and one in (0,1). A stale weight
        lets matching t grant (0,0) again after t-1 did, revalidation drops it,
        and two cells take three timeslots, which pushes occupancy far past the
@@ -98,7 +98,7 @@ Serious findings
        that output, and only the claimant may then reserve it
      - voq bench, test ``claim`` (passes). switch_out bench, test ``ledger``,
        which checks the claim hand-over at the egress (passes). top bench, test
-       ``claim_starvation`` (not run)
+       ``claim_starvation`` (passes)
    * - Read A with tag 0 times out, read B of the same shape takes tag 0, and
        A's late completion matches every field, so B returns stale data. A
        timed-out request still queued toward its port was also sent later
@@ -193,10 +193,10 @@ Minor findings
    * - A scheduler iteration took about 2.6 ns at the slow corner
      - Minor
      - The keep test is the sign of one signed carry-save sum, about 1.8 ns
-     - ``make synth`` timing of ``wk_sched`` (not run yet). A pre-placement
-       estimate of each scheduler module at the slow corner is given in the
-       Crossbar scheduler chapter (Measured results), with 1,098 ps of slack on
-       the keep test
+     - ``make synth SYNTH_TOP=wk_sched``, no failing setup path before
+       placement (+132 ps worst). A pre-placement estimate of each scheduler
+       module at the slow corner is given in the Crossbar scheduler chapter
+       (Measured results)
    * - A prescaled time base can expire a request up to one tick late
      - Minor
      - Stamps round up, and the bound is the timeout plus one tick plus 64
@@ -207,7 +207,7 @@ Minor findings
      - FIXED gives one request per beat, WRAP reads its container and returns
        it in wrap order
      - host bench, test ``fixed_wrap`` (passes). top bench, test ``fixed_wrap``
-       (not run)
+       (fails, listed in the known issues)
 
 Second review
 -------------
@@ -228,7 +228,7 @@ Second review
        Otherwise it waits until all earlier posted TLPs have left
      - Built. A small TLP is packed only with TLPs of the same relaxation (Cell
        switching, Packing). voq bench, test ``pack_relaxation`` (passes). top
-       bench, test ``packed_relaxation`` (not run)
+       bench, test ``packed_relaxation`` (passes)
    * - Port 1 runs MPS 128 and advertises PH 1 and PD 8. A 512-byte write from
        port 0 needs PH 4 and PD 32 at once, more than port 1 will ever grant,
        so it waits indefinitely
@@ -238,7 +238,7 @@ Second review
        separate TLP
      - Built, replaced by splitting on entry (see Review of the change). voq
        bench, tests ``head_split`` and ``split_write`` (pass). top bench, test
-       ``mps_split_credits`` (see the known issues)
+       ``mps_split_credits`` (passes)
    * - An instrument stops returning posted credits. CPU writes toward it
        fill the host input and the AXI subordinate stops for all ports
      - Serious
@@ -274,8 +274,8 @@ Second review
        ``random`` and ``reset`` (pass). contain bench, all tests (pass), with
        the answer step and the input half of the blocked state asserted in
        ``wk_contain_chk``. top bench, tests ``contain_peer_table``,
-       ``contain_peer_sent``, ``contain_peer_released``, ``contain_peer_half``,
-       ``contain_cpl_held`` and ``contain_cpl_race`` (not run on the final RTL,
+       ``contain_peer_sent``, ``contain_cpl_held`` and ``contain_cpl_race``
+       (pass), ``contain_peer_released`` and ``contain_peer_half`` (fail,
        listed in the known issues)
    * - Alternating 76-byte and 16-byte TLPs keep an egress link near 87% busy,
        below the 95% target
@@ -292,7 +292,9 @@ Second review
        bench, tests ``two_cell``, ``two_cell_contain`` and ``two_cell_ledger``,
        whose second cells may start a TLP. sched bench, tests ``two_cell_tlp``,
        ``two_cell_next``, ``two_cell_stays``, ``two_cell_weights`` and
-       ``two_cell_mix``. top bench, ``make link-util`` (not run on this RTL)
+       ``two_cell_mix``. top bench, ``make link-util``: the three mixes pass
+       (96.0%, 100% and 95.8% on the worst link), 16-byte TLPs miss at 91.5%
+       (listed in the known issues)
 
 Review of the change
 --------------------

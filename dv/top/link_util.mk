@@ -1,8 +1,8 @@
 # egress link utilization under full peer-to-peer load, against the target of 95% on every link,
 # over a sweep of tlp sizes and three mixes that leave cells partly empty
-# set to yes while the top bench does not pass, as the README known issues say
+# set to yes while a size or mix misses the target, as the README known issues say
 TOP_LINK_UTIL_KNOWN_FAIL ?= yes
-TOP_LINK_UTIL_TIMEOUT ?= 600
+TOP_LINK_UTIL_TIMEOUT ?= 900
 
 # the run takes several minutes, so it belongs to the full test run rather than to ci
 .PHONY: link-util

@@ -112,12 +112,24 @@ not been measured.
 | Same: matched weight at least 0.9 of the maximum | 0.854 (missed) | `make sched-perf` |
 | Scrubbing: every SRAM word within 2^20 cycles under full traffic | met by the scrubber alone at 75% memory load (scrub bench, test `pacing`); not measured in the block | `make test-scrub` |
 | Data link share of the idle latency, 2 cycles from the egress to the link | 2 cycles | `make test-dll` (test `tx_latency`) |
-| Idle latency of a 64-byte posted write, 48 cycles or fewer | 37 cycles (met), 2 of them in the data link layer's write-through transmit path | `make latency` |
-| Link utilization at least 95% | not measured | `make link-util` |
-| 384 MHz at the ASAP7 slow corner | `wk_sched` alone: 54,066 cells, 6,998 um2, worst setup slack +802 ps before placement, no failing path. The whole block and the other units were not synthesized (see the known issues) | `make synth SYNTH_TOP=wk_sched` |
+| Idle latency of a 64-byte posted write, 48 cycles or fewer | 35 cycles (met), 2 of them in the data link layer's write-through transmit path | `make latency` |
+| Link utilization at least 95% of the cycles with credits and traffic, every link, full peer-to-peer load | worst link: 16-byte TLPs 91.5% (missed), 32, 64, 76, 128, 140, 268 and 524-byte TLPs 99.8% to 100%, alternating 76 and 16-byte TLPs 96.0%, alternating 20 and 36-byte TLPs 100%, 68-byte TLPs 95.8% | `make link-util` |
+| 384 MHz at the ASAP7 slow corner, `wk_sched` alone | worst setup slack +132 ps before placement on the reworked retention, no failing path (54,066 cells, 6,998 um2 and +802 ps before the rework) | `make synth SYNTH_TOP=wk_sched` |
+| Same, `wk_voq` for input 8 alone | 180,821 cells, 41,276 um2, worst setup slack -689 ps (missed), about 11,700 failing endpoints on the grant path | `make synth SYNTH_TOP=wk_voq SYNTH_PARAMS="INPUT 8"` |
+| Same, `wk_reasm` for output 8 alone | 91,461 cells, 15,345 um2, worst setup slack +945 ps, no failing path | `make synth SYNTH_TOP=wk_reasm SYNTH_PARAMS="OUTPUT 8"` |
+| Same, `wk_host_bridge` alone | 177,226 cells, 30,128 um2, worst setup slack +634 ps, no failing path | `make synth SYNTH_TOP=wk_host_bridge` |
+| Same, `wk_cpl_tracker` alone | 47,637 cells, 6,814 um2, worst setup slack +1,091 ps, no failing path | `make synth SYNTH_TOP=wk_cpl_tracker` |
+| Same, `wk_xbar` alone | 45,527 cells, 5,111 um2, worst setup slack +1,814 ps, no failing path | `make synth SYNTH_TOP=wk_xbar` |
+| Same, `wk_cfg` alone | 29,087 cells, 3,851 um2, worst setup slack +1,344 ps, no failing path | `make synth SYNTH_TOP=wk_cfg` |
+| Same, `wk_contain` alone | 27,481 cells, 4,140 um2, worst setup slack +1,518 ps (containment sequencing +1,697 ps, no multicycle path), no failing path | `make synth SYNTH_TOP=wk_contain SYNTH_PARAMS="NUM_DISCARD_SRC 34"` |
 
 The scheduler figures are measured with one cell per grant, as the targets
-are defined. The Murphi models of the Ack/Nak protocol (805,699 states) and of
+are defined. With two-cell grants the same runs give a mean occupancy of 22.14
+cells (uniform) and 12.28 cells (diagonal), peak 8 cells in both. The unit
+synthesis figures are before placement, with a fifth of the clock period as
+port delay, and `make synth-units` runs them all. The whole block and the units
+not listed (the root port, a root-port VOQ input and output, the scrubber) were
+not synthesized. The Murphi models of the Ack/Nak protocol (805,699 states) and of
 the replay pipeline (615,781 states, 143 s on two threads) pass under
 `make model`.
 
@@ -127,10 +139,11 @@ Each line gives an open problem and its reason.
 
 - The scheduler misses the occupancy and matched-weight targets (uniform 1.73 times the maximum-weight-matching model and 0.718 of its weight, diagonal 2.72 times and 0.854). At nine ports and 0.9 load a VOQ holds about one cell, so the edges that FSA-M keeps and merges are light and are fixed before the fill. Every model variant tried (`make sched-perf SCHED_PERF_VARIANTS=...`), an ideal heaviest-first fill included, stays at or above 1.73 and 2.68.
 - The scheduler meets 384 MHz before placement with only 132 ps to spare on the A1 to A3 iteration path and 140 ps on the B0 path, and has not been timed after layout.
+- `wk_root_port` cannot be synthesized alone. With its interface ports at the top, Yosys's final check finds 43 nets with conflicting drivers (the containment done and discard signals and the link state of the port configuration interface), while `make elab` of the whole block finds none. Until that is resolved the data link layer, the transaction layers and the forwarded-request table have no timing figures.
 - The whole block was not synthesized. On the shared machine its coarse synthesis ran twice for about 25 minutes without reaching technology mapping, and ABC maps each of its 1,931 uniquified modules separately. Units were synthesized alone instead (`make synth-units`), so no path between units has been timed. The departure check from input 8's read register through the tracker's tag state to the crossbar register was only estimated from its unit segments (about 1.2 ns of logic against 2.6 ns). `make pnr` does not exist yet.
 - `wk_voq` misses 384 MHz before placement by up to 689 ps when synthesized alone for input 8 (about 230 ps with the grant's real clock-to-output arrival). The grant is decoded through the selected class and the 27 head units, and the head's completing flag then feeds the tail's packing rule, the bank write queues, the free list and the IDO counters in the same cycle (55 to 62 logic levels). Two-cell grants into the unit behind the head add the next unit's pick to the same path. Registering the selected sub-queue's state per VOQ in phase 3 is the planned fix.
-- In the top bench, reset_first_access, smoke, enumerate, cpu_cfg, peer, intx_msg, link_faults and continuation_credits pass, and `make latency` passes. Every other top test fails or has not been run on the final RTL, and stays in `dv/top/bench.mk` as a known failure. Failures seen: cpu_mem (the reference model finds no expected write for pieces of CPU writes that the host bridge cut at 512 bytes and the input cut at the MPS, not yet diagnosed between model and RTL), dma (runs to its time-out, not diagnosed), ordering (a CPU read that the model does not expect), timeout (three TLPs do not drain, and a late completion is logged against port 8 rather than port 4) and contain_uncorr (traffic does not drain and a discard count is short), both seen on the RTL before two-cell grants were merged, and fixed_wrap (the FIXED write split below). Not run on the final RTL: reset_mid_traffic, link_down_mid, hot_reset, link_disable_mid, retrain_width, timeout_cfg_credits, timeout_departure, timeout_race, timer_upset_expiry, contain_half_xbar, the contain_peer and contain_cpl tests, peer_table_full, contain_host_read, packed_relaxation, mps_change, mps_split_credits, claim_starvation, credit_stall, host_read_stall, host_r_stall, host_arbitration, host_quota, cpu_read_buffer, seq_wrap_replay, nak_scrub_replay, upset_tmr, ecc_single, ecc_double, random_all, scrub_pass, link_util and link_util_mixed. CI runs only the passing top tests, because each failing one runs for minutes.
-- The top bench simulates at about 1,000 cycles per second, so the CI subset of top tests and the top bench's build take most of the CI run, which is well over the ten-minute aim.
+- The top bench's tests were run on the final RTL with seed 1. These pass and run in CI: reset_first_access, smoke, enumerate, cpu_cfg, cpu_mem, peer, intx_msg, link_faults, ordering, mps_split_credits, continuation_credits, packed_relaxation, claim_starvation, host_arbitration, timeout_race, timer_upset_expiry, retrain_width, contain_peer_table, contain_peer_sent, contain_cpl_held and contain_cpl_race, and `make latency` passes. These fail and stay in `dv/top/bench.mk` as known failures: fixed_wrap (the reference model compares every beat of a FIXED CPU read with the last completion for its address, not with its own request's completion), link_down_mid and hot_reset (the egress credit ledger checker finds data credits consumed against a limit of 0 after the link returns), link_disable_mid (input 3's checker sees a cell returned to its free list twice), timeout_cfg_credits (one expected request never clears), credit_stall (12 TLPs do not drain), contain_peer_released (the test's peer read reaches the link before the port is contained, so the case it sets up is not reached) and contain_peer_half (one TLP does not drain). These ran into the 600-second limit of a run on the loaded machine without an error and have no result: dma, timeout, timeout_departure, host_quota, host_r_stall, host_read_stall, contain_uncorr, contain_half_xbar, mps_change, peer_table_full, contain_host_read and reset_mid_traffic. Not run on the final RTL: cpu_read_buffer, seq_wrap_replay, nak_scrub_replay, upset_tmr, ecc_single, ecc_double, random_all and scrub_pass, which run for one to three million cycles each.
+- The top bench simulates at about 1,000 cycles per second and builds unoptimized, so its build and its CI tests take most of the CI run, which is well over the ten-minute aim. The CI run has not been measured on a quiet machine. Tests of one bench run up to JOBS at a time, the unit benches' tests take seconds each and their time is in the builds, and build options of the top bench were not tried this time because its builds could not run beside each other within the machine's memory.
 - A final completion of more than one cell frees its forwarded-request table entry when its first cell leaves input p, so one that containment of p cuts off in the middle leaves its request unanswered, because the crossbar input carries no destination to follow the TLP's last cell.
 - Table answers still queued in input p when the port's link returns give their credits back to the ingress, which then advertises up to 32 completion headers too many, because the answers enter through the ingress's credit return path.
 - No top-level test covers the forwarded-request table's age limit (`peer_age` is planned in the test plan and not built).
@@ -140,6 +153,8 @@ Each line gives an open problem and its reason.
 - If both cells of one grant break the reassembly cell rules, the first one's chain is not recovered until the pool is reinitialized, and a stream of corrupted packed cells on both lanes can outrun the reassembly's discard-record queue. Both are reported as internal errors. Since lane 1 can now start a TLP, this is easier to reach than before.
 - A root-port VOQ input has a 4-beat skid queue in front of its split logic and the ingress has no back-pressure, so the queue relies on beats arriving no faster than the Gen3 x4 link rate. A sustained stream of one beat per cycle could overflow it. When the partner sends back to back, the data link layer can start a TLP in the cycle after a one-beat TLP, which the skid queue takes. The ingress bench always leaves an idle cycle between TLPs, so the ingress has been checked with back-to-back TLPs only in the top bench.
 - The tag's 2-bit generation can wrap while a timed-out request is still queued in input 8. After four timeouts of the same tag index, the stale request would pass the departure check in place of the tag's current owner.
+- Link utilization misses 95% for a stream of 16-byte TLPs (worst link 91.5%, `make link-util`), measured once on this RTL. Every other size and the three mixes of the budget meet it.
+- The host bench's `in_read` test fails with seed 3 (seed 1, which CI runs, passes). The testbench computes the expected bytes of a CPU read when its R beat arrives, and a later CPU write to the same bytes has changed them at the endpoint by then. The RTL returns the right data.
 - The data link layer still cuts a new packet short with a nullified closing beat when the egress leaves a gap inside it. The egress checker asserts that a started TLP never gaps while its port is unblocked, which holds in every output bench test.
 - The host bridge sends the DMA reads of one root port at a time. A read from another port waits on AR until every outstanding read has returned its last beat, so R data stays in AR order under a subordinate that reorders IDs, but inbound reads from several ports do not overlap in host memory.
 - `make mutants` is not part of the CI command. After each unit bench is built once unmutated, a row costs about 2 CPU minutes of incremental build and test (the seven rows rerun after the last draw took 816 CPU seconds), so the 30 rows need about 30 minutes on two cores, against the ten-minute aim. m12 and m19 are waived as equivalent (m19: a purge of the egress reservation queue only ever finds the need that the same cycle's drop takes, seen in 264 purges of the output bench's containment tests). The other 28 rows are killed, the seven drawn or changed since the last full run each in a run of its own, the rest in that full run, which was not repeated on the final RTL.
