@@ -143,7 +143,7 @@ Each line gives an open problem and its reason.
 - The whole block was not synthesized. On the shared machine its coarse synthesis ran twice for about 25 minutes without reaching technology mapping, and ABC maps each of its 1,931 uniquified modules separately. Units were synthesized alone instead (`make synth-units`), so no path between units has been timed. The departure check from input 8's read register through the tracker's tag state to the crossbar register was only estimated from its unit segments (about 1.2 ns of logic against 2.6 ns). `make pnr` does not exist yet.
 - `wk_voq` misses 384 MHz before placement by up to 689 ps when synthesized alone for input 8 (about 230 ps with the grant's real clock-to-output arrival). The grant is decoded through the selected class and the 27 head units, and the head's completing flag then feeds the tail's packing rule, the bank write queues, the free list and the IDO counters in the same cycle (55 to 62 logic levels). Two-cell grants into the unit behind the head add the next unit's pick to the same path. Registering the selected sub-queue's state per VOQ in phase 3 is the planned fix.
 - The top bench's tests were run on the final RTL with seed 1. These pass and run in CI: reset_first_access, smoke, enumerate, cpu_cfg, cpu_mem, peer, intx_msg, link_faults, ordering, mps_split_credits, continuation_credits, packed_relaxation, claim_starvation, host_arbitration, timeout_race, timer_upset_expiry, retrain_width, reset_mid_traffic, contain_peer_table, contain_peer_sent, contain_cpl_held and contain_cpl_race, and `make latency` passes. These fail and stay in `dv/top/bench.mk` as known failures: fixed_wrap (the reference model compares every beat of a FIXED CPU read with the last completion for its address, not with its own request's completion), link_down_mid and hot_reset (the egress credit ledger checker finds data credits consumed against a limit of 0 after the link returns), link_disable_mid (input 3's checker sees a cell returned to its free list twice), timeout_cfg_credits (one expected request never clears), credit_stall (12 TLPs do not drain), contain_peer_released (the test's peer read reaches the link before the port is contained, so the case it sets up is not reached), contain_peer_half (one TLP does not drain), contain_host_read (6 TLPs do not drain) and dma (a 512-byte DMA read at an address 4 bytes past an RCB boundary, requested by a port at MPS 512, returns its first completion with 127 DWs where the reference model expects all 128 in one, not yet decided between model and RTL). These ran into the 600-second limit of a run on the loaded machine without an error and have no result: timeout, timeout_departure, host_quota, host_r_stall, host_read_stall, contain_uncorr, contain_half_xbar, mps_change and peer_table_full. Not run on the final RTL: cpu_read_buffer, seq_wrap_replay, nak_scrub_replay, upset_tmr, ecc_single, ecc_double, random_all and scrub_pass, which run for one to three million cycles each.
-- The top bench simulates at about 1,000 cycles per second and builds unoptimized, so its build and its CI tests take most of the CI run, which is well over the ten-minute aim. The CI run has not been measured on a quiet machine. Tests of one bench run up to JOBS at a time, the unit benches' tests take seconds each and their time is in the builds, and build options of the top bench were not tried this time because its builds could not run beside each other within the machine's memory.
+- The top bench simulates at about 1,000 cycles per second and builds unoptimized, so its build and its CI tests take most of the CI run, which is well over the ten-minute aim. A `.ci/run` on a clean clone took 32 minutes on this machine beside other simulations, with ten top tests in CI, before twelve more passing top tests joined it. Tests of one bench run up to JOBS at a time, the unit benches' tests take seconds each and their time is in the builds, and build options of the top bench were not tried this time because its builds could not run beside each other within the machine's memory.
 - A final completion of more than one cell frees its forwarded-request table entry when its first cell leaves input p, so one that containment of p cuts off in the middle leaves its request unanswered, because the crossbar input carries no destination to follow the TLP's last cell.
 - Table answers still queued in input p when the port's link returns give their credits back to the ingress, which then advertises up to 32 completion headers too many, because the answers enter through the ingress's credit return path.
 - No top-level test covers the forwarded-request table's age limit (`peer_age` is planned in the test plan and not built).
