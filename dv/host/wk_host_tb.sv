@@ -2152,6 +2152,13 @@ module wk_host_tb;
     end
   end
 
+  // b responses counted over every write id
+  function automatic int answered_writes();
+    int total = 0;
+    for (int id = 0; id < NUM_PORTS; id++) total += b_count[id];
+    return total;
+  endfunction
+
   // a cpu that stops taking R in the middle of its data holds back no dma write, and
   // output 8 never waits long in the middle of a completion
   task automatic test_r_stall();
@@ -2165,14 +2172,13 @@ module wk_host_tb;
     cpu_rready_rate = 0;
     wait_cycles(1000);
     cpl_wait_longest = 0;
-    writes = 0;
-    for (int id = 0; id < NUM_PORTS; id++) writes -= b_count[id];
+    writes = -answered_writes();
     for (int k = 0; k < 60; k++) begin
       dma_write(k % 8, 64'h0000_0005_2000_0000 + 64'(k) * 64'h1000, 32, 4'hF, 4'hF, {
                 sec_bus_of(k % 8), 8'h10}, 1'b0);
     end
     wait_cycles(4000);
-    for (int id = 0; id < NUM_PORTS; id++) writes += b_count[id];
+    writes += answered_writes();
     if (writes != 60) fail($sformatf("%0d of 60 writes answered while R was stalled", writes));
     if (r_outstanding == 0) fail("the reads finished while R was stalled");
     if (cpl_wait_longest > 64)
@@ -2225,8 +2231,7 @@ module wk_host_tb;
                 sec_bus_of((k + 3) % 8), 8'h10}, 1'b0);
     end
     wait_cycles(4000);
-    writes = 0;
-    for (int id = 0; id < NUM_PORTS; id++) writes += b_count[id];
+    writes = answered_writes();
     if (writes != 60) fail($sformatf("%0d of 60 writes answered while reads were stalled", writes));
     mem_ar_rate = 100;
     drain();
@@ -2271,8 +2276,7 @@ module wk_host_tb;
     end
     random_read(8'd1, 2, 7);
     wait_cycles(4000);
-    writes = 0;
-    for (int id = 0; id < NUM_PORTS; id++) writes += b_count[id];
+    writes = answered_writes();
     if (writes != 60) fail($sformatf("%0d of 60 writes answered while reads were stalled", writes));
     if (r_outstanding != 0) fail("cpu read not answered while inbound reads were stalled");
     mem_ar_rate = 100;
