@@ -329,6 +329,13 @@ Crossbar timing
    * - T+5 to T+7
      - Beats 1, 2 and 3
 
+Each sub-queue decodes the grant on its own, from the grant register, the
+class that the ordering engine registered in phase 2 and its own head
+registers. Whether a grant ends the head unit, or the unit behind it, is then
+known a few gates after the grant register, and the packing decision, the
+queue counts and the free list take that flag without a multiplexer by
+sub-queue index in between.
+
 ``cell_valid`` is high on all four beats of a lane that carries a cell,
 ``valid`` only on beats with data. The first cell of a long TLP has ``sop`` on
 beat 0 and its last cell carries the end of the TLP. ``uerr`` is set on the

@@ -109,6 +109,10 @@ module wk_voq
   logic                                                           grant;
   logic        [        PORT_W-1:0]                               grant_voq;
   logic        [          SQ_W-1:0]                               grant_sq;
+  logic        [        NUM_SQ-1:0]                               grant_hit;
+  logic        [        NUM_SQ-1:0]                               pair_hit;
+  logic        [        NUM_SQ-1:0]                               next_hit;
+  logic        [        NUM_SQ-1:0]                               take_hit;
   logic                                                           second_unoffered;
   logic                                                           grant_pair;
   logic                                                           grant_next;
@@ -302,6 +306,7 @@ module wk_voq
       .desc_addr      (desc_addr),
       .desc_data      (desc_data),
       .take_valid     (take_valid),
+      .take_hit       (take_hit),
       .take_two       (take_two),
       .take_next      (take_next),
       .take_sq        (take_sq),
@@ -368,17 +373,33 @@ module wk_voq
 
   // A grant applies to the head shown in phase 3. A voq under flush or an
   // emptied input ignores it, and the reassembly returns what was reserved.
+  // The grant is decoded per sub-queue from registers, because the end of the
+  // head unit feeds the packing decision and the queue counts in this cycle.
   assign grant_voq = sched.grant_out;
-  assign grant_sq = sq_index(grant_voq, ord.sel_cls[grant_voq]);
-  assign grant = sched.grant_valid && sched.phase == 2'd0 && grant_voq < PORT_W'(NUM_PORTS) &&
-      !flushing[grant_voq] && head_valid[grant_sq] && !head_busy[grant_sq];
+
+  for (genvar s = 0; s < NUM_SQ; s++) begin : g_grant
+    localparam int J = s / NUM_CLASSES;
+    localparam wk_class_e C = wk_class_e'(s % NUM_CLASSES);
+
+    assign grant_hit[s] = sched.grant_valid && sched.phase == 2'd0 && grant_voq == PORT_W'(J) &&
+        !flushing[J] && ord.sel_cls[J] == C && head_valid[s] && !head_busy[s];
+    assign pair_hit[s] = grant_hit[s] && head_left[s] > CELLS_W'(1);
+    assign next_hit[s] = grant_hit[s] && head_left[s] == CELLS_W'(1) && next_valid[s];
+    assign take_hit[s] = grant_hit[s] || (flush_take && flush_sq == SQ_W'(s));
+  end
+
+  always_comb begin
+    grant_sq = '0;
+    for (int s = 0; s < NUM_SQ; s++) grant_sq |= grant_hit[s] ? SQ_W'(s) : '0;
+  end
+
+  assign grant = |grant_hit;
 
   // The second cell of a grant is the next cell of the head unit, or the
   // first cell of the unit behind a head with one cell left. One granted
   // where none was offered would leave its reservation behind.
-  assign grant_pair = grant && sched.grant_two && head_left[grant_sq] > CELLS_W'(1);
-  assign grant_next = grant && sched.grant_two && head_left[grant_sq] == CELLS_W'(1) &&
-      next_valid[grant_sq];
+  assign grant_pair = sched.grant_two && |pair_hit;
+  assign grant_next = sched.grant_two && |next_hit;
   assign second_unoffered = sched.grant_valid && sched.grant_two && sched.phase == 2'd0 &&
       grant_voq < PORT_W'(NUM_PORTS) &&
       (!sched.need_second[grant_voq].valid || (grant && !grant_pair && !grant_next));
@@ -615,7 +636,7 @@ module wk_voq
     end
   end
 
-  assign moved = take_valid && take_kind == TAKE_MOVE && completing[take_sq];
+  assign moved = flush_take && flush_kind == TAKE_MOVE && |completing;
 
   always_ff @(posedge clk) begin
     if (!rst_n || reinit) stored_q <= '0;

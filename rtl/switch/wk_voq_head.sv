@@ -23,6 +23,7 @@ module wk_voq_head
     // one cell or two leave a head unit, the second either its own next
     // cell or the first cell of the unit behind it (take_next)
     input  logic                  take_valid,
+    input  logic     [NUM_SQ-1:0] take_hit,
     input  logic                  take_two,
     input  logic                  take_next,
     input  logic     [  SQ_W-1:0] take_sq,
@@ -165,6 +166,7 @@ module wk_voq_head
   logic                                 take_last;
   logic     [   CELLS_W-1:0]            take_count;
   logic                                 next_last;
+  logic     [ NUM_PORTS-1:0]            take_voq;
   wk_unit_t                             taken_next;
   logic     [           1:0]            append_ends;
 
@@ -186,15 +188,21 @@ module wk_voq_head
   assign head_new     = new_q;
 
   assign take_count   = CELLS_W'(1) + CELLS_W'(take_two && !take_next);
-  assign take_last    = left_q[take_sq] == take_count;
   assign taken_next   = next_unit[take_sq];
-  assign next_last    = take_valid && take_next && taken_next.cells == CELLS_W'(1);
 
-  always_comb begin
-    completing = '0;
-    completing[take_sq] = take_valid && take_last;
-    completing_next = '0;
-    completing_next[take_sq] = next_last;
+  // A take of two cells ends a head with two left, and one of one cell ends
+  // a head with one left, whether or not its second cell starts the unit behind.
+  for (genvar s = 0; s < NUM_SQ; s++) begin : g_end
+    assign completing[s] = take_hit[s] &&
+        (left_q[s] == CELLS_W'(1) || (left_q[s] == CELLS_W'(2) && take_two));
+    assign completing_next[s] = take_hit[s] && take_next && next_unit[s].cells == CELLS_W'(1);
+  end
+
+  assign take_last = |completing;
+  assign next_last = |completing_next;
+
+  for (genvar j = 0; j < NUM_PORTS; j++) begin : g_take_voq
+    assign take_voq[j] = |take_hit[j*NUM_CLASSES+:NUM_CLASSES];
   end
 
   // The unit behind the head is the tail, or the successor register when it
@@ -293,7 +301,7 @@ module wk_voq_head
         if (append_valid && append_sq / SQ_W'(NUM_CLASSES) == SQ_W'(j)) begin
           count = count + WEIGHT_W'(append_unit.cells);
         end
-        if (take_valid && take_sq / SQ_W'(NUM_CLASSES) == SQ_W'(j)) begin
+        if (take_voq[j]) begin
           count = count - WEIGHT_W'(1) - WEIGHT_W'(take_two);
         end
         cells_q[j] <= count;
@@ -311,10 +319,10 @@ module wk_voq_head
 
         j = s / NUM_CLASSES;
         cls = wk_class_e'(s % NUM_CLASSES);
-        take_here = take_valid && take_sq == SQ_W'(s);
-        end_here = take_here && take_last;
+        take_here = take_hit[s];
+        end_here = completing[s];
         next_here = take_here && take_next;
-        next_end_here = next_here && next_last;
+        next_end_here = completing_next[s];
         append_here = append_valid && append_sq == SQ_W'(s);
         remaining = units_q[s] - UNITS_W'(end_here) - UNITS_W'(next_end_here);
         units_q[s] <= remaining + UNITS_W'(append_here);
@@ -335,11 +343,11 @@ module wk_voq_head
           left_q[s] <= left_q[s] - take_count;
           started_q[s] <= 1'b1;
           if (!started_q[s]) split_q[s] <= take_split;
-          if (!take_last) link_wait_q[s] <= 1'b1;
+          if (!end_here) link_wait_q[s] <= 1'b1;
         end
 
         // next head unit, the one behind when it crossed its first cell and goes on
-        if (next_here && !next_last) begin
+        if (next_here && !next_end_here) begin
           new_q[s] <= 1'b1;
           valid_q[s] <= 1'b1;
           unit_q[s] <= taken_next;
@@ -399,7 +407,7 @@ module wk_voq_head
         logic            keep;
         s = sq_index(PORT_W'(j), succ_cls_q[j]);
         keep = succ_valid_q[j] && succ_cls_q[j] == sel_cls[j];
-        if (take_valid && take_last && take_sq == s) succ_valid_q[j] <= 1'b0;
+        if (completing[s]) succ_valid_q[j] <= 1'b0;
         if (desc_back && !desc_pipe_load_q[1] && desc_pipe_voq_q[1] == VOQ_W'(j) &&
             !prefetch_cancel_q && !completing[prefetch_sq_q] && !keep) begin
           succ_valid_q[j] <= 1'b1;
@@ -425,10 +433,7 @@ module wk_voq_head
 
   // units of the append's sub-queue that end in this cycle
   always_comb begin
-    append_ends = '0;
-    if (take_valid && take_sq == append_sq) begin
-      append_ends = 2'(take_last) + 2'(next_last);
-    end
+    append_ends = 2'(completing[append_sq]) + 2'(completing_next[append_sq]);
   end
 
   // descriptor reads, head loads before one successor prefetch at a time
@@ -461,7 +466,7 @@ module wk_voq_head
     end
     prefetch_sq = sq_index(prefetch_voq, sel_cls[prefetch_voq]);
     prefetch_issue = want[prefetch_voq] && !desc_write && !load_issue && desc_pipe_q == '0 &&
-        !(take_valid && take_sq == prefetch_sq);
+        !take_hit[prefetch_sq];
   end
 
   assign desc_ram_req = desc_write || load_issue || prefetch_issue;

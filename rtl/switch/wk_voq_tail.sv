@@ -101,7 +101,8 @@ module wk_voq_tail
   logic         [ CELL_BEATS-1:0]                 pat_eop;
   logic         [ CELL_BEATS-1:0][           3:0] pat_bytes;
   wk_unit_t                                       old_tail;
-  logic         [    UNITS_W-1:0]                 units_now;
+  logic         [    UNITS_W-1:0]                 units_here;
+  logic                                           sealed;
   logic                                           merge_hit;
   logic         [            2:0]                 start;
   logic                                           pack;
@@ -152,7 +153,7 @@ module wk_voq_tail
     wk_credit_t adv;
 
     old_tail = tail_q[sq];
-    units_now = unit_count[sq] - UNITS_W'(completing[sq]) - UNITS_W'(completing_next[sq]);
+    units_here = unit_count[sq];
     adv = initial_credit[dest][cls];
     merge_hit = merge_valid_q && merge_cell_q == old_tail.last && fill_q[sq][0] &&
         {1'b0, merge_pos_q} == fill_q[sq] - 3'd1;
@@ -169,12 +170,15 @@ module wk_voq_tail
 
     // A cell at the head, or just behind it, takes no tlp after the need it
     // shows the scheduler was sampled, because the grant reserves exactly that
-    // need.
-    window_ok = units_now > UNITS_W'(2) || phase == 2'd0 || phase == 2'd1;
+    // need. The units that a take ends are left out of the counts only where
+    // a grant seals the tail, since nothing packs toward a voq under flush.
+    window_ok = units_here > UNITS_W'(2) || phase == 2'd0 || phase == 2'd1;
+    sealed = completing[sq] &&
+        (units_here == UNITS_W'(1) || (units_here == UNITS_W'(2) && completing_next[sq]));
 
-    pack = busy && !commit.long_tlp && units_now != '0 && open_q[sq] && window_ok && posted_ok &&
-        alike && old_tail.ret_cls == ret_cls && 4'(start) + 4'(beats) <= 4'(FULL) && credit_ok &&
-        !flushing[dest];
+    pack = busy && !commit.long_tlp && units_here != '0 && !sealed && open_q[sq] && window_ok &&
+        posted_ok && alike && old_tail.ret_cls == ret_cls && 4'(start) + 4'(beats) <= 4'(FULL) &&
+        credit_ok && !flushing[dest];
     fresh = busy && !pack && (commit.long_tlp || unit_cell_ok);
     no_cell = busy && !pack && !commit.long_tlp && !unit_cell_ok;
     target = pack ? old_tail.last : (commit.long_tlp ? commit.first : unit_cell);
