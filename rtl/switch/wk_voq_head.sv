@@ -350,8 +350,8 @@ module wk_voq_head
         if (next_here && !next_end_here) begin
           new_q[s] <= 1'b1;
           valid_q[s] <= 1'b1;
-          unit_q[s] <= taken_next;
-          left_q[s] <= taken_next.cells - CELLS_W'(1);
+          unit_q[s] <= next_unit[s];
+          left_q[s] <= next_unit[s].cells - CELLS_W'(1);
           started_q[s] <= 1'b1;
           split_q[s] <= take_split;
           corrupt_q[s] <= 1'b0;
@@ -381,7 +381,7 @@ module wk_voq_head
             valid_q[s] <= 1'b0;
             load_wait_q[s] <= 1'b1;
             load_sent_q[s] <= 1'b0;
-            load_addr_q[s] <= next_end_here ? taken_next.last : unit_q[s].last;
+            load_addr_q[s] <= next_end_here ? next_unit[s].last : unit_q[s].last;
           end
         end else if (pack_valid && pack_sq == SQ_W'(s) && units_q[s] == UNITS_W'(1)) begin
           unit_q[s] <= pack_unit;
