@@ -62,6 +62,7 @@ module wk_voq_harness
   int stall_events = 0;
   int cells_seen = 0;
   bit quiet = 0;
+  bit flush_at_grant = 0;
   bit verbose = 0;
   initial verbose = $test$plusargs("verbose");
 
@@ -943,6 +944,21 @@ module wk_voq_harness
   task automatic run_flush(int p, bit reopen);
     int start;
     @(negedge clk);
+
+    // The flush is raised in a phase 3 that issues a grant, so the grant lands
+    // in the first cycle of the flush. Earlier cells cross before that.
+    if (flush_at_grant) begin
+      grant_enable = 0;
+      repeat (16) @(negedge clk);
+      while (phase != 2'd3) @(negedge clk);
+      grant_percent = 100;
+      grant_enable = 1;
+      flush_valid = 1;
+      flush_port = PORT_W'(p);
+      @(negedge clk);
+      grant_enable = 0;
+      if (!grant_valid_q) fail("no grant in the first cycle of the flush");
+    end
     blocked[p] = 1;
     quiet = 1;
     repeat (12) @(posedge clk);

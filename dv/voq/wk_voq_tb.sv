@@ -1123,6 +1123,10 @@ module wk_voq_tb;
       "credit_return_idle": t_credit_return_idle();
       "flush_ur": t_flush();
       "reinit": t_reinit();
+      "reinit_grant": begin
+        h.flush_at_grant = 1;
+        t_reinit();
+      end
       "reject_release": t_reject();
       "dbe_uerr": t_dbe();
       "mps_change": t_mps_change();

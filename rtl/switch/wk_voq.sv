@@ -373,6 +373,8 @@ module wk_voq
 
   // A grant applies to the head shown in phase 3. A voq under flush or an
   // emptied input ignores it, and the reassembly returns what was reserved.
+  // That includes a grant in the reinitialization cycle itself, whose cells
+  // would otherwise be sent and freed into the reinitialized free list.
   // The grant is decoded per sub-queue from registers, because the end of the
   // head unit feeds the packing decision and the queue counts in this cycle.
   assign grant_voq = sched.grant_out;
@@ -382,7 +384,7 @@ module wk_voq
     localparam wk_class_e C = wk_class_e'(s % NUM_CLASSES);
 
     assign grant_hit[s] = sched.grant_valid && sched.phase == 2'd0 && grant_voq == PORT_W'(J) &&
-        !flushing[J] && ord.sel_cls[J] == C && head_valid[s] && !head_busy[s];
+        !reinit && !flushing[J] && ord.sel_cls[J] == C && head_valid[s] && !head_busy[s];
     assign pair_hit[s] = grant_hit[s] && head_left[s] > CELLS_W'(1);
     assign next_hit[s] = grant_hit[s] && head_left[s] == CELLS_W'(1) && next_valid[s];
     assign take_hit[s] = grant_hit[s] || (flush_take && flush_sq == SQ_W'(s));
