@@ -392,7 +392,7 @@ When p is input i itself, the input reinitializes. Every sub-queue, the free
 list (a stack pointer and a counter of never-used cells) and the ordering
 state are reset in one cycle, and no link is walked. The TLPs held are counted
 as discards of port p by class. A TLP arriving at that moment is dropped up to
-its last beat.
+its last beat, and a grant arriving in that cycle is ignored.
 
 ``flush_done[INPUT]`` rises when the walk or the reinitialization has ended and
 every discard has been reported, and stays high while ``flush_valid`` is held
@@ -613,6 +613,9 @@ TLP becomes more than five pieces.
      - Passes
    * - ``reinit``
      - Reinitialization in mid-traffic, then 495 cells of new TLPs
+     - Passes
+   * - ``reinit_grant``
+     - ``reinit`` with a grant that lands in the reinitialization cycle
      - Passes
    * - ``reject_release``
      - Bad TLPs of up to nine cells, then 495 cells still fit

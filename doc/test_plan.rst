@@ -422,6 +422,10 @@ VOQ and ordering engine (voq)
    * - ``reinit``
      - Reinitialization of a contained input frees each cell once
      - Exists
+   * - ``reinit_grant``
+     - A grant in the cycle of the reinitialization is ignored, so no cell is
+       freed twice
+     - Exists
    * - ``reject_release``
      - A rejected TLP of up to 9 cells returns its cells
      - Exists
