@@ -167,7 +167,6 @@ module wk_voq_head
   logic     [   CELLS_W-1:0]            take_count;
   logic                                 next_last;
   logic     [ NUM_PORTS-1:0]            take_voq;
-  wk_unit_t                             taken_next;
   logic     [           1:0]            append_ends;
 
   // the current cell that returns this cycle is used at once, for a grant in the same cycle
@@ -188,7 +187,6 @@ module wk_voq_head
   assign head_new     = new_q;
 
   assign take_count   = CELLS_W'(1) + CELLS_W'(take_two && !take_next);
-  assign taken_next   = next_unit[take_sq];
 
   // A take of two cells ends a head with two left, and one of one cell ends
   // a head with one left, whether or not its second cell starts the unit behind.
@@ -264,19 +262,19 @@ module wk_voq_head
   assign done_kind = take_kind;
   assign done_cls = unit_q[take_sq].ret_cls;
   assign done_tlps = (TLPS_W + 1)'(unit_q[take_sq].tlps) +
-      (TLPS_W + 1)'(next_last ? taken_next.tlps : '0);
+      (TLPS_W + 1)'(next_last ? next_unit[take_sq].tlps : '0);
   assign done_hdr = (TLPS_W + 1)'(unit_q[take_sq].ret_hdr) +
-      (TLPS_W + 1)'(next_last ? taken_next.ret_hdr : '0);
+      (TLPS_W + 1)'(next_last ? next_unit[take_sq].ret_hdr : '0);
   assign done_data = (NEED_DATA_W + 1)'(unit_q[take_sq].ret_data) +
-      (NEED_DATA_W + 1)'(next_last ? taken_next.ret_data : '0);
+      (NEED_DATA_W + 1)'(next_last ? next_unit[take_sq].ret_data : '0);
 
   assign posted_out = take_valid && take_last && take_kind == TAKE_SEND &&
       take_sq % SQ_W'(NUM_CLASSES) == SQ_W'(CLS_P);
   assign posted_out_voq = PORT_W'(take_sq / SQ_W'(NUM_CLASSES));
   assign posted_out_tlps[0] = unit_q[take_sq].tlps;
-  assign posted_out_tlps[1] = next_last ? taken_next.tlps : '0;
+  assign posted_out_tlps[1] = next_last ? next_unit[take_sq].tlps : '0;
   assign posted_out_hash[0] = unit_q[take_sq].tag.posted_hash;
-  assign posted_out_hash[1] = taken_next.tag.posted_hash;
+  assign posted_out_hash[1] = next_unit[take_sq].tag.posted_hash;
 
   // head registers
   always_ff @(posedge clk) begin
@@ -517,7 +515,7 @@ module wk_voq_head
 
   always_comb begin
     link_read      = 1'b0;
-    link_read_addr = take_next ? taken_next.first : head_cur[take_sq];
+    link_read_addr = take_next ? next_unit[take_sq].first : head_cur[take_sq];
     link_read_sq   = take_sq;
     link_read_kind = (take_two && !take_next) ? (take_last ? LINK_SECOND : LINK_CHAIN) : LINK_CUR;
     if (link_busy) begin
