@@ -233,13 +233,17 @@ hold:
   advertisement for that class, taken as the largest credit value the output
   has shown since its port last came up.
 * When the cell is the head or the unit just behind the head, the decision
-  falls in phase 0 or 1 and the cell is not being granted in that cycle.
+  falls in phase 0 or 1. In phase 0 the cell must also be out of reach of
+  that cycle's grant, which can take the head of the VOQ's selected sub-queue
+  while the VOQ shows a weight, and the second cell offered behind it.
 
 A TLP whose relaxation differs from the cell's first TLP is never packed with
 it, so every TLP of a cell qualifies for the relaxation the cell uses. The last
 rule keeps the need that the scheduler sampled in phase 3 exact for the cell it
-grants in phase 0, on either lane. A TLP that commits in the cycle its cell is granted opens a
-new cell.
+grants in phase 0, on either lane. A TLP that commits in phase 0 to a cell
+within reach of the grant opens a new cell, whether or not the grant comes.
+The cells within reach are registered in phase 3, so the packing decision
+does not wait for the grant.
 
 A TLP may start on an odd beat only when the even beat before it is still held
 in the input's one merge register, which keeps the last half-filled bank word
@@ -332,9 +336,10 @@ Crossbar timing
 Each sub-queue decodes the grant on its own, from the grant register, the
 class that the ordering engine registered in phase 2 and its own head
 registers. Whether a grant ends the head unit, or the unit behind it, is then
-known a few gates after the grant register, and the packing decision, the
-queue counts and the free list take that flag without a multiplexer by
-sub-queue index in between.
+known a few gates after the grant register, and the queue counts and the
+head registers take that flag without a multiplexer by sub-queue index in
+between. The credit return and the ID hash counters of the ordering engine
+take a granted unit one cycle after the grant.
 
 ``cell_valid`` is high on all four beats of a lane that carries a cell,
 ``valid`` only on beats with data. The first cell of a long TLP has ``sop`` on
@@ -425,7 +430,9 @@ one of the following holds:
 
 Posted heads are always eligible. The ID hash is the XOR of the five 3-bit
 fields and bit 15 of the 16-bit ID, and each VOQ keeps eight counters of
-queued posted TLPs, one per hash value. Posted TLPs with the same ID always
+queued posted TLPs, one per hash value. A posted TLP leaves its counter one
+cycle after its grant, which can hold an IDO head back by one timeslot but
+never lets it pass. Posted TLPs with the same ID always
 share a counter, so IDO never lets a TLP pass a posted TLP with its own ID.
 
 Head selection

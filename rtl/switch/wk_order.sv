@@ -47,6 +47,12 @@ module wk_order
   logic                                                          select;
   logic                                                          reinit;
 
+  // posted departures, one cycle late
+  logic                                                          out_valid_q;
+  logic      [   PORT_W-1:0]                                     out_voq_q;
+  logic      [          1:0][     TLPS_W-1:0]                    out_tlps_q;
+  logic      [          1:0][ CELL_BEATS-1:0][       HASH_W-1:0] out_hash_q;
+
   assign select = sched.phase == SELECT_PHASE;
   assign reinit = ord.reinit;
 
@@ -54,6 +60,18 @@ module wk_order
   assign ord.arrival_count = arrival_q;
   assign ord.sel_cls = sel_cls_q;
   assign ord.sel_split = sel_split_q;
+
+  // The ID hash counters take posted departures a cycle late, which holds an
+  // IDO head back for at most that cycle, because the hashes of a granted unit
+  // come through the grant's sub-queue multiplexers. No grant meets a clear of
+  // its VOQ, so a late departure never follows the clear.
+  always_ff @(posedge clk) begin
+    if (!rst_n || reinit) out_valid_q <= 1'b0;
+    else out_valid_q <= ord.posted_out;
+    out_voq_q  <= ord.posted_out_voq;
+    out_tlps_q <= ord.posted_out_tlps;
+    out_hash_q <= ord.posted_out_hash;
+  end
 
   // posted and arrival counters
   for (genvar j = 0; j < NUM_PORTS; j++) begin : g_counter
@@ -84,10 +102,10 @@ module wk_order
 
       always_comb begin
         leaving = '0;
-        if (ord.posted_out && ord.posted_out_voq == PORT_W'(j)) begin
+        if (out_valid_q && out_voq_q == PORT_W'(j)) begin
           for (int u = 0; u < 2; u++) begin
             for (int k = 0; k < CELL_BEATS; k++) begin
-              if (TLPS_W'(k) < ord.posted_out_tlps[u] && ord.posted_out_hash[u][k] == HASH_W'(h))
+              if (TLPS_W'(k) < out_tlps_q[u] && out_hash_q[u][k] == HASH_W'(h))
                 leaving = leaving + 1'b1;
             end
           end

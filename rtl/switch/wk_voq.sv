@@ -113,6 +113,8 @@ module wk_voq
   logic        [        NUM_SQ-1:0]                               pair_hit;
   logic        [        NUM_SQ-1:0]                               next_hit;
   logic        [        NUM_SQ-1:0]                               take_hit;
+  logic        [        NUM_SQ-1:0]                               seal_next;
+  logic        [        NUM_SQ-1:0]                               seal_q;
   logic                                                           second_unoffered;
   logic                                                           grant_pair;
   logic                                                           grant_next;
@@ -182,6 +184,10 @@ module wk_voq
   logic        [   NUM_CLASSES-1:0][  ACC_HDR_W-1:0]              acc_hdr_q;
   logic        [   NUM_CLASSES-1:0][ ACC_DATA_W-1:0]              acc_data_q;
   logic        [               1:0]                               ret_ptr_q;
+  logic                                                           done_ret_q;
+  wk_class_e                                                      done_cls_q;
+  logic        [          TLPS_W:0]                               done_hdr_q;
+  logic        [     NEED_DATA_W:0]                               done_data_q;
 
   // nothing enters before every memory of the input is initialized
   assign init_done = scrub[0].init_done && scrub[1].init_done && scrub[2].init_done &&
@@ -253,6 +259,7 @@ module wk_voq
       .unit_count     (unit_count),
       .completing     (completing),
       .completing_next(completing_next),
+      .grant_seal     (seal_q),
       .posted_count   (ord.posted_count),
       .arrival_count  (ord.arrival_count),
       .initial_credit (ord.initial_credit),
@@ -388,6 +395,25 @@ module wk_voq
     assign pair_hit[s] = grant_hit[s] && head_left[s] > CELLS_W'(1);
     assign next_hit[s] = grant_hit[s] && head_left[s] == CELLS_W'(1) && next_valid[s];
     assign take_hit[s] = grant_hit[s] || (flush_take && flush_sq == SQ_W'(s));
+  end
+
+  // Tails that a grant in phase 0 may take are sealed from phase 3 on, so
+  // that the packing decision of phase 0 does not wait for the grant. They are
+  // the head of the selected sub-queue and the second cell offered behind it,
+  // unless an append in phase 3 puts a new unit behind them.
+  for (genvar s = 0; s < NUM_SQ; s++) begin : g_seal
+    localparam int J = s / NUM_CLASSES;
+    localparam wk_class_e C = wk_class_e'(s % NUM_CLASSES);
+
+    assign seal_next[s] = ord.sel_cls[J] == C && sched.weight[J] != '0 &&
+        !(append_valid && append_sq == SQ_W'(s)) && (unit_count[s] == UNITS_W'(1) ||
+        (unit_count[s] == UNITS_W'(2) && sched.need_second[J].valid &&
+         !sched.need_second[J].cont));
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || reinit || sched.phase != 2'd3) seal_q <= '0;
+    else seal_q <= seal_next;
   end
 
   always_comb begin
@@ -695,7 +721,16 @@ module wk_voq
     discard.kind <= report_kind;
   end
 
-  // Returns pile up per class and leave one class per cycle, round robin.
+  // Returns pile up per class and leave one class per cycle, round robin. Units
+  // that left join a cycle after their take, which is as late as the grant allows.
+  always_ff @(posedge clk) begin
+    if (!rst_n || reinit) done_ret_q <= 1'b0;
+    else done_ret_q <= done_valid;
+    done_cls_q  <= done_cls;
+    done_hdr_q  <= done_hdr;
+    done_data_q <= done_data;
+  end
+
   always_comb begin
     logic [2:0] c;
 
@@ -716,9 +751,9 @@ module wk_voq
       acc_hdr_next[ret_pick] -= ACC_HDR_W'(credit_ret_hdr(acc_hdr_q[ret_pick]));
       acc_data_next[ret_pick] -= ACC_DATA_W'(credit_ret_data(acc_data_q[ret_pick]));
     end
-    if (done_valid) begin
-      acc_hdr_next[done_cls] += ACC_HDR_W'(done_hdr);
-      acc_data_next[done_cls] += ACC_DATA_W'(done_data);
+    if (done_ret_q) begin
+      acc_hdr_next[done_cls_q] += ACC_HDR_W'(done_hdr_q);
+      acc_data_next[done_cls_q] += ACC_DATA_W'(done_data_q);
     end
     if (drop_valid) begin
       acc_hdr_next[drop_cls] += 1'b1;

@@ -21,6 +21,7 @@ module wk_voq_tail
     input logic       [   NUM_SQ-1:0][    UNITS_W-1:0] unit_count,
     input logic       [   NUM_SQ-1:0]                  completing,
     input logic       [   NUM_SQ-1:0]                  completing_next,
+    input logic       [   NUM_SQ-1:0]                  grant_seal,
     input logic       [NUM_PORTS-1:0][    STAMP_W-1:0] posted_count,
     input logic       [NUM_PORTS-1:0][    STAMP_W-1:0] arrival_count,
     input wk_credit_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] initial_credit,
@@ -170,11 +171,9 @@ module wk_voq_tail
 
     // A cell at the head, or just behind it, takes no tlp after the need it
     // shows the scheduler was sampled, because the grant reserves exactly that
-    // need. The units that a take ends are left out of the counts only where
-    // a grant seals the tail, since nothing packs toward a voq under flush.
+    // need, nor one that a grant may take in this cycle.
     window_ok = units_here > UNITS_W'(2) || phase == 2'd0 || phase == 2'd1;
-    sealed = completing[sq] &&
-        (units_here == UNITS_W'(1) || (units_here == UNITS_W'(2) && completing_next[sq]));
+    sealed = grant_seal[sq];
 
     pack = busy && !commit.long_tlp && units_here != '0 && !sealed && open_q[sq] && window_ok &&
         posted_ok && alike && old_tail.ret_cls == ret_cls && 4'(start) + 4'(beats) <= 4'(FULL) &&
