@@ -24,6 +24,7 @@ BENCHES :=
 -include $(sort $(wildcard dv/*/bench.mk))
 -include $(sort $(wildcard dv/*/model.mk))
 -include dv/mutants/mutants.mk
+-include dv/formal/formal.mk
 
 .PHONY: all lint test test-full elab synth synth-units model clean $(addprefix test-,$(BENCHES)) \
   $(addsuffix -full,$(addprefix test-,$(BENCHES)))

@@ -7,6 +7,7 @@ module wk_fifo_chk #(
     input logic               rst_n,
     input logic               in_valid,
     input logic               in_ready,
+    input logic [  WIDTH-1:0] in_data,
     input logic               out_valid,
     input logic               out_ready,
     input logic [  WIDTH-1:0] out_data,
@@ -18,6 +19,25 @@ module wk_fifo_chk #(
 
   assign push = in_valid && in_ready;
   assign pop  = out_valid && out_ready;
+
+  // reference queue
+  logic [WIDTH-1:0] model_q     [$];
+  logic [WIDTH-1:0] model_head;
+  logic             model_empty;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      model_q.delete();
+    end else begin
+      if (pop && model_q.size() != 0) void'(model_q.pop_front());
+      if (push) model_q.push_back(in_data);
+    end
+  end
+
+  always_comb begin
+    model_empty = model_q.size() == 0;
+    model_head  = model_empty ? '0 : model_q[0];
+  end
 
   a_no_ready_in_reset :
   assert property (@(posedge clk) !rst_n |-> !in_ready)
@@ -55,6 +75,11 @@ module wk_fifo_chk #(
       out_data
   ))
   else $error("wk_fifo: output changed while stalled");
+
+  // every entry leaves once, in the order it entered
+  a_order :
+  assert property (@(posedge clk) disable iff (!rst_n) pop |-> !model_empty && out_data == model_head)
+  else $error("wk_fifo: popped entry is not the oldest one pushed");
 
   c_full_pop :
   cover property (@(posedge clk) disable iff (!rst_n) count == COUNT_W'(DEPTH) && pop);

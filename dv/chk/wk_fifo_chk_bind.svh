@@ -6,6 +6,7 @@ bind wk_fifo wk_fifo_chk #(
     .rst_n    (rst_n),
     .in_valid (in_valid),
     .in_ready (in_ready),
+    .in_data  (in_data),
     .out_valid(out_valid),
     .out_ready(out_ready),
     .out_data (out_data),
