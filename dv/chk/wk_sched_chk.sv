@@ -15,7 +15,17 @@ module wk_sched_chk
     input logic [NUM_PORTS-1:0]                              sel_valid,
     input logic [NUM_PORTS-1:0][   PORT_W-1:0]               sel_src,
     input logic [NUM_PORTS-1:0]                              rsv_valid,
-    input logic [NUM_PORTS-1:0][   PORT_W-1:0]               rsv_src
+    input logic [NUM_PORTS-1:0][   PORT_W-1:0]               rsv_src,
+
+    input wk_need_t   [NUM_PORTS-1:0][  NUM_PORTS-1:0] need,
+    input wk_need_t   [NUM_PORTS-1:0][  NUM_PORTS-1:0] need_second,
+    input wk_credit_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] avail,
+    input logic       [NUM_PORTS-1:0]                  pool_ok,
+    input logic       [NUM_PORTS-1:0]                  pool_two,
+    input logic       [NUM_PORTS-1:0]                  blocked,
+    input logic       [NUM_PORTS-1:0]                  held,
+    input wk_credit_t [NUM_PORTS-1:0]                  peer_np,
+    input logic       [NUM_PORTS-1:0][  NUM_PORTS-1:0] grant_pair
 );
 
   typedef logic [NUM_PORTS-1:0][NUM_PORTS-1:0] matrix_t;
@@ -132,6 +142,61 @@ module wk_sched_chk
 
   assert property (@(posedge clk) disable iff (!rst_n) rsv_src == sel_src)
   else $error("reservation source differs from the crossbar selection");
+
+  // Revalidation, written from the ordering engine's credit rules. Posted and
+  // completion heads use the partner's credits, a non-posted head from a root
+  // port the peer table's entries, and continuation cells need none.
+  function automatic wk_credit_t class_credit(input int i, input int j, input wk_class_e cls);
+    case (cls)
+      CLS_P:   return avail[j][CLS_P];
+      CLS_NP:  return (i == HOST_PORT) ? avail[j][CLS_NP] : peer_np[j];
+      CLS_CPL: return avail[j][CLS_CPL];
+      default: return '0;
+    endcase
+  endfunction
+
+  function automatic logic fits_credit(input int hdr, input int data, input wk_credit_t credit);
+    return (credit.hdr_inf || hdr <= int'(credit.hdr)) &&
+        (credit.data_inf || data <= int'(credit.data));
+  endfunction
+
+  matrix_t may_grant;
+  matrix_t may_pair;
+
+  always_comb begin
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      for (int j = 0; j < NUM_PORTS; j++) begin
+        wk_need_t   head;
+        wk_need_t   second;
+        wk_credit_t credit;
+        int         hdr;
+        int         data;
+        head = need[i][j];
+        second = need_second[i][j];
+        credit = class_credit(i, j, head.cls);
+        hdr = head.cont ? 0 : int'(head.hdr);
+        data = head.cont ? 0 : int'(head.data);
+        may_grant[i][j] = phase == 2'd3 && slot_match[i][j] && weight[i][j] != '0 && pool_ok[j] &&
+            !blocked[j] && !held[i] && fits_credit(hdr, data, credit);
+        if (!second.cont) begin
+          hdr += int'(second.hdr);
+          data += int'(second.data);
+        end
+        may_pair[i][j] = may_grant[i][j] && second.valid && second.cls == head.cls &&
+            weight[i][j] >= WEIGHT_W'(2) && pool_two[j] && fits_credit(hdr, data, credit);
+      end
+    end
+  end
+
+  a_revalidated :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |=> grant_match == $past(may_grant))
+  else $error("grants differ from the pairs that pass revalidation");
+
+  a_pair_revalidated :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |=> (grant_pair & ~$past(
+      may_pair
+  )) == '0)
+  else $error("two-cell grant that fails revalidation");
 
   // phase counter
   assert property (@(posedge clk) $rose(rst_n) |-> phase == '0)

@@ -13,5 +13,14 @@ bind wk_sched wk_sched_chk u_chk (
     .sel_valid   (sel_valid),
     .sel_src     (sel_src),
     .rsv_valid   (rsv_valid),
-    .rsv_src     (rsv_src)
+    .rsv_src     (rsv_src),
+    .need        (need),
+    .need_second (need_second),
+    .avail       (avail),
+    .pool_ok     (pool_ok),
+    .pool_two    (pool_two),
+    .blocked     (blocked),
+    .held        (held),
+    .peer_np     (peer_np),
+    .grant_pair  (grant_pair)
 );

@@ -1,5 +1,5 @@
 # proofs as unit or unit/task, each run by sby from the repository root
-FORMAL_PROOFS := fifo/depth4 fifo/depth2 tmr_reg peer_table
+FORMAL_PROOFS := fifo/depth4 fifo/depth2 tmr_reg peer_table sched_grant cpl_tracker
 SBY ?= sby
 # wall-clock limit of one proof in seconds, above the time bound that each sby file sets
 FORMAL_TIMEOUT ?= 300
