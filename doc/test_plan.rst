@@ -124,6 +124,111 @@ Model checking (model)
 
 Each counterexample found becomes a directed test of the dll bench.
 
+Formal proofs (formal)
+----------------------
+
+``make formal`` runs SymbiYosys on small harness modules in
+``dv/formal/<proof>``. Each harness instantiates one unit, resets it in the
+first cycle (``tmr_reg`` instead starts from any state with at most one copy
+upset), leaves its inputs free apart from the stated assumptions, and states
+each property as an immediate assertion of one expression. A full proof holds
+in every reachable state. A bounded proof holds for the stated number of
+cycles after reset and says nothing beyond them. Where a property is about one
+entry, tag or cell, the solver chooses which one, so the proof covers them
+all. A proof that fails, ends undecided or runs past its time bound fails
+``make formal``, unless it is listed in ``FORMAL_KNOWN_FAIL`` and in the
+README known issues.
+
+Every property also has a concurrent assertion in the unit's bound checker in
+``dv/chk``, so the unit benches and the top-level tests check it in simulation
+as well. The last column names them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 22 34 14 16
+
+   * - Proof
+     - Unit and size
+     - Properties
+     - Kind
+     - Checker twin
+   * - ``fifo/depth4``, ``fifo/depth2``
+     - ``wk_fifo``, 4 bits wide, 4 and 2 entries
+     - Every pop returns the oldest entry not yet popped. The count follows
+       pushes and pops and never exceeds the depth, and ``in_ready`` and
+       ``out_valid`` follow the count
+     - Full, abc pdr
+     - ``wk_fifo_chk``: ``a_order``, ``a_count_update``, ``a_no_overflow``,
+       ``a_ready_tracks_count``, ``a_valid_tracks_count``
+   * - ``tmr_reg``
+     - ``wk_tmr_reg``, 3 bits
+     - From any state in which at most one copy differs, ``q`` is the
+       majority, and one cycle later the copies agree and hold the write or
+       the majority. ``disagree`` is raised exactly when the copies differ
+     - Full, abc pdr
+     - ``wk_tmr_reg_chk``: ``a_outvoted``, ``a_next``, ``a_resync``,
+       ``a_disagree``
+   * - ``peer_table``
+     - ``wk_peer_table``, 4 entries, 2 lanes, 3-bit age
+     - No overflow. The used count equals the entries held, so each entry is
+       freed exactly once. The reservation count equals the reservations not
+       yet arrived plus the arrivals not yet returned. The free count never
+       offers an entry that is held or reserved. An arriving request never
+       takes a held entry, and two lanes never take one entry
+     - Full, abc pdr
+     - ``wk_peer_table_chk``: ``a_no_overflow``, ``a_used``, ``a_reserved``,
+       ``a_free_safe``, ``a_slot_free``, ``a_slots_differ``
+   * - ``sched_grant``
+     - ``wk_sched_grant``, 9 ports
+     - The grants form a matching. A pair is granted exactly when it passes
+       revalidation in phase 3: non-zero weight, reassembly space, neither
+       port blocked or held, and the head's credits, taken from the peer
+       table for a non-posted head from a root port. A two-cell grant also
+       needs the second cell's credits, the same class, two cells and
+       ``pool_two``. The crossbar selection and the reservations agree with
+       the grants
+     - Full, k-induction of depth 2
+     - ``wk_sched_chk``: the partial permutation assertions,
+       ``a_revalidated``, ``a_pair_revalidated``, ``grants_agree``
+   * - ``cpl_tracker``
+     - ``wk_cpl_tracker``, 64 tags, with the time base and the expiry stamps
+       cut free, so any tag may expire in any cycle
+     - A tag is granted only while free. A final completion or an end
+       happens only while its tag is held and carries its generation, never
+       twice, and a result and an end never share a cycle. A request departs
+       input 8 only while its tag is held
+     - Bounded, 16 cycles
+     - ``wk_cpl_tracker_chk``: ``a_grant_free``, ``a_final_once``,
+       ``a_end_once``, ``a_one_commit``, ``a_depart_in_use``
+   * - ``voq_free``
+     - ``wk_voq_free`` at its full 512 cells, with its SECDED memory replaced
+       by a model of the same read timing in which any read may be
+       uncorrectable (``dv/formal/voq_free/wk_ecc_ram.sv``)
+     - A cell is never handed out while the store holds it. The free count
+       plus the cells held plus the cells lost to uncorrectable words is 512.
+       The harness adds the invariants that the induction needs: where the
+       followed cell can be, the stack and spill limits, and the fill in
+       flight
+     - Full, k-induction of depth 2
+     - ``wk_voq_chk``: ``a_no_double_alloc``, ``a_no_double_free`` (the
+       proof's assumption), ``a_free_count``
+
+The proofs assume what the neighbouring units guarantee. The peer table sees
+reservations of at most its free count, arrivals only against a reservation,
+returns only after the arrival, and no ``rsv_clear``. The grant stage sees a
+matching from stage B. The free list sees returns only of cells it handed out,
+each once, while ``push_room`` is asserted, and no other traffic in a cycle of
+``reinit``. The checker twins test these assumptions in simulation where the
+checker can observe them.
+
+Not proved formally: the ordering engine's head selection (``wk_order``),
+which needs a model of how the VOQ store changes its heads in each phase, the
+merge and fill stages of the scheduler, where a bounded run over three
+timeslots does not finish within the time bound, and the tracker's limit of
+timeout plus one sweep, which needs the depth of the prescaler. Their
+properties are checked in simulation by ``wk_voq_chk``, ``wk_sched_chk`` and
+``wk_cpl_tracker_chk``.
+
 Primitives (prim)
 -----------------
 

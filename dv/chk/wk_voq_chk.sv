@@ -27,6 +27,8 @@ module wk_voq_chk
     input logic [VOQ_CELL_W-1:0]               pool_cell,
     input logic                                pool_push,
     input logic [VOQ_CELL_W-1:0]               pool_push_cell,
+    input logic [  VOQ_CELL_W:0]               free_cells,
+    input logic                                free_dbe,
     input logic                                alloc_fail,
     input logic                                large_alloc,
     input logic                                unit_take,
@@ -62,6 +64,17 @@ module wk_voq_chk
     end
   end
 
+  // cells of uncorrectable free-list words, which are never handed out again
+  logic [VOQ_CELL_W:0] lost_q;
+  logic [VOQ_CELL_W:0] held_count;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || reinit) lost_q <= '0;
+    else if (free_dbe) lost_q <= lost_q + (VOQ_CELL_W + 1)'(FREE_WORD_CELLS);
+  end
+
+  assign held_count = (VOQ_CELL_W + 1)'($countones(held_q));
+
   always_comb begin
     cell_sum = '0;
     for (int j = 0; j < NUM_PORTS; j++) cell_sum += (VOQ_CELL_W + 2)'(cells[j]);
@@ -77,6 +90,11 @@ module wk_voq_chk
   assert property (@(posedge clk) disable iff (!rst_n || reinit)
       pool_push |-> held_q[pool_push_cell] && !(pool_pop && pool_ok && pool_cell == pool_push_cell))
   else $error("cell %0d returned while free", pool_push_cell);
+
+  a_free_count :
+  assert property (@(posedge clk) disable iff (!rst_n || reinit)
+      free_cells + held_count + lost_q == (VOQ_CELL_W + 1)'(VOQ_CELLS))
+  else $error("free count %0d with %0d cells held and %0d lost", free_cells, held_count, lost_q);
 
   a_store_never_short :
   assert property (@(posedge clk) disable iff (!rst_n) !alloc_fail)

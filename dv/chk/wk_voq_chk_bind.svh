@@ -23,6 +23,8 @@ bind wk_voq wk_voq_chk #(
     .pool_cell(pool_cell),
     .pool_push(pool_push),
     .pool_push_cell(pool_push_cell),
+    .free_cells(free_cells),
+    .free_dbe(free_dbe),
     .alloc_fail(u_write.alloc_fail),
     .large_alloc(u_write.alloc),
     .unit_take(unit_cell_take),

@@ -74,11 +74,11 @@ module wk_cpl_tracker_fv
   // properties
   always_ff @(posedge clk) begin
     if (rst_n && !first) begin
-      a_alloc_free : assert (!alloc_hit || !open_q);
+      a_grant_free : assert (!alloc_hit || !open_q);
       a_final_once : assert (!final_hit || (open_q && u_dut.commit_gen == gen_q));
       a_end_once : assert (!end_hit || (open_q && tag.end_tag[TAG_W-1:TAG_INDEX_W] == gen_q));
-      a_not_both : assert (!(final_hit && end_hit));
-      a_depart_live : assert (!(depart.live && depart.tag == {gen_q, track_index}) || open_q);
+      a_one_commit : assert (!(tag.result_valid && tag.end_valid));
+      a_depart_in_use : assert (!(depart.live && depart.tag == {gen_q, track_index}) || open_q);
     end
   end
 
