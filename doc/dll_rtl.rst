@@ -260,6 +260,10 @@ replay rules.
        reach ``tx_valid`` within the 2 transmit cycles, and their verdict
        within the 2 receive cycles, of the latency table (`Data link layer
        <dll.rst>`_, Latency)
+   * - ``tx_stream``
+     - 3,000 TLPs of 16 bytes each way, with the egress presenting them back
+       to back, keep the Gen3 x4 transmit link busy at least 95% of 5,000
+       measured cycles, Acks and UpdateFCs included, with no replay
    * - ``fc_init``
      - Partner limits from InitFC, infinite completion data, our advertised
        values at the partner, InitFC resent, link status

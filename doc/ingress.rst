@@ -396,3 +396,6 @@ is off, one event at a time and the ledger bounds.
    * - ``random``
      - Ten rounds of random configuration and random traffic of every kind,
        with damage and bad LCRCs
+   * - ``back_to_back``
+     - 800 TLPs, most of them one beat long, each starting in the cycle after
+       the previous end beat, as the data link layer may deliver them

@@ -244,6 +244,43 @@ task automatic test_egress_gaps();
   expect_no(ERR_UNCORR_INTERNAL);
 endtask
 
+// 16-byte tlps streamed both ways, so that acks and updatefc share the link, must
+// keep the transmit side busy while the egress has a tlp waiting
+localparam real LINK_BYTES_PER_CYCLE = 10.256;
+localparam int STREAM_TLPS = 3000;
+localparam int STREAM_CYCLES = 5000;
+
+task automatic test_tx_stream();
+  longint unsigned first_bytes;
+  longint waiting;
+  real busy;
+  partner_credits(0, 0, 0, 0, 0, 0);
+  start();
+  for (int i = 0; i < STREAM_TLPS; i++) begin
+    send_block(make_tlp(0, 1, i));
+    send_partner(make_tlp(0, 1, i));
+  end
+  repeat (200) @(posedge clk);
+
+  first_bytes = wk_lp_pkg::lp[PORT].tx_bytes;
+  waiting = 0;
+  repeat (STREAM_CYCLES) begin
+    @(posedge clk);
+    if (egress_q.size() != 0) waiting++;
+  end
+  busy = real'(wk_lp_pkg::lp[PORT].tx_bytes - first_bytes) /
+      (LINK_BYTES_PER_CYCLE * real'(waiting));
+  $display("tx_stream: link busy %0.1f%% of %0d cycles with a tlp waiting", 100.0 * busy, waiting);
+  if (waiting < STREAM_CYCLES) fail("the egress ran dry during the measurement");
+  if (busy < 0.95) fail($sformatf("link busy %0.3f with 16-byte tlps, the target is 0.95", busy));
+
+  wait_idle();
+  if (block_delivered != STREAM_TLPS || partner_delivered != STREAM_TLPS) begin
+    fail("not every tlp was delivered");
+  end
+  if (tlps_replayed != 0) fail("replay on a clean link");
+endtask
+
 task automatic test_nak_ackd_seq();
   start();
   partner_ack_delay(100_000);
@@ -691,6 +728,7 @@ initial begin
     "retrain_width": test_retrain_width();
     "reset_mid": test_reset_mid();
     "tx_latency": test_tx_latency();
+    "tx_stream": test_tx_stream();
     "rx_latency": test_rx_latency();
     "egress_gaps": test_egress_gaps();
     default: fail($sformatf("unknown test %s", test));

@@ -122,6 +122,8 @@ module wk_ingress_tb;
   int sent;
   int committed;
   int gap_percent;
+  // the next tlp starts in the cycle after an end beat, as the data link layer may send it
+  bit back_to_back;
 
   task automatic model_reset();
     for (int c = 0; c < 3; c++) begin
@@ -215,6 +217,16 @@ module wk_ingress_tb;
     rx.meta = '0;
   end
 
+  // tests queue their tlps, one process sends them in order
+  typedef struct {
+    tlp_bytes_t bytes;
+    bit         good;
+    bit         gated;
+  } stimulus_t;
+
+  stimulus_t stimulus[$];
+  bit sender_busy;
+
   task automatic drive(tlp_bytes_t b, bit good);
     int beats;
     beats = (b.size() + 15) / 16;
@@ -234,6 +246,19 @@ module wk_ingress_tb;
       for (int k = 0; k < 16 && 16 * i + k < b.size(); k++) rx.data[8*k+:8] = b[16*i+k];
       rx.nbytes = (i == beats - 1) ? NBYTES_W'(b.size() - 16 * i) : NBYTES_W'(16);
     end
+    if (!(back_to_back && stimulus.size() != 0)) idle();
+  endtask
+
+  // starts in the cycle right after an end beat
+  int   adjacent_starts;
+  logic last_was_end;
+
+  always @(posedge clk) begin
+    if (rx.valid && rx.sop && last_was_end) adjacent_starts++;
+    last_was_end <= rx.valid && rx.eop;
+  end
+
+  task automatic idle();
     @(negedge clk);
     rx.valid = 1'b0;
     rx.sop   = 1'b0;
@@ -273,25 +298,19 @@ module wk_ingress_tb;
   // a well-behaved partner waits for credits before it sends
   task automatic send_within_credits(tlp_bytes_t b, bit good = 1'b1);
     int cls;
+    int need;
     kind_e kind;
     kind = kind_of(b[0][7:5], b[0][4:0]);
     cls  = class_of(kind);
     // a tlp larger than the whole advertisement is sent anyway and must overflow
-    if (kind != KIND_BAD && need_data_of(b) <= INIT_DATA[cls]) begin
-      while (room_hdr[cls] < 1 || room_data[cls] < need_data_of(b)) @(negedge clk);
+    need = need_data_of(b);
+    if (kind != KIND_BAD && need <= INIT_DATA[cls] &&
+        (room_hdr[cls] < 1 || room_data[cls] < need)) begin
+      if (rx.valid) idle();
+      while (room_hdr[cls] < 1 || room_data[cls] < need) @(negedge clk);
     end
     send(b, good);
   endtask
-
-  // tests queue their tlps, one process sends them in order
-  typedef struct {
-    tlp_bytes_t bytes;
-    bit         good;
-    bit         gated;
-  } stimulus_t;
-
-  stimulus_t stimulus[$];
-  bit sender_busy;
 
   task automatic post(tlp_bytes_t b, bit good = 1'b1);
     stimulus.push_back('{b, good, 1'b1});
@@ -1283,6 +1302,32 @@ module wk_ingress_tb;
     return build(d);
   endfunction
 
+  // tlps with no idle cycle between them, many of them one beat long
+  task automatic test_back_to_back();
+    int max_dw;
+    max_dw = cfg.mps_bytes / 4;
+    gap_percent = 0;
+    back_to_back = 1'b1;
+    for (int i = 0; i < 600; i++) begin
+      int pick;
+      pick = $urandom_range(3);
+      case (pick)
+        0: post(mwr(mem_window_base(pick_port()) + 64'($urandom_range(0, 1023) * 4), 1));
+        1: post(mrd({32'h0, 32'($urandom) & 32'h7fff_fffc}, $urandom_range(1, 16)));
+        2: post(cpl(8'h00, $urandom_range(0, 1)));
+        default: post(random_tlp(), $urandom_range(19) != 0);
+      endcase
+    end
+    drain();
+    for (int i = 0; i < 200; i++)
+      post(mwr(mem_window_base(pick_port()), $urandom_range(1, max_dw)));
+    drain();
+    back_to_back = 1'b0;
+    gap_percent  = 20;
+    $display("back_to_back: %0d tlps started right after an end beat", adjacent_starts);
+    if (adjacent_starts < 400) fail("too few tlps were sent back to back");
+  endtask
+
   // tlps with a bad lcrc leave no trace
   task automatic test_lcrc();
     for (int i = 0; i < 300; i++) begin
@@ -1534,6 +1579,8 @@ module wk_ingress_tb;
     sent = 0;
     committed = 0;
     gap_percent = 20;
+    back_to_back = 1'b0;
+    adjacent_starts = 0;
     returns_enabled = 1'b1;
     return_delay_max = 60;
     hot_reset = 1'b0;
@@ -1562,6 +1609,7 @@ module wk_ingress_tb;
       "fc_init2": test_fc_init2();
       "reset": test_reset();
       "random": test_random();
+      "back_to_back": test_back_to_back();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
