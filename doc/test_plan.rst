@@ -200,6 +200,18 @@ as well. The last column names them.
      - Bounded, 16 cycles
      - ``wk_cpl_tracker_chk``: ``a_grant_free``, ``a_final_once``,
        ``a_end_once``, ``a_one_commit``, ``a_depart_in_use``
+   * - ``order/np``, ``order/cpl``
+     - ``wk_order`` for input 0, the non-posted and the completion head of
+       VOQ 0, other heads free
+     - A head of the class that is chosen in phase 2, and is neither a
+       continuation nor relaxed (RO or IDO), had no posted TLP of its VOQ
+       ahead of it when its verdict was taken. The posted counts of the
+       engine equal those of the harness. The posted TLPs ahead of a head are
+       its stamp less the posted TLPs that have left, when that is within the
+       queue, so the proof also covers the wrap of the 12-bit stamps
+     - Full, k-induction of depth 6
+     - ``wk_voq_chk``: ``a_after_posted`` for every VOQ, and
+       ``a_head_phase`` for the proof's assumption
    * - ``voq_free``
      - ``wk_voq_free`` at its full 512 cells, with its SECDED memory replaced
        by a model of the same read timing in which any read may be
@@ -216,18 +228,21 @@ as well. The last column names them.
 The proofs assume what the neighbouring units guarantee. The peer table sees
 reservations of at most its free count, arrivals only against a reservation,
 returns only after the arrival, and no ``rsv_clear``. The grant stage sees a
-matching from stage B. The free list sees returns only of cells it handed out,
+matching from stage B. The ordering engine sees at most 2,044 posted TLPs
+queued in a VOQ (511 cells of four TLPs each), posted departures only of
+queued TLPs, and a valid head that changes only in phase 1, after the grant
+of phase 0 has taken the one before it. No VOQ is cleared and the input is not
+reinitialized. The free list sees returns only of cells it handed out,
 each once, while ``push_room`` is asserted, and no other traffic in a cycle of
 ``reinit``. The checker twins test these assumptions in simulation where the
 checker can observe them.
 
-Not proved formally: the ordering engine's head selection (``wk_order``),
-which needs a model of how the VOQ store changes its heads in each phase, the
-merge and fill stages of the scheduler, where a bounded run over three
-timeslots does not finish within the time bound, and the tracker's limit of
-timeout plus one sweep, which needs the depth of the prescaler. Their
-properties are checked in simulation by ``wk_voq_chk``, ``wk_sched_chk`` and
-``wk_cpl_tracker_chk``.
+Not proved formally: the IDO relaxation, which needs the posted counts per
+requester hash, the merge and fill stages of the scheduler, where a bounded
+run over three timeslots does not finish within the time bound, and the
+tracker's limit of timeout plus one sweep, which needs the depth of the
+prescaler. Their properties are checked in simulation by the voq bench,
+``wk_sched_chk`` and ``wk_cpl_tracker_chk``.
 
 Primitives (prim)
 -----------------

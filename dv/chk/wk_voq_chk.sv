@@ -48,7 +48,17 @@ module wk_voq_chk
     input logic                                pack_full,
     input logic                                sealed_commit,
     input logic                                flush_move,
-    input logic                                flush_discard
+    input logic                                flush_discard,
+
+    input wk_head_t [   NUM_SQ-1:0]             ord_head,
+    input logic                                 posted_in,
+    input logic     [   PORT_W-1:0]             posted_in_voq,
+    input logic                                 posted_out,
+    input logic     [   PORT_W-1:0]             posted_out_voq,
+    input logic     [          1:0][TLPS_W-1:0] posted_out_tlps,
+    input logic                                 ord_clear,
+    input logic     [   PORT_W-1:0]             ord_clear_voq,
+    input wk_need_t [NUM_PORTS-1:0]             need
 );
 
   // cells handed out and not yet returned
@@ -234,5 +244,79 @@ module wk_voq_chk
   // unused here, kept for the trace
   logic unused_ok;
   assign unused_ok = ^{desc_write, credit_valid};
+
+  // Ordering, with posted counts kept here. A non-posted or completion head
+  // chosen in phase 2 had no posted tlp of its voq ahead of it in phase 1,
+  // unless it was relaxed. The posted tlps ahead of a head are its stamp less
+  // those that have left, when that is within the queue.
+  logic [NUM_PORTS-1:0][STAMP_W-1:0] entered_q;
+  logic [NUM_PORTS-1:0][STAMP_W-1:0] left_q;
+  logic [NUM_PORTS-1:0][        3:0] cleared_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || reinit) begin
+      entered_q <= '0;
+      left_q    <= '0;
+      cleared_q <= '1;
+    end else begin
+      for (int j = 0; j < NUM_PORTS; j++) begin
+        cleared_q[j] <= {cleared_q[j][2:0], 1'b0};
+        if (ord_clear && ord_clear_voq == PORT_W'(j)) begin
+          entered_q[j] <= '0;
+          left_q[j]    <= '0;
+          cleared_q[j] <= '1;
+        end else begin
+          if (posted_in && posted_in_voq == PORT_W'(j)) entered_q[j] <= entered_q[j] + 1'b1;
+          if (posted_out && posted_out_voq == PORT_W'(j)) begin
+            left_q[j] <= left_q[j] + STAMP_W'(posted_out_tlps[0]) + STAMP_W'(posted_out_tlps[1]);
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar s = 0; s < NUM_SQ; s++) begin : g_order
+    localparam int J = s / NUM_CLASSES;
+    localparam int C = s % NUM_CLASSES;
+
+    if (C != int'(CLS_P)) begin : g_after_posted
+      logic [STAMP_W-1:0]              queued;
+      logic [STAMP_W-1:0]              distance;
+      logic [STAMP_W-1:0]              ahead;
+      logic [        1:0][STAMP_W-1:0] ahead_q;
+      logic [        1:0]              exempt_q;
+
+      assign queued   = entered_q[J] - left_q[J];
+      assign distance = ord_head[s].stamp - left_q[J];
+      assign ahead    = (distance <= queued) ? distance : '0;
+
+      // the verdict of phase 1 is used in phase 2 and seen in phase 3
+      always_ff @(posedge clk) begin
+        ahead_q  <= {ahead_q[0], ahead};
+        exempt_q <= {exempt_q[0], ord_head[s].relax || ord_head[s].ido};
+      end
+
+      a_after_posted :
+      assert property (@(posedge clk) disable iff (!rst_n || reinit)
+          need[J].valid && need[J].cls == wk_class_e'(C) && !need[J].cont && phase == 2'd3 &&
+          !exempt_q[1] && cleared_q[J] == '0 |-> ahead_q[1] == '0)
+      else $error("head of voq %0d class %0d chosen with %0d posted tlps ahead", J, C, ahead_q[1]);
+
+      // the formal proof of this rule assumes that a valid head changes only in phase 1
+      a_head_phase :
+      assert property (@(posedge clk) disable iff (!rst_n || reinit) $past(
+          ord_head[s].valid
+      ) && ord_head[s].valid && !flushing[J] && !$past(
+          flushing[J]
+      ) && phase != 2'd1 |-> ord_head[s].stamp == $past(
+          ord_head[s].stamp
+      ) && ord_head[s].relax == $past(
+          ord_head[s].relax
+      ) && ord_head[s].ido == $past(
+          ord_head[s].ido
+      ))
+      else $error("head of voq %0d class %0d changed in phase %0d", J, C, phase);
+    end
+  end
 
 endmodule

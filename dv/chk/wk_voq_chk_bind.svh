@@ -45,5 +45,14 @@ bind wk_voq wk_voq_chk #(
     .sealed_commit (u_tail.busy && !u_tail.commit.long_tlp && completing[u_tail.sq] &&
                     unit_count[u_tail.sq] == 10'd1),
     .flush_move(flush_take && flush_kind == TAKE_MOVE),
-    .flush_discard(flush_take && flush_kind == TAKE_DISCARD)
+    .flush_discard(flush_take && flush_kind == TAKE_DISCARD),
+    .ord_head(ord.head),
+    .posted_in(ord.posted_in),
+    .posted_in_voq(ord.posted_in_voq),
+    .posted_out(ord.posted_out),
+    .posted_out_voq(ord.posted_out_voq),
+    .posted_out_tlps(ord.posted_out_tlps),
+    .ord_clear(ord.clear),
+    .ord_clear_voq(ord.clear_voq),
+    .need(sched.need)
 );
