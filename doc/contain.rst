@@ -263,6 +263,10 @@ address), the input the request came from and the tick count at its arrival.
      - in
      - First beats of completions leaving input p across the crossbar, one per
        lane
+   * - ``leave_start``, ``leave_dest``, ``leave_cell[2]``, ``leave_uerr[2]``
+     - in
+     - Beat 0 of each grant of input p, its output and the lanes that carry
+       cells, and the uncorrectable flag of every beat of both lanes
    * - ``rsv_valid``, ``rsv_count``, ``ret_valid``, ``ret_count``,
        ``rsv_clear``
      - in
@@ -293,17 +297,36 @@ address), the input the request came from and the tick count at its arrival.
      - A request arrived with every entry in use, which reservation prevents
 
 Two requests arriving in one cycle take the lowest and the highest free
-entry. A completion frees the entry with its requester ID and tag when it is
+entry. A completion ends the request with its requester ID and tag when it is
 final: its status is not SC, it carries no data, or its payload bytes (length
 in dwords times 4, less bits 1:0 of its lower address) reach its byte count.
 The completion is registered and matched against every entry in the next
-cycle, so the entry is free two cycles after the completion leaves. A
-completion that matches no entry changes nothing.
+cycle. A completion of one cell (its 12-byte header, payload and digest fit
+in 64 bytes) frees the entry at once, two cycles after its first beat leaves.
+A completion that matches no entry changes nothing.
+
+A longer completion starts on a cell boundary and shares no cell, but input p
+can send grants to other outputs between its cells, so its entry is marked as
+closing and its remaining cells are followed per output. At beat 0 of each
+later grant to that output the remaining cell count drops by the cells of the
+grant, lane 0 first. The entry is freed at beat 3 of the grant that carries
+the last cell, unless a beat of any of its cells carried an uncorrectable
+flag, in which case the entry stays and loses its closing mark. A closing
+entry takes no other completion and does not age. Raising ``answer`` drops
+every closing mark and every count, because input p has been reinitialized by
+then and the rest of the cells never cross. The entry is then answered like
+any other.
+
+``wk_root_port`` finds the grants of input p by delaying the crossbar
+matching (``wk_xbar_cfg_if``) by the same four cycles as the crossbar, so
+``leave_start`` falls on the cycle in which beat 0 of the granted cells is on
+``from_input``.
 
 A sweep visits one entry per cycle. An entry whose age in ticks has reached
 ``age_limit`` is freed when visited and reported on ``aged_*``, unless a
-completion frees it in the same cycle. An entry is therefore freed within 32
-cycles of reaching its limit. Ageing stops while ``answer`` is held.
+completion frees it in the same cycle or it is closing. An entry is therefore
+freed within 32 cycles of reaching its limit when no completion is crossing.
+Ageing stops while ``answer`` is held.
 
 While ``answer`` is held the table offers its entries in index order on
 ``cpl_out``, one per accepted beat, and frees each one as it is taken. An
@@ -325,9 +348,21 @@ reserved before it crosses, ``free`` never lets the entries in use exceed 32.
      - The crossbar output of port p (``to_output``). A start beat without an
        uncorrectable or kill flag from inputs 0 to 7 that is neither a
        message, a memory write nor a completion
-   * - ``leave_*``
+   * - ``leave_valid``, ``leave_hdr``
      - The crossbar input of port p (``from_input``). A completion start beat
        without an uncorrectable flag
+   * - ``leave_start``, ``leave_dest``
+     - The crossbar matching of input p, delayed four cycles
+   * - ``leave_cell``, ``leave_uerr``
+     - ``from_input.cell_valid`` and ``from_input.uerr``
+
+The answers enter input p through the same path as the TLPs of the ingress,
+and input p returns their credits to the ingress like any other. They never
+took ingress credits, so ``wk_root_port`` counts the answers that have entered
+input p since its last reinitialization and keeps that many completion header
+credits back from the returns before the ingress sees them. Without this, a
+link that came back while answers were still queued would be advertised up to
+32 completion headers that the input cannot hold.
    * - ``rsv_*``
      - The grant's reservation at the egress ledger (``credit.rsv_*``) for
        class NP from inputs 0 to 7, counting the header credits of both cells
@@ -429,8 +464,10 @@ Peer table bench
 The testbench in ``dv/peer_table`` drives the table as revalidation,
 reassembly and the send side of input p would: it reserves entries for a unit
 of one to four requests of one input when ``free`` allows, enters the requests
-on one or both lanes and returns the reservation. Completions are presented
-on one or both lanes. A model written from this section
+on one or both lanes and returns the reservation. Completions leave in grants
+of one or two cells of one output, four beats each, with grants to other
+outputs between the cells of a long completion and, for some, an
+uncorrectable flag on a beat after the header. A model written from this section
 (``dv/peer_table/wk_peer_table_model_pkg.sv``) keeps the entries and the
 reservations, predicts ``free`` every cycle, checks each aged entry against its
 age and the sweep bound, and builds the expected UR completion of each request
@@ -458,6 +495,11 @@ answers appear only while asked for.
        completions for no entry, ageing and reservation clears
    * - ``reset``
      - Reset with entries held, then a request in the first cycle after it
+   * - ``long_cut``
+     - Completions of two to nine cells stop in the middle, as a
+       reinitialization of input p leaves them, and each of their requests is
+       answered once. Completions that ended before the stop free their
+       entries, and the table works on after the answers
 
 Scrubber bench
 ~~~~~~~~~~~~~~

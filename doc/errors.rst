@@ -267,7 +267,9 @@ sequence starts, and TRIGGER is ignored. Requests that reach the port are
 answered as for a blocked port (see the resets section of the interface
 specification). The answers of step 4 leave input p while the port is
 contained. They need only the requesters' completion credits, and the
-sequence does not wait for them to leave.
+sequence does not wait for them to leave. They took no credits of the port's
+link partner, so the completion header credits that they free are never
+advertised to it, even when its link has returned before they leave.
 
 Software releases the port by writing 1 to CONTAINED while SEQUENCE_ACTIVE is
 0. A write while the sequence runs is ignored. On release the contained state
@@ -306,9 +308,10 @@ get one answer each. A request still queued at its input is turned into a UR
 completion in step 2. A request granted toward the port is in the port's
 forwarded-request table from the cycle its cell reaches output p, whether
 output p then sends it, holds it or drops it in step 3. It is answered in
-step 4 unless its final completion has left input p first. A final completion
-that is still queued in input p at step 2 is discarded there, and its request
-is answered in step 4.
+step 4 unless every cell of its final completion has left input p first. A
+final completion that is still queued in input p at step 2, or has only
+part of its cells across, is discarded, and its request is answered in
+step 4.
 
 Discard counting
 ----------------

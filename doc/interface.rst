@@ -883,16 +883,20 @@ port pass it and it counts toward its claim and credit stall. A cell holds at
 most four requests, so the packing rule never needs more entries than the
 table has.
 
-An entry is freed when the final completion for its requester ID and tag
-leaves the port's input across the crossbar. A completion is final when its
-status is not SC, when it carries no data, or when its payload reaches the
-byte count it carries. A completion that containment discards inside the input
-therefore leaves its request to be answered. A completion that matches no
-entry changes nothing.
+An entry is freed when the last cell of the final completion for its
+requester ID and tag has left the port's input across the crossbar. A
+completion is final when its status is not SC, when it carries no data, or
+when its payload reaches the byte count it carries. A completion that
+containment discards inside the input, or cuts off after some of its cells
+have crossed, therefore leaves its request to be answered, and so does one
+with a beat that carries an uncorrectable error. A completion that matches no
+entry, or an entry whose final completion is already crossing, changes
+nothing.
 
 An entry older than PEER_AGE_LIMIT ticks of the completion tracker's time base
-is freed without a completion within 32 cycles of reaching the limit. It is
-counted in PEER_AGED and logged in PEER_AGED_LAST. The limit must be set above
+is freed without a completion within 32 cycles of reaching the limit, unless
+its final completion is crossing. It is counted in PEER_AGED and logged in
+PEER_AGED_LAST. The limit must be set above
 the requesters' completion timeout, so that a requester has given up on the
 request before its entry goes. A limit of 0 turns ageing off. Ageing stops
 while the table is answered.

@@ -121,6 +121,7 @@ package wk_peer_table_model_pkg;
     longint   stamp;
     longint   entered;
     longint   due;
+    bit       closing;
   } entry_t;
 
   class peer_model;

@@ -21,6 +21,10 @@ module wk_peer_table_tb;
   logic   [ PORT_W-1:0]             enter_src;
   logic   [        1:0]             leave_valid;
   logic   [        1:0][BEAT_W-1:0] leave_hdr;
+  logic                             leave_start;
+  logic   [ PORT_W-1:0]             leave_dest;
+  logic   [        1:0]             leave_cell;
+  logic   [        1:0]             leave_uerr;
   logic                             rsv_valid;
   logic   [COUNT_W-1:0]             rsv_count;
   logic                             ret_valid;
@@ -49,6 +53,10 @@ module wk_peer_table_tb;
       .enter_src     (enter_src),
       .leave_valid   (leave_valid),
       .leave_hdr     (leave_hdr),
+      .leave_start   (leave_start),
+      .leave_dest    (leave_dest),
+      .leave_cell    (leave_cell),
+      .leave_uerr    (leave_uerr),
       .rsv_valid     (rsv_valid),
       .rsv_count     (rsv_count),
       .ret_valid     (ret_valid),
@@ -85,11 +93,33 @@ module wk_peer_table_tb;
   endtask
 
   peer_model model;
-  request_t enter_request[2];
+  request_t  enter_request[2];
+
+  // a cell leaving input p, with the header of a completion at one beat or a
+  // continuation of a long completion
+  typedef struct {
+    int                sop_beat;
+    logic [BEAT_W-1:0] hdr;
+    logic [3:0]        uerr;
+    bit                last;
+    bit                bad;
+    int                requester;
+    int                tag;
+  } cell_t;
 
   // stimulus queued for the next falling edge, one of each kind per cycle
   request_t enter_queue[$];
-  logic [BEAT_W-1:0] leave_queue[$];
+  cell_t cell_queue[NUM_PORTS][$];
+  cell_t grant_cells[$];
+  int grant_beat;
+  int grant_dest;
+  bit stop_leaving;
+
+  // the last beat of a grant that ends a long completion, for the model
+  logic expect_finish;
+  logic expect_bad;
+  int expect_requester;
+  int expect_tag;
   int rsv_queue[$];
   int ret_queue[$];
   int tick_every;
@@ -117,12 +147,7 @@ module wk_peer_table_tb;
         end
       end
     end
-    for (int lane = 0; lane < 2; lane++) begin
-      if (rst_n && leave_queue.size() > 0 && (lane == 0 || $urandom_range(1))) begin
-        leave_valid[lane] = 1'b1;
-        leave_hdr[lane]   = leave_queue.pop_front();
-      end
-    end
+    drive_grant();
     if (rst_n && rsv_queue.size() > 0) begin
       rsv_valid = 1'b1;
       rsv_count = COUNT_W'(rsv_queue.pop_front());
@@ -132,6 +157,66 @@ module wk_peer_table_tb;
       ret_count = COUNT_W'(ret_queue.pop_front());
     end
   end
+
+  // Grants of one or two cells of one output, four beats each, with idle
+  // cycles between them. Lane 0 carries the first cell.
+  function automatic void drive_grant();
+    int dests[$];
+    leave_valid = '0;
+    leave_start = 1'b0;
+    leave_cell = '0;
+    leave_uerr = '0;
+    leave_hdr = '0;
+    expect_finish = 1'b0;
+    if (!rst_n) begin
+      grant_beat = -1;
+      return;
+    end
+    if (grant_beat < 0 && !stop_leaving && $urandom_range(2) != 0) begin
+      for (int d = 0; d < NUM_PORTS; d++) if (cell_queue[d].size() > 0) dests.push_back(d);
+      if (dests.size() > 0) begin
+        grant_dest = dests[$urandom_range(dests.size()-1)];
+        grant_cells.delete();
+        grant_cells.push_back(cell_queue[grant_dest].pop_front());
+        if (cell_queue[grant_dest].size() > 0 && $urandom_range(1)) begin
+          grant_cells.push_back(cell_queue[grant_dest].pop_front());
+        end
+        grant_beat = 0;
+      end
+    end
+    if (grant_beat < 0) return;
+    leave_start = grant_beat == 0;
+    leave_dest  = PORT_W'(grant_dest);
+    foreach (grant_cells[lane]) begin
+      leave_cell[lane] = 1'b1;
+      leave_uerr[lane] = grant_cells[lane].uerr[grant_beat];
+      leave_hdr[lane]  = {$urandom, $urandom, $urandom, $urandom};
+      if (grant_cells[lane].sop_beat == grant_beat) begin
+        leave_hdr[lane]   = grant_cells[lane].hdr;
+        leave_valid[lane] = !leave_uerr[lane];
+      end
+      if (grant_beat == 3 && grant_cells[lane].last) begin
+        expect_finish = 1'b1;
+        expect_bad = grant_cells[lane].bad;
+        expect_requester = grant_cells[lane].requester;
+        expect_tag = grant_cells[lane].tag;
+      end
+    end
+    grant_beat = (grant_beat == 3) ? -1 : grant_beat + 1;
+  endfunction
+
+  function automatic bit leaving_idle();
+    for (int d = 0; d < NUM_PORTS; d++) if (cell_queue[d].size() > 0) return 0;
+    return grant_beat < 0;
+  endfunction
+
+  function automatic int cells_of(logic [BEAT_W-1:0] beat);
+    int dwords = int'({beat[17:16], beat[31:24]});
+    int size = 12 + 4 * int'(beat[23]);
+    if (dwords == 0) dwords = 1024;
+    if (beat[7:5] == FMT_3DW_DATA) size += 4 * dwords;
+    return (size + CELL_BYTES - 1) / CELL_BYTES;
+  endfunction
 
   // model, updated at the edge in the order the specification gives
   typedef struct {
@@ -170,9 +255,24 @@ module wk_peer_table_tb;
         int index;
         automatic pending_leave_t done = leaving.pop_front();
         index = model.find(done.requester, done.tag);
-        if (index >= 0) begin
+        if (index >= 0 && !model.entries[index].closing) begin
           model.entries.delete(index);
           model.finals++;
+        end
+      end
+
+      // a long completion takes its entry at the last beat of the grant with its last cell,
+      // unless one of its beats was flagged
+      if (expect_finish) begin
+        automatic int index = model.find(expect_requester, expect_tag);
+        if (index >= 0 && model.entries[index].closing) begin
+          if (expect_bad) begin
+            model.entries[index].closing = 0;
+            model.entries[index].due = 0;
+          end else begin
+            model.entries.delete(index);
+            model.finals++;
+          end
         end
       end
 
@@ -200,7 +300,7 @@ module wk_peer_table_tb;
       end
       if (age_limit != 0 && !answer) begin
         foreach (model.entries[k]) begin
-          if (ticks - model.entries[k].stamp >= longint'(age_limit)) begin
+          if (ticks - model.entries[k].stamp >= longint'(age_limit) && !model.entries[k].closing) begin
             if (model.entries[k].due == 0) model.entries[k].due = cycle;
             if (cycle - model.entries[k].due > AGE_SLACK) begin
               fail($sformatf(
@@ -260,15 +360,18 @@ module wk_peer_table_tb;
 
       for (int lane = 0; lane < 2; lane++) begin
         if (leave_valid[lane] && final_completion(leave_hdr[lane])) begin
-          leaving.push_back('{cycle, int'({leave_hdr[lane][71:64], leave_hdr[lane][79:72]}),
-                            int'(leave_hdr[lane][87:80])});
+          automatic int requester = int'({leave_hdr[lane][71:64], leave_hdr[lane][79:72]});
+          automatic int tag = int'(leave_hdr[lane][87:80]);
+          automatic int index = model.find(requester, tag);
+          if (cells_of(leave_hdr[lane]) == 1) leaving.push_back('{cycle, requester, tag});
+          else if (index >= 0 && !answer) model.entries[index].closing = 1;
         end
       end
       for (int lane = 0; lane < 2; lane++) begin
         if (enter_valid[lane]) begin
           if (model.used() >= ENTRIES) fail("bench entered more requests than entries");
           model.entries.push_back('{request: enter_request[lane], stamp: ticks, entered: cycle,
-                                  due: 0});
+                                  due: 0, closing: 0});
         end
       end
       if (rsv_valid) model.reserved += int'(rsv_count);
@@ -304,6 +407,8 @@ module wk_peer_table_tb;
         r.requester, r.tag
     ) || pending_key(
         r.requester, r.tag
+    ) || key_in_flight(
+        r.requester, r.tag
     ));
     return r;
   endfunction
@@ -336,31 +441,94 @@ module wk_peer_table_tb;
     @(negedge clk);
   endtask
 
+  function automatic bit key_in_flight(int requester, int tag);
+    for (int d = 0; d < NUM_PORTS; d++) begin
+      foreach (cell_queue[d][k]) begin
+        if (cell_queue[d][k].requester == requester && cell_queue[d][k].tag == tag) return 1;
+      end
+    end
+    foreach (grant_cells[k]) begin
+      if (grant_beat >= 0 && grant_cells[k].requester == requester && grant_cells[k].tag == tag) begin
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  function automatic void queue_short(int dest, logic [BEAT_W-1:0] hdr);
+    cell_t piece;
+    piece.sop_beat = $urandom_range(3);
+    piece.hdr = hdr;
+    piece.uerr = '0;
+    piece.last = 0;
+    piece.bad = 0;
+    piece.requester = int'({hdr[71:64], hdr[79:72]});
+    piece.tag = int'(hdr[87:80]);
+    cell_queue[dest].push_back(piece);
+  endfunction
+
+  // a final completion of two to nine cells, with a flagged beat after its header when bad
+  function automatic void queue_long(int dest, int requester, int tag, bit bad);
+    logic [BEAT_W-1:0] hdr;
+    int cells;
+    int dwords;
+    int flagged;
+    do begin
+      dwords = $urandom_range(1, 128);
+      hdr = cpl_beat(requester, tag, int'(CPL_SC), dwords, 4 * dwords, 0);
+      hdr[23] = 1'($urandom_range(1));
+      cells = cells_of(hdr);
+    end while (cells < 2);
+    flagged = $urandom_range(1, 4 * cells - 1);
+    for (int k = 0; k < cells; k++) begin
+      cell_t piece;
+      piece.sop_beat = (k == 0) ? 0 : -1;
+      piece.hdr = hdr;
+      piece.uerr = '0;
+      if (bad && flagged / 4 == k) piece.uerr[flagged%4] = 1'b1;
+      piece.last = k == cells - 1;
+      piece.bad = bad;
+      piece.requester = requester;
+      piece.tag = tag;
+      cell_queue[dest].push_back(piece);
+    end
+  endfunction
+
   task automatic complete_some(int percent);
     foreach (model.entries[k]) begin
       request_t r = model.entries[k].request;
+      if (model.entries[k].closing || key_in_flight(r.requester, r.tag)) continue;
       if ($urandom_range(99) < percent) begin
         case ($urandom_range(
-            3
+            5
         ))
-          0: leave_queue.push_back(cpl_beat(r.requester, r.tag, int'(CPL_UR), 0, 4, 0));
-          1: leave_queue.push_back(cpl_beat(r.requester, r.tag, int'(CPL_SC), 0, 4, 0));
+          0: queue_short(r.src, cpl_beat(r.requester, r.tag, int'(CPL_UR), 0, 4, 0));
+          1: queue_short(r.src, cpl_beat(r.requester, r.tag, int'(CPL_SC), 0, 4, 0));
           // the last bytes of a read
-          2: leave_queue.push_back(cpl_beat(r.requester, r.tag, int'(CPL_SC), 4, 16, 0));
+          2: queue_short(r.src, cpl_beat(r.requester, r.tag, int'(CPL_SC), 4, 16, 0));
           // a completion that leaves bytes to come frees nothing
-          default: leave_queue.push_back(cpl_beat(r.requester, r.tag, int'(CPL_SC), 2, 64, 0));
+          3: queue_short(r.src, cpl_beat(r.requester, r.tag, int'(CPL_SC), 2, 64, 0));
+          // the last bytes of a read in several cells, interleaved with grants to other outputs
+          4: queue_long(r.src, r.requester, r.tag, 0);
+          default: queue_long(r.src, r.requester, r.tag, $urandom_range(3) == 0);
         endcase
       end
     end
     // a completion for no entry
-    leave_queue.push_back(cpl_beat(16'hBEEF, 7, int'(CPL_SC), 0, 4, 0));
+    queue_short($urandom_range(NUM_PORTS - 1), cpl_beat(16'hBEEF, 7, int'(CPL_SC), 0, 4, 0));
+  endtask
+
+  task automatic wait_leaving();
+    while (!leaving_idle()) @(negedge clk);
+    repeat (2) @(negedge clk);
   endtask
 
   task automatic reset_dut();
     @(negedge clk);
     rst_n = 1'b0;
     enter_queue.delete();
-    leave_queue.delete();
+    for (int d = 0; d < NUM_PORTS; d++) cell_queue[d].delete();
+    stop_leaving = 0;
     rsv_queue.delete();
     ret_queue.delete();
     queued.delete();
@@ -369,7 +537,9 @@ module wk_peer_table_tb;
   endtask
 
   task automatic drain_answers();
-    int expected_answers = model.used();
+    int expected_answers;
+    if (!stop_leaving) wait_leaving();
+    expected_answers = model.used();
     answer = 1'b1;
     while (!answer_done) @(negedge clk);
     @(negedge clk);
@@ -385,11 +555,11 @@ module wk_peer_table_tb;
     repeat (4) @(negedge clk);
     if (free != 0 || model.used() != ENTRIES) fail($sformatf("full table shows %0d free", free));
     complete_some(60);
-    repeat (40) @(negedge clk);
+    wait_leaving();
     if (model.finals == 0) fail("no entry freed by its final completion");
     while (model.used() > 0) begin
       complete_some(100);
-      repeat (40) @(negedge clk);
+      wait_leaving();
     end
     if (free != ENTRIES) fail($sformatf("empty table shows %0d free", free));
   endtask
@@ -444,6 +614,43 @@ module wk_peer_table_tb;
     if (model.finals == 0 || model.aged == 0) fail("random run missed an outcome");
   endtask
 
+  // Input p stops in the middle of long final completions, as its reinitialization
+  // leaves them, and their requests are answered. Then the table works on as before.
+  task automatic test_long_cut();
+    int finals_before;
+    int cut_count = 0;
+    ready_percent = 60;
+    for (int round = 0; round < 6; round++) begin
+      for (int k = 0; k < 6; k++) send_unit($urandom_range(1, 4));
+      foreach (model.entries[k]) begin
+        request_t r = model.entries[k].request;
+        if (!model.entries[k].closing && !key_in_flight(r.requester, r.tag)) begin
+          queue_long(r.src, r.requester, r.tag, 0);
+        end
+      end
+      while (model.entries.size() > 0 && !model.entries[0].closing) @(negedge clk);
+      repeat ($urandom_range(0, 12)) @(negedge clk);
+      stop_leaving = 1;
+      while (grant_beat >= 0) @(negedge clk);
+      for (int d = 0; d < NUM_PORTS; d++) cell_queue[d].delete();
+      repeat (4) @(negedge clk);
+      finals_before = model.finals;
+      foreach (model.entries[k]) begin
+        if (model.entries[k].closing) cut_count++;
+      end
+      drain_answers();
+      stop_leaving = 0;
+      if (model.finals != finals_before) fail("a completion freed an entry during the answers");
+    end
+    if (model.finals == 0) fail("no long completion ended before the cut");
+    if (cut_count == 0) fail("no long completion was cut");
+    $display("%0d long completions cut and answered", cut_count);
+    for (int k = 0; k < 5; k++) send_unit(4);
+    complete_some(100);
+    wait_leaving();
+    drain_answers();
+  endtask
+
   // reset in mid-traffic, then a request in the first cycle after it
   task automatic test_reset();
     for (int k = 0; k < 5; k++) send_unit(3);
@@ -464,6 +671,8 @@ module wk_peer_table_tb;
     tick_every = 0;
     age_limit = '0;
     ready_percent = 100;
+    stop_leaving = 0;
+    grant_beat = -1;
     model = new();
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     reset_dut();
@@ -472,6 +681,7 @@ module wk_peer_table_tb;
       "age": test_age();
       "answer": test_answer();
       "random": test_random();
+      "long_cut": test_long_cut();
       "reset": test_reset();
       default: $fatal(1, "unknown test %s", test_name);
     endcase

@@ -21,6 +21,12 @@ module wk_peer_table
     input logic [LANES-1:0]             leave_valid,
     input logic [LANES-1:0][BEAT_W-1:0] leave_hdr,
 
+    // grants of input p: first beat, output and lanes, and each beat's ecc verdict
+    input logic              leave_start,
+    input logic [PORT_W-1:0] leave_dest,
+    input logic [ LANES-1:0] leave_cell,
+    input logic [ LANES-1:0] leave_uerr,
+
     // entries reserved at revalidation and returned when their unit completes
     input logic               rsv_valid,
     input logic [COUNT_W-1:0] rsv_count,
@@ -94,15 +100,17 @@ module wk_peer_table
   assign overflow = |(enter_valid & ~enter_go);
 
   // completions that end their requests, registered before the match
-  logic [LANES-1:0]       leave_q;
-  logic [LANES-1:0][23:0] leave_key_q;
-  logic [LANES-1:0]       leave_final;
+  logic [LANES-1:0]              leave_q;
+  logic [LANES-1:0][       23:0] leave_key_q;
+  logic [LANES-1:0][CELLS_W-1:0] leave_cells_q;
+  logic [LANES-1:0]              leave_final;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_leave
     logic [ 2:0] format;
     logic [12:0] count;
     logic [12:0] bytes;
     logic [10:0] dwords;
+    logic [12:0] size;
 
     assign count = {cpl_byte_count(leave_hdr[lane]) == '0, cpl_byte_count(leave_hdr[lane])};
     assign dwords = {tlp_length(leave_hdr[lane]) == '0, tlp_length(leave_hdr[lane])};
@@ -112,25 +120,186 @@ module wk_peer_table
         leave_hdr[lane]
     ) != CPL_SC || format != FMT_3DW_DATA || bytes >= count;
 
+    // header, payload and digest, in cells
+    assign size = 13'd12 + ((format == FMT_3DW_DATA) ? {dwords, 2'b00} : 13'd0) + (tlp_td(
+        leave_hdr[lane]
+    ) ? 13'd4 : 13'd0);
+
     always_ff @(posedge clk) begin
       if (!rst_n) leave_q[lane] <= 1'b0;
       else leave_q[lane] <= leave_valid[lane] && leave_final[lane];
-      leave_key_q[lane] <= {cpl_requester_id(leave_hdr[lane]), cpl_tag(leave_hdr[lane])};
+      leave_key_q[lane]   <= {cpl_requester_id(leave_hdr[lane]), cpl_tag(leave_hdr[lane])};
+      leave_cells_q[lane] <= CELLS_W'((size + 13'(CELL_BYTES - 1)) >> $clog2(CELL_BYTES));
     end
   end
 
   logic [ENTRIES-1:0] leave_hit;
+  logic [ENTRIES-1:0] closing_q;
+  logic [ENTRIES-1:0] single_hit;
+  logic               long_hit;
+  logic [INDEX_W-1:0] long_index;
+  logic               long_lane;
 
   for (genvar index = 0; index < ENTRIES; index++) begin : g_match
     logic [23:0] key;
 
     assign key = {entry_q[index].cpl[71:64], entry_q[index].cpl[79:72], entry_q[index].cpl[87:80]};
 
+    // an entry whose completion is already crossing takes no second one
     always_comb begin
-      leave_hit[index] = 1'b0;
+      leave_hit[index]  = 1'b0;
+      single_hit[index] = 1'b0;
       for (int lane = 0; lane < LANES; lane++) begin
-        leave_hit[index] |= leave_q[lane] && valid_q[index] && key == leave_key_q[lane];
+        if (leave_q[lane] && valid_q[index] && !closing_q[index] && key == leave_key_q[lane]) begin
+          leave_hit[index] = 1'b1;
+          if (leave_cells_q[lane] == CELLS_W'(1)) single_hit[index] = 1'b1;
+        end
       end
+    end
+  end
+
+  // A final completion of more than one cell starts on a cell boundary and
+  // never shares its cells, so at most one starts per grant.
+  always_comb begin
+    long_hit   = 1'b0;
+    long_index = '0;
+    long_lane  = 1'b0;
+    for (int index = 0; index < ENTRIES; index++) begin
+      if (leave_hit[index] && !single_hit[index]) begin
+        long_hit   = 1'b1;
+        long_index = INDEX_W'(index);
+      end
+    end
+    for (int lane = LANES - 1; lane >= 0; lane--) begin
+      if (leave_q[lane] && leave_cells_q[lane] != CELLS_W'(1)) long_lane = 1'(lane);
+    end
+  end
+
+  // grant beats of input p
+  logic [       1:0] beat_q;
+  logic [PORT_W-1:0] grant_dest_q;
+  logic [ LANES-1:0] grant_cell_q;
+  logic [ LANES-1:0] uerr_q;
+  logic              in_grant;
+  logic [       1:0] beat;
+  logic [PORT_W-1:0] grant_dest;
+  logic [ LANES-1:0] grant_cell;
+
+  assign in_grant   = leave_start || beat_q != 2'd0;
+  assign beat       = leave_start ? 2'd0 : beat_q;
+  assign grant_dest = leave_start ? leave_dest : grant_dest_q;
+  assign grant_cell = leave_start ? leave_cell : grant_cell_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      beat_q <= 2'd0;
+      uerr_q <= '0;
+    end else begin
+      beat_q <= in_grant ? beat + 2'd1 : 2'd0;
+      uerr_q <= in_grant ? leave_uerr : '0;
+    end
+    grant_dest_q <= grant_dest;
+    grant_cell_q <= grant_cell;
+  end
+
+  // The cells of a long completion after its first grant, kept per output
+  // because input p interleaves grants to different outputs.
+  logic [NUM_PORTS-1:0]              track_q;
+  logic [NUM_PORTS-1:0][INDEX_W-1:0] track_index_q;
+  logic [NUM_PORTS-1:0][CELLS_W-1:0] track_left_q;
+  logic [NUM_PORTS-1:0]              track_bad_q;
+  logic [    LANES-1:0]              take_lanes;
+  logic [  CELLS_W-1:0]              take_cells;
+  logic [  CELLS_W-1:0]              start_cells;
+  logic [    LANES-1:0]              start_lanes;
+
+  // the lanes of a grant that a tracked completion still owns, lane 0 first
+  always_comb begin
+    logic [CELLS_W-1:0] owned;
+
+    owned = track_left_q[leave_dest];
+    take_lanes = '0;
+    take_cells = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (leave_cell[lane] && take_cells < owned) begin
+        take_lanes[lane] = 1'b1;
+        take_cells += CELLS_W'(1);
+      end
+    end
+  end
+
+  // the first grant of a long completion owns its lanes from the header on
+  always_comb begin
+    start_lanes = '0;
+    start_cells = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (grant_cell[lane] && 1'(lane) >= long_lane) begin
+        start_lanes[lane] = 1'b1;
+        start_cells += CELLS_W'(1);
+      end
+    end
+  end
+
+  // the grant with the last cell, checked on all of its beats before the entry goes
+  logic               finish_q;
+  logic [INDEX_W-1:0] finish_index_q;
+  logic [  LANES-1:0] finish_lanes_q;
+  logic               finish_bad_q;
+  logic               finish_bad;
+  logic               finish_end;
+  logic               start_now;
+  logic               start_ends;
+  logic               track_ends;
+
+  assign start_now  = long_hit && in_grant && !answer;
+  assign start_ends = start_now && start_cells >= leave_cells_q[long_lane];
+  assign track_ends = leave_start && track_q[leave_dest] && take_cells >= track_left_q[leave_dest];
+  assign finish_bad = finish_bad_q || |(leave_uerr & finish_lanes_q);
+  assign finish_end = finish_q && in_grant && beat == 2'd3;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || answer) begin
+      track_q  <= '0;
+      finish_q <= 1'b0;
+    end else begin
+      if (finish_end) finish_q <= 1'b0;
+      if (track_ends || start_ends) finish_q <= 1'b1;
+
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (track_ends && leave_dest == PORT_W'(port)) track_q[port] <= 1'b0;
+        if (start_now && !start_ends && grant_dest == PORT_W'(port)) track_q[port] <= 1'b1;
+      end
+    end
+  end
+
+  // lanes of the current grant that a tracked completion owns
+  logic [LANES-1:0] own_q;
+
+  always_ff @(posedge clk) begin
+    if (leave_start) own_q <= (track_q[leave_dest] && !track_ends) ? take_lanes : '0;
+    else if (start_now && !start_ends) own_q <= start_lanes;
+
+    if (leave_start && track_q[leave_dest]) begin
+      track_left_q[leave_dest] <= track_left_q[leave_dest] - take_cells;
+      track_bad_q[leave_dest]  <= track_bad_q[leave_dest] || |(leave_uerr & take_lanes);
+    end else if (start_now && !start_ends) begin
+      track_index_q[grant_dest] <= long_index;
+      track_left_q[grant_dest]  <= leave_cells_q[long_lane] - start_cells;
+      track_bad_q[grant_dest]   <= |((leave_uerr | uerr_q) & start_lanes);
+    end else if (in_grant && track_q[grant_dest]) begin
+      track_bad_q[grant_dest] <= track_bad_q[grant_dest] || |(leave_uerr & own_q);
+    end
+
+    if (track_ends) begin
+      finish_index_q <= track_index_q[leave_dest];
+      finish_lanes_q <= take_lanes;
+      finish_bad_q   <= track_bad_q[leave_dest] || |(leave_uerr & take_lanes);
+    end else if (start_ends) begin
+      finish_index_q <= long_index;
+      finish_lanes_q <= start_lanes;
+      finish_bad_q   <= |((leave_uerr | uerr_q) & start_lanes);
+    end else if (finish_q) begin
+      finish_bad_q <= finish_bad;
     end
   end
 
@@ -141,8 +310,8 @@ module wk_peer_table
 
   // a limit of zero turns ageing off, and an entry that its completion frees is not logged
   assign age = now_q - entry_q[sweep_q].stamp;
-  assign aged = valid_q[sweep_q] && age_limit != '0 && age >= age_limit && !answer &&
-      !leave_hit[sweep_q];
+  assign aged = valid_q[sweep_q] && !closing_q[sweep_q] && age_limit != '0 &&
+      age >= age_limit && !answer && !leave_hit[sweep_q];
 
   // answers, visiting the entries in order
   typedef enum logic [1:0] {
@@ -204,7 +373,8 @@ module wk_peer_table
   logic [ENTRIES-1:0] cleared;
 
   always_comb begin
-    cleared = leave_hit;
+    cleared = single_hit;
+    if (finish_end && !finish_bad) cleared[finish_index_q] = 1'b1;
     if (aged) cleared[sweep_q] = 1'b1;
     if (answer_take) cleared[answer_index_q] = 1'b1;
     cleared &= valid_q;
@@ -212,11 +382,19 @@ module wk_peer_table
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      valid_q <= '0;
+      valid_q   <= '0;
+      closing_q <= '0;
     end else begin
-      valid_q <= valid_q & ~cleared;
+      valid_q   <= valid_q & ~cleared;
+      closing_q <= closing_q & ~cleared;
+      if (finish_end) closing_q[finish_index_q] <= 1'b0;
+      if (start_now) closing_q[long_index] <= 1'b1;
+      if (answer) closing_q <= '0;
       for (int lane = 0; lane < LANES; lane++) begin
-        if (enter_go[lane]) valid_q[slot[lane]] <= 1'b1;
+        if (enter_go[lane]) begin
+          valid_q[slot[lane]]   <= 1'b1;
+          closing_q[slot[lane]] <= 1'b0;
+        end
       end
     end
   end

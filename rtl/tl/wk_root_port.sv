@@ -46,9 +46,10 @@ module wk_root_port
     wk_scrub_if.ram   scrub,
     wk_discard_if.src discard,
 
-    // cells reaching output p and cells leaving input p, for the peer table
-    wk_cell_if.dst to_output,
-    wk_cell_if.dst from_input,
+    // cells reaching output p and cells leaving input p, and the matching, for the peer table
+    wk_cell_if.dst      to_output,
+    wk_cell_if.dst      from_input,
+    wk_xbar_cfg_if.pool xbar_cfg,
 
     // peer table ageing on the completion tracker's time base, and its log
     input  logic                  time_tick,
@@ -71,6 +72,7 @@ module wk_root_port
   wk_tlp_if tx_tlp ();
   wk_tlp_if ingress_tlp ();
   wk_tlp_if answer_tlp ();
+  wk_credit_ret_if ingress_ret ();
   wk_fc_if fc ();
   wk_err_if dll_err ();
   wk_err_if ingress_err ();
@@ -145,7 +147,7 @@ module wk_root_port
       .rx         (rx_tlp),
       .tlp_out    (ingress_tlp),
       .fc         (fc),
-      .credit_ret (credit_ret),
+      .credit_ret (ingress_ret),
       .route      (route),
       .cfg        (cfg),
       .contain    (contain),
@@ -196,6 +198,29 @@ module wk_root_port
         (leave_kind == TYPE_CPL || leave_kind == TYPE_CPL_LOCKED);
   end
 
+  // grants of input p reach the crossbar as many cycles after the matching as the crossbar delays it
+  logic [XBAR_SEL_DELAY-1:0]             grant_delay_q;
+  logic [XBAR_SEL_DELAY-1:0][PORT_W-1:0] dest_delay_q;
+  logic                                  grant_here;
+  logic [        PORT_W-1:0]             grant_dest;
+
+  always_comb begin
+    grant_here = 1'b0;
+    grant_dest = '0;
+    for (int output_port = 0; output_port < NUM_PORTS; output_port++) begin
+      if (xbar_cfg.sel_valid[output_port] && xbar_cfg.sel_src[output_port] == PORT_W'(PORT)) begin
+        grant_here = 1'b1;
+        grant_dest = PORT_W'(output_port);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) grant_delay_q <= '0;
+    else grant_delay_q <= {grant_delay_q[XBAR_SEL_DELAY-2:0], grant_here};
+    dest_delay_q <= {dest_delay_q[XBAR_SEL_DELAY-2:0], grant_dest};
+  end
+
   // entries are reserved with the header credits of the requests that start in granted cells
   assign rsv_first = credit.rsv_valid && !credit.rsv_need.cont && credit.rsv_need.cls == CLS_NP;
   assign rsv_second = credit.rsv_valid && credit.rsv_need_second.valid &&
@@ -218,6 +243,10 @@ module wk_root_port
       .enter_src     (to_output.src_port),
       .leave_valid   (leave_valid),
       .leave_hdr     (from_input.data),
+      .leave_start   (grant_delay_q[XBAR_SEL_DELAY-1]),
+      .leave_dest    (dest_delay_q[XBAR_SEL_DELAY-1]),
+      .leave_cell    (from_input.cell_valid),
+      .leave_uerr    (from_input.uerr),
       .rsv_valid     (peer_rsv_valid),
       .rsv_count     (peer_rsv_count),
       .ret_valid     (peer_ret_valid),
@@ -259,6 +288,31 @@ module wk_root_port
   assign answered          = answer_tlp.valid && answer_tlp.ready;
 
   assign dl_active         = cfg.dl_active;
+
+  // The answers took no ingress credits, so the completion headers that they
+  // free when they leave input p are kept from the ingress. Otherwise a link
+  // that returns while answers are still queued would be offered them twice.
+  localparam int DEBT_W = $clog2(PEER_TABLE_ENTRIES + 1);
+
+  logic [      DEBT_W-1:0] debt_q;
+  logic [HDR_CREDIT_W-1:0] kept;
+
+  always_comb begin
+    kept = '0;
+    if (credit_ret.valid && credit_ret.cls == CLS_CPL) begin
+      kept = (HDR_CREDIT_W'(debt_q) < credit_ret.hdr) ? HDR_CREDIT_W'(debt_q) : credit_ret.hdr;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || (contain.flush_valid && contain.flush_port == PORT_W'(PORT))) debt_q <= '0;
+    else debt_q <= debt_q - DEBT_W'(kept) + DEBT_W'(answered);
+  end
+
+  assign ingress_ret.valid = credit_ret.valid;
+  assign ingress_ret.cls   = credit_ret.cls;
+  assign ingress_ret.hdr   = credit_ret.hdr - kept;
+  assign ingress_ret.data  = credit_ret.data;
 
   // replay discards first, the egress holds its counts meanwhile
   assign discard.valid     = dll_discard.valid || egress_discard.valid;

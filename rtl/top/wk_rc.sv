@@ -291,6 +291,7 @@ module wk_rc
         .discard       (discard[p]),
         .to_output     (cell_out[p]),
         .from_input    (cell_in[p]),
+        .xbar_cfg      (xbar_cfg),
         .time_tick     (time_tick),
         .peer_age_limit(blk.peer_age_limit),
         .aged_valid    (aged_valid[p]),
