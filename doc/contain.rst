@@ -117,22 +117,25 @@ of a step is one AND of nine registered bits.
      - ``flush_done`` of all nine inputs is high
    * - REASM
      - ``reasm_valid``, ``reasm_port``
-     - ``reasm_done`` of all nine outputs is high
+     - ``reasm_done`` of all nine outputs is high. The valid rises no earlier
+       than 64 cycles after the sequence started
    * - TAGS
      - ``tags_valid``, ``tags_port``
      - ``tags_done`` is high
    * - ANSWER
      - ``answer_valid``, ``answer_port``
-     - ``answer_done`` of the port's table is high. The valid rises no earlier
-       than 64 cycles after the sequence started
+     - ``answer_done`` of the port's table is high
    * - LOG
      - ``msi_req``, ``msi_port`` to ``wk_cfg``
      - ``msi_done``, for a containment only
 
-The ANSWER valid waits for a counter started with the sequence, because cells
-granted toward the port just before it was blocked are still crossing and
-their requests must be in the table before it is answered. The scheduler,
-store read and crossbar take about 16 cycles, and the counter gives 64.
+The REASM valid waits for a counter started with the sequence, because cells
+granted toward the port just before it was blocked are still crossing. Their
+units must be reassembled before output p drops its TLPs and its partner's
+ledger is cleared, or a unit completed after the clear would count credits
+against a ledger that has none, and their requests must be in the table
+before it is answered. The scheduler, store read, crossbar and reassembly
+take about 24 cycles, and the counter gives 64.
 
 A port reset ends after ANSWER. A containment goes on to LOG, whose first cycle
 pulses ``port_contained`` (PORT_CONTAINED of INT_STATUS) and raises

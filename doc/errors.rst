@@ -236,8 +236,11 @@ units that take part. STEP in CONTAIN_STATUS shows the step in progress
    requests toward port p and counts them. Host requests are answered only in
    step 4. When the step ends, input p forwards again, although its link stays
    closed.
-#. **Flush the outputs.** Each output drops the partial TLPs it was
-   assembling from input p. Output p drops all partial and released TLPs.
+#. **Flush the outputs.** The step starts no earlier than 64 cycles after
+   step 2 began, so every cell granted toward port p before step 1 has been
+   reassembled and its request has reached the forwarded-request table. Each
+   output drops the partial TLPs it was assembling from input p. Output p
+   drops all partial and released TLPs.
    Each dropped TLP is counted, and its reserved credits and pool cells are
    returned. The credit ledger of the link partner of port p is cleared.
 #. **End the requests.** The completion tracker ends each host request
@@ -245,9 +248,7 @@ units that take part. STEP in CONTAIN_STATUS shows the step in progress
    for a memory read, all ones for a configuration read, SLVERR for a
    configuration write), and each tag's generation advances (STEP reads
    TAGS). The forwarded-request table of port p is then answered (STEP reads
-   ANSWER). The answers wait until at least 64 cycles after step 2 began, so
-   every cell granted toward port p before step 1 has reached the table. Each
-   entry becomes a UR completion from port p, with the Byte Count and Lower
+   ANSWER). Each entry becomes a UR completion from port p, with the Byte Count and Lower
    Address still expected, which enters input p and is routed to its
    requester like any completion. Each answer is counted in DISCARD_NONPOSTED
    of port p, and the table is left empty.

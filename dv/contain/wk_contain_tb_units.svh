@@ -210,8 +210,11 @@ always @(posedge clk) begin
       seq_stage = 1;
       seq_start_cycle = cycle;
     end
+    // the reassembly step waits for grants issued before the stop to cross
     if (contain.reasm_valid && !reasm_valid_q) begin
       if (seq_stage != 1 || contain.reasm_port != seq_port) fail("reassembly step out of order");
+      if (cycle - seq_start_cycle < SETTLE_CYCLES)
+        fail($sformatf("reassembly step %0d cycles after the flush began", cycle - seq_start_cycle));
       seq_stage = 2;
     end
     if (contain.tags_valid && !tags_valid_q) begin
@@ -220,7 +223,7 @@ always @(posedge clk) begin
     end
     if (!contain.tags_valid && tags_valid_q && seq_stage == 3) seq_stage = 4;
 
-    // the answers wait for grants issued before the stop to cross
+    // and so, later, do the answers
     if (contain.answer_valid && !answer_valid_q) begin
       if (seq_stage != 4 || contain.answer_port != seq_port) fail("answer step out of order");
       if (cycle - seq_start_cycle < SETTLE_CYCLES)

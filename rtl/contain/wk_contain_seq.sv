@@ -135,9 +135,11 @@ module wk_contain_seq
     end
   end
 
-  // Grants issued before the port was blocked may still be crossing toward it,
-  // and their requests must reach its table before the answers, so the answer
-  // step waits out the scheduler and crossbar pipeline from the sequence start.
+  // Grants issued before the port was blocked may still be crossing toward it.
+  // Their units must be reassembled before output p is dropped and its ledger
+  // cleared, and their requests must reach the table before the answers, so
+  // the reassembly step waits out the scheduler and crossbar pipeline from the
+  // sequence start.
   always_ff @(posedge clk) begin
     if (!rst_n || !active_q) settle_q <= '0;
     else if (settle_q != '1) settle_q <= settle_q + 1'b1;
@@ -160,11 +162,12 @@ module wk_contain_seq
     step_done = 1'b0;
     unique case (step_q)
       CONTAIN_FLUSH: step_done = raised_q ? &flush_done_q : flush_done_q == '0;
-      CONTAIN_REASM: step_done = raised_q ? &reasm_done_q : reasm_done_q == '0;
+      CONTAIN_REASM: begin
+        step_done = raised_q ? &reasm_done_q : reasm_done_q == '0 && settle_q == '1;
+      end
       CONTAIN_TAGS: step_done = raised_q ? tags_done_q : !tags_done_q;
       CONTAIN_ANSWER: begin
-        step_done = raised_q ? answer_done_q[current_q] :
-            !answer_done_q[current_q] && settle_q == '1;
+        step_done = raised_q ? answer_done_q[current_q] : !answer_done_q[current_q];
       end
       default: step_done = 1'b0;
     endcase
