@@ -214,7 +214,7 @@ always @(posedge clk) begin
     if (contain.reasm_valid && !reasm_valid_q) begin
       if (seq_stage != 1 || contain.reasm_port != seq_port) fail("reassembly step out of order");
       if (cycle - seq_start_cycle < SETTLE_CYCLES)
-        fail($sformatf("reassembly step %0d cycles after the flush began", cycle - seq_start_cycle));
+        fail($sformatf("reassembly step %0d cycles in", cycle - seq_start_cycle));
       seq_stage = 2;
     end
     if (contain.tags_valid && !tags_valid_q) begin
