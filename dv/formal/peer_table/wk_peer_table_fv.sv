@@ -13,6 +13,10 @@ module wk_peer_table_fv
     input logic [ PORT_W-1:0]             enter_src,
     input logic [  LANES-1:0]             leave_valid,
     input logic [  LANES-1:0][BEAT_W-1:0] leave_hdr,
+    input logic                           leave_start,
+    input logic [ PORT_W-1:0]             leave_dest,
+    input logic [  LANES-1:0]             leave_cell,
+    input logic [  LANES-1:0]             leave_uerr,
     input logic                           rsv_valid,
     input logic [COUNT_W-1:0]             rsv_count,
     input logic                           ret_valid,
@@ -47,6 +51,10 @@ module wk_peer_table_fv
       .enter_src     (enter_src),
       .leave_valid   (leave_valid),
       .leave_hdr     (leave_hdr),
+      .leave_start   (leave_start),
+      .leave_dest    (leave_dest),
+      .leave_cell    (leave_cell),
+      .leave_uerr    (leave_uerr),
       .rsv_valid     (rsv_valid),
       .rsv_count     (rsv_count),
       .ret_valid     (ret_valid),
@@ -90,6 +98,7 @@ module wk_peer_table_fv
       assume (!rsv_valid || rsv_count <= free);
       assume (entering <= awaited_q);
       assume (!ret_valid || ret_count <= arrived_q);
+      assume (leave_dest < PORT_W'(NUM_PORTS));
     end
   end
 
