@@ -236,8 +236,11 @@ units that take part. STEP in CONTAIN_STATUS shows the step in progress
    requests toward port p and counts them. Host requests are answered only in
    step 4. When the step ends, input p forwards again, although its link stays
    closed.
-#. **Flush the outputs.** Each output drops the partial TLPs it was
-   assembling from input p. Output p drops all partial and released TLPs.
+#. **Flush the outputs.** The step starts no earlier than 64 cycles after
+   step 2 began, so every cell granted toward port p before step 1 has been
+   reassembled and its request has reached the forwarded-request table. Each
+   output drops the partial TLPs it was assembling from input p. Output p
+   drops all partial and released TLPs.
    Each dropped TLP is counted, and its reserved credits and pool cells are
    returned. The credit ledger of the link partner of port p is cleared.
 #. **End the requests.** The completion tracker ends each host request
@@ -245,9 +248,7 @@ units that take part. STEP in CONTAIN_STATUS shows the step in progress
    for a memory read, all ones for a configuration read, SLVERR for a
    configuration write), and each tag's generation advances (STEP reads
    TAGS). The forwarded-request table of port p is then answered (STEP reads
-   ANSWER). The answers wait until at least 64 cycles after step 2 began, so
-   every cell granted toward port p before step 1 has reached the table. Each
-   entry becomes a UR completion from port p, with the Byte Count and Lower
+   ANSWER). Each entry becomes a UR completion from port p, with the Byte Count and Lower
    Address still expected, which enters input p and is routed to its
    requester like any completion. Each answer is counted in DISCARD_NONPOSTED
    of port p, and the table is left empty.
@@ -267,7 +268,9 @@ sequence starts, and TRIGGER is ignored. Requests that reach the port are
 answered as for a blocked port (see the resets section of the interface
 specification). The answers of step 4 leave input p while the port is
 contained. They need only the requesters' completion credits, and the
-sequence does not wait for them to leave.
+sequence does not wait for them to leave. They took no credits of the port's
+link partner, so the completion header credits that they free are never
+advertised to it, even when its link has returned before they leave.
 
 Software releases the port by writing 1 to CONTAINED while SEQUENCE_ACTIVE is
 0. A write while the sequence runs is ignored. On release the contained state
@@ -306,9 +309,10 @@ get one answer each. A request still queued at its input is turned into a UR
 completion in step 2. A request granted toward the port is in the port's
 forwarded-request table from the cycle its cell reaches output p, whether
 output p then sends it, holds it or drops it in step 3. It is answered in
-step 4 unless its final completion has left input p first. A final completion
-that is still queued in input p at step 2 is discarded there, and its request
-is answered in step 4.
+step 4 unless every cell of its final completion has left input p first. A
+final completion that is still queued in input p at step 2, or has only
+part of its cells across, is discarded, and its request is answered in
+step 4.
 
 Discard counting
 ----------------
