@@ -284,9 +284,10 @@ credits come back on ``voq_ret``. MSI writes arrive on ``msi`` as whole TLPs
 with their sideband and enter input 8 unchanged.
 
 A request that needs a tag takes it as it is loaded into the bridge's output
-register. The bridge places the tag in byte 6 of the header. If the tag ends
-while the request is still in that register, the request is dropped there
-and never enters input 8.
+register. The bridge places the tag in byte 6 of the header. If the tag ends,
+or the request's port is blocked, while the request is still in that
+register, the request is dropped there and never enters input 8. A request
+dropped for a blocked port keeps its tag until the tracker ends it.
 
 Output 8 and the manager
 ------------------------
@@ -327,11 +328,15 @@ has reads outstanding are sent on AR at once, while a read of another port
 waits until every outstanding read has returned its last beat. The data on R
 then always belongs to one ARID and returns in AR order, whatever order the
 subordinate gives to different IDs.
-The data returns as completions to the requester's port, cut as the
-specification cuts a completion at an egress port, with that port's MPS and
-RCB. The first completion ends at the largest multiple of the RCB that is not
-above its first dword plus the MPS, and every later one is one MPS long,
-except the last.
+The data returns as completions to the requester's port, with that port's MPS
+and RCB. Data that fits within one MPS of its first dword goes as one
+completion, as an egress port sends a completion that needs no split, because
+fewer completions use the link better. Longer data is cut as an egress port
+splits a completion. The first completion ends at the largest multiple of the
+RCB that is not above its first dword plus the MPS, and every later one is one
+MPS long, except the last. A 512-byte read at 44h toward a port at MPS 512 is
+therefore answered with one completion, and at MPS 256 and RCB 64 with
+completions of 252, 256 and 4 bytes.
 
 .. list-table::
    :header-rows: 1
@@ -438,6 +443,14 @@ A completion without a match is dropped by the bridge and reported as an
 unexpected completion. A matching completion that is not final keeps the tag
 in use and advances its expected byte count and lower address.
 
+Entry into input 8
+~~~~~~~~~~~~~~~~~~
+
+The bridge raises ``enter_valid`` for one cycle with ``enter_index``, bits
+[5:0] of the tag, when input 8 takes the first beat of a request that carries
+a tag. The tracker keeps that index out of allocation until the request has
+left input 8 (see `Completion tracker <tracker.rst>`_).
+
 End events
 ~~~~~~~~~~
 
@@ -453,10 +466,9 @@ The tracker commits one lookup or one end per cycle and reports results and
 end events in commit order, so ``result_valid`` and ``end_valid`` are never
 high in the same cycle.
 
-A request that times out may still wait in input 8. The VOQ of input 8
-watches ``end_valid`` and ``end_tag`` and discards a queued request carrying
-that tag, counting the discard. This includes a request accepted from the
-bridge in the same cycle.
+A request that times out may still wait in input 8. It is killed by the
+departure check when it leaves, and the tracker does not offer its index
+again before then.
 
 Reset
 -----
@@ -560,6 +572,10 @@ input 8 and the tag protocol.
      - DMA reads up to 4 KB with random alignment, MPS and RCB per port,
        RO and IDO, while CPU traffic shares input 8. Every completion ends
        where the cutting rule puts it
+   * - ``in_read_whole``
+     - Reads of one MPS and of one MPS and a dword, at every dword offset of
+       the RCB and past it, for each MPS and RCB. Each read that fits is
+       answered with one completion and each longer read with two
    * - ``in_error``
      - SLVERR and DECERR pages, reads running from good memory into them
    * - ``in_ar_stall``
@@ -587,13 +603,14 @@ input 8 and the tag protocol.
      - Reset in mid-traffic, quiet handshakes in reset, accesses presented
        in the first cycle after reset, traffic afterwards
 
+The expected data of a CPU read is what the endpoint model served for it,
+because a later CPU write can change endpoint memory before the R beat
+arrives. Each served 16-byte block is kept, and a byte of an R beat must equal
+that byte in a serve of its block made after the read was issued. Where reads
+of several IDs to one block are in flight, any of their serves is accepted.
+
 Every test passes with its fixed seed under ``make test-host``. The
-``in_reorder``, ``r_stall`` and ``msi`` tests also pass with seeds 2 to 8, and
-``in_read`` with seeds 2 and 4 to 8. The other tests were last run with seeds
-2 to 16 on the earlier completion path, which had room for 16 beats. With
-seed 3, ``in_read`` reports a CPU read byte that a later CPU write to the same
-address changed at the endpoint before the R beat arrived. The testbench
-takes the expected read data from endpoint memory when the beat arrives,
-not when the endpoint answered the read, so the check is wrong there and
-the read is right. The bench has no upset injection into the read buffer.
+``in_read``, ``in_reorder``, ``r_stall`` and ``msi`` tests also pass with seeds
+2 to 8. The other tests were last run with seeds 2 to 16 on the earlier
+completion path, which had room for 16 beats. The bench has no upset injection into the read buffer.
 The bridge has not been synthesized or timed on its own.

@@ -1160,8 +1160,10 @@ every earlier read has returned its last beat. A subordinate may therefore
 return different ARIDs in any order. The data returns as completions
 with completer ID 0000h, the request's requester ID, tag, TC and RO, and IDO
 set when the request had IDO set and IDO Completion Enable of the requester's
-port is set. Completions are cut by the completion cutting rule of
-`Splitting`_. A zero-length read (one DW with no byte enabled) reads one beat
+port is set. A read whose data fits within the MPS of the requester's port,
+counted from its first DW, is answered with one completion. A longer read is
+answered with completions cut as `Splitting`_ cuts a completion larger than
+the MPS. A zero-length read (one DW with no byte enabled) reads one beat
 and is answered with one DW of that data and Byte Count 1.
 
 An R beat with SLVERR ends the request with a completer abort completion (CA)

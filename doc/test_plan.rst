@@ -535,9 +535,9 @@ Host bridge (host)
      - Posted writes in order per input, reads and completions wait for B
      - Exists as ``in_write``
    * - ``mgr_read_cpl``
-     - DMA reads answered as completions cut by MPS and RCB, SLVERR and
-       DECERR mapped to CA and UR
-     - Exists as ``in_read`` and ``in_error``
+     - DMA reads answered as completions, whole when they fit the MPS and
+       otherwise cut by MPS and RCB, SLVERR and DECERR mapped to CA and UR
+     - Exists as ``in_read``, ``in_read_whole`` and ``in_error``
    * - ``reset_first_cycle``
      - No channel accepts during reset and initialization, an access in the
        first cycle after
@@ -634,6 +634,11 @@ Completion tracker (tracker)
      - A departed request times out as usual, departs only once, and neither
        an ended tag, a stale generation nor a tag whose final completion
        commits in the same cycle departs
+     - Exists
+   * - ``queued_wrap``
+     - A request that times out in input 8 keeps its index out of allocation
+       through five more timeouts, until its departure check kills it, and
+       requests still in input 8 are released by the flush of their port
      - Exists
 
 Configuration (cfg)

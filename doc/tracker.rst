@@ -75,6 +75,10 @@ the generation in bits 7:6 and the index in bits 5:0.
      - 1
      - Triplicated. Set when the request leaves input 8, cleared at
        allocation
+   * - Queued
+     - 1
+     - Triplicated. Set when input 8 takes the request, cleared when it
+       leaves input 8 or is flushed (see `Requests in input 8`_)
    * - Expiry stamp
      - 25
      - Triplicated. Tick count at which the request times out
@@ -90,12 +94,13 @@ the generation in bits 7:6 and the index in bits 5:0.
 Allocation
 ~~~~~~~~~~
 
-The tag offered on ``alloc_tag`` is the lowest free index with its current
-generation. It is held in a triplicated register and chosen one cycle ahead,
+The tag offered on ``alloc_tag`` is the lowest index that is free and not
+queued, with its current generation. It is held in a triplicated register and chosen one cycle ahead,
 so ``alloc_ready`` and ``alloc_tag`` come straight from flops. When the
 offered tag is taken, the register moves to the lowest free index other than
 that one. A tag freed by a commit in cycle c is offered from cycle c + 2.
-``alloc_ready`` is low while ``rst_n`` is low and while no tag is free. It is
+``alloc_ready`` is low while ``rst_n`` is low and while no tag is free and
+unqueued. It is
 high in the first cycle after reset, offering tag 00h.
 
 An allocation writes the entry and sets the stamp to the tick count plus
@@ -172,6 +177,29 @@ request is queued, never both. A departed request that gets no final
 completion times out like any other, and the check does not change when or
 how a tag ends. ``live`` depends only on the voted state and the commit stage,
 so any number of checks can be made in a cycle.
+
+Requests in input 8
+~~~~~~~~~~~~~~~~~~~
+
+The bridge raises ``enter_valid`` with ``enter_index`` in the cycle input 8
+takes the first beat of a tagged request, and the queued bit of that index is
+set. It is cleared by any departure check of the index, whether ``live`` is 1
+or 0, and in every cycle in which ``tags_valid`` is high for the request's
+port. The second case relies on two facts. The flush step of a port's
+sequence has discarded every request toward it in input 8 before the tags
+step starts, and the bridge drops a request toward a blocked port in its
+output register instead of sending it.
+
+An index whose queued bit is set is never offered, even after its tag has
+ended. A request that times out or is ended by containment while it waits in
+input 8 therefore keeps its index until it leaves, so its generation cannot
+be reached again by later requests and its departure check always fails. At
+most one request of each index is ever in input 8. If enter and an end event
+of one tag meet in a cycle, the request enters and the index is held.
+
+A request whose header beat has a double-bit error in input 8 is discarded
+without a departure check, because its tag cannot be read. Its index stays
+out of allocation until the next flush of the request's port or a reset.
 
 Meetings
 ~~~~~~~~
@@ -356,8 +384,8 @@ injects upsets.
    * - ``u_store.g_tag[i].u_state``
      - 3
      - UPSET_TAG_STATE
-   * - ``u_store.g_tag[i].u_departed``
-     - 1
+   * - ``u_store.g_tag[i].u_departed``, ``u_store.g_tag[i].u_queued``
+     - 1, 1
      - UPSET_TAG_STATE
    * - ``u_pick``
      - 9
@@ -380,7 +408,8 @@ see the header.
 Reset
 -----
 
-Reset frees every tag, clears every departed bit, sets every generation to
-0, clears the time base and stops the sweeper and any containment pass.
+Reset frees every tag, clears every departed and queued bit, sets every
+generation to 0, clears the time base and stops the sweeper and any
+containment pass.
 Lookups in flight get no result and candidates no end event. Completions of
 requests sent before the reset find free tags and do not match.

@@ -7,9 +7,13 @@ module wk_cpl_tracker_chk
     input logic clk,
     input logic rst_n,
 
-    input logic             alloc_valid,
-    input logic             alloc_ready,
-    input logic [TAG_W-1:0] alloc_tag,
+    input logic              alloc_valid,
+    input logic              alloc_ready,
+    input logic [ TAG_W-1:0] alloc_tag,
+    input logic [PORT_W-1:0] alloc_port,
+
+    input logic                   enter_valid,
+    input logic [TAG_INDEX_W-1:0] enter_index,
 
     input logic             lookup_valid,
     input logic             lookup_ready,
@@ -28,10 +32,11 @@ module wk_cpl_tracker_chk
     input logic [TAG_W-1:0] depart_tag,
     input logic             depart_live,
 
-    input logic        tags_valid,
-    input logic        tags_done,
-    input logic [15:0] prescale,
-    input logic [23:0] cpl_timeout,
+    input logic              tags_valid,
+    input logic [PORT_W-1:0] tags_port,
+    input logic              tags_done,
+    input logic [      15:0] prescale,
+    input logic [      23:0] cpl_timeout,
 
     input logic [NUM_UPSET_GROUPS-1:0] upset
 );
@@ -52,6 +57,8 @@ module wk_cpl_tracker_chk
   logic [      NUM_TAGS-1:0]                departed;
   logic [   TAG_INDEX_W-1:0]                depart_index;
   logic                                     depart_go;
+  logic [      NUM_TAGS-1:0]                queued;
+  logic [      NUM_TAGS-1:0][   PORT_W-1:0] tag_port;
 
   assign alloc_go     = alloc_valid && alloc_ready;
   assign lookup_go    = lookup_valid && lookup_ready;
@@ -77,6 +84,23 @@ module wk_cpl_tracker_chk
       if (depart_go) departed[depart_index] <= 1'b1;
       if (alloc_go) departed[alloc_index] <= 1'b0;
     end
+  end
+
+  // requests in input 8, which leave by the departure check or the flush of their port
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      queued <= '0;
+    end else begin
+      for (int index = 0; index < NUM_TAGS; index++) begin
+        if (tags_valid && tag_port[index] == tags_port) queued[index] <= 1'b0;
+      end
+      if (depart_check) queued[depart_index] <= 1'b0;
+      if (enter_valid) queued[enter_index] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (alloc_go) tag_port[alloc_index] <= alloc_port;
   end
 
   always_ff @(posedge clk) begin
@@ -151,6 +175,14 @@ module wk_cpl_tracker_chk
   a_grant_free :
   assert property (@(posedge clk) disable iff (!rst_n) alloc_go |-> !busy[alloc_index])
   else $error("wk_cpl_tracker: tag %0d granted while in use", alloc_index);
+
+  a_grant_not_queued :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_go |-> !queued[alloc_index])
+  else $error("wk_cpl_tracker: tag %0d granted while its last request is in input 8", alloc_index);
+
+  a_enter_in_use :
+  assert property (@(posedge clk) disable iff (!rst_n) enter_valid |-> busy[enter_index])
+  else $error("wk_cpl_tracker: tag %0d entered input 8 while not in use", enter_index);
 
   a_end_once :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -323,6 +323,7 @@ module wk_host_tb;
     logic [1:0]  resp;
     logic [31:0] dw;
     int          beat;
+    longint      serve_from;
   } exp_r_t;
 
   typedef struct {
@@ -365,7 +366,16 @@ module wk_host_tb;
     int        due;
   } credit_ret_t;
 
+  // each 16-byte block as the endpoints served it, in serve order
+  typedef struct {
+    longint       number;
+    logic [127:0] data;
+    logic [15:0]  mask;
+  } served_t;
+
   logic        [ 7:0] ep_mem             [logic [63:0]];
+  served_t            served             [logic [63:0]] [$];
+  longint             serves;
   logic        [31:0] ep_cfg             [logic [31:0]];
   reasm_item_t        reasm_q            [  $];
   credit_ret_t        ret_q              [  $];
@@ -575,6 +585,29 @@ module wk_host_tb;
     return backing_byte(addr);
   endfunction
 
+  // A cpu write can change endpoint memory between the serve of a read and its R beat, so a
+  // byte is checked against the data of the serves of its block since the read was issued.
+  // Reads of one address by several ids in flight give several serves, any of which may be it.
+  function automatic bit served_byte(input logic [63:0] addr, input longint since,
+                                     input logic [7:0] got, output logic [7:0] want);
+    logic [63:0] block;
+    bit          found;
+    block = {addr[63:4], 4'd0};
+    found = 1'b0;
+    want  = 8'hXX;
+    if (served.exists(block)) begin
+      foreach (served[block][k]) begin
+        if (served[block][k].number > since && served[block][k].mask[addr[3:0]]) begin
+          want  = served[block][k].data[8*addr[3:0]+:8];
+          found = 1'b1;
+          if (want == got) return 1'b1;
+        end
+      end
+    end
+    if (!found) want = mem_byte(addr);
+    return 1'b0;
+  endfunction
+
   always @(posedge clk) begin
     if (rst_n && s_axi_rvalid && s_axi_rready) begin
       if (exp_r[s_axi_rid].size() == 0) begin
@@ -610,7 +643,9 @@ module wk_host_tb;
           logic [7:0] want;
           logic       zeroed;
           unique case (expect_r.kind)
-            READ_MEM: want = mem_byte({addr[63:4], 4'(k)});
+            READ_MEM:
+            if (served_byte({addr[63:4], 4'(k)}, expect_r.serve_from, s_axi_rdata[8*k+:8], want))
+              want = s_axi_rdata[8*k+:8];
             READ_REPLICATE: want = expect_r.dw[8*(k%4)+:8];
             default: want = 8'hFF;
           endcase
@@ -692,7 +727,7 @@ module wk_host_tb;
                           input int size, input logic [1:0] burst, input read_kind_e kind,
                           input logic [1:0] resp, input logic [31:0] dw = '0);
     exp_r[id].push_back('{addr: addr, len: len, size: size, burst: burst, kind: kind,
-                        resp: resp, dw: dw, beat: 0});
+                        resp: resp, dw: dw, beat: 0, serve_from: serves});
     r_outstanding++;
     ar_q.push_back('{id: id, addr: addr, len: len, size: size, burst: burst});
   endtask
@@ -722,6 +757,20 @@ module wk_host_tb;
     return -1;
   endfunction
 
+  function automatic void record_serve(input logic [63:0] addr, input logic [7:0] value);
+    logic    [63:0] block;
+    served_t        entry;
+    block = {addr[63:4], 4'd0};
+    if (!served.exists(
+            block
+        ) || served[block].size() == 0 || served[block][$].number != serves) begin
+      entry = '{number: serves, data: '0, mask: '0};
+      served[block].push_back(entry);
+    end
+    served[block][$].data[8*addr[3:0]+:8] = value;
+    served[block][$].mask[addr[3:0]] = 1'b1;
+  endfunction
+
   // the endpoint answers a read with completions split at 64-byte boundaries
   task automatic endpoint_read(input tlp_t req, input int port);
     tlp_t        piece;
@@ -749,6 +798,7 @@ module wk_host_tb;
     total = 4 * req.length() - skip_low - skip_high;
     due   = cycle + ep_delay + $urandom_range(ep_delay);
     serial++;
+    serves++;
     if (ep_status != CPL_SC) begin
       logic [7:0] none[$];
       piece = make_completion(
@@ -774,6 +824,7 @@ module wk_host_tb;
       if (piece_end > stop) piece_end = stop;
       for (logic [63:0] byte_addr = addr; byte_addr < piece_end; byte_addr++) begin
         data.push_back(mem_byte(byte_addr));
+        record_serve(byte_addr, mem_byte(byte_addr));
       end
       piece = make_completion(
           CPL_SC,
@@ -1536,13 +1587,15 @@ module wk_host_tb;
     if (delivered < state.remaining && (({state.next[63:2], 2'b00} + 64'(payload)) % 64'(rcb)) != 0)
       fail("completion ends off the read completion boundary");
 
-    // the first piece ends at the last boundary within one mps of its first dword,
-    // and every later piece is one mps long
+    // a remainder within one mps of its first dword goes whole, otherwise the first
+    // piece ends at the last boundary within one mps and every later piece is one mps long
     begin
       logic [63:0] piece_end;
-      piece_end = state.started ? state.next + 64'(mps_bytes) :
-          (({state.next[63:2], 2'b00} + 64'(mps_bytes)) / 64'(rcb)) * 64'(rcb);
-      if (piece_end < state.next + 64'(state.remaining) && state.next + 64'(delivered) != piece_end)
+      if ({state.next[63:2], 2'b00} + 64'(mps_bytes) >= state.next + 64'(state.remaining))
+        piece_end = state.next + 64'(state.remaining);
+      else if (state.started) piece_end = state.next + 64'(mps_bytes);
+      else piece_end = (({state.next[63:2], 2'b00} + 64'(mps_bytes)) / 64'(rcb)) * 64'(rcb);
+      if (state.next + 64'(delivered) != piece_end)
         fail($sformatf(
              "completion at %h ends at %h, expected %h (mps %0d, rcb %0d)",
              state.next,
@@ -2103,6 +2156,41 @@ module wk_host_tb;
     if (max_b_latency > 3000) fail($sformatf("cpu write answered after %0d cycles", max_b_latency));
   endtask
 
+  // reads of one mps and one dword more at every dword offset around the rcb, each
+  // port at its own mps and rcb
+  task automatic test_in_read_whole();
+    int expected;
+    int start;
+    mem_r_rate = 80;
+    start = in_cpls;
+    expected = 0;
+    for (int port = 0; port < 6; port++) begin
+      port_mps[port]    = wk_mps_e'(port / 2);
+      port_rcb128[port] = 1'(port % 2);
+    end
+    for (int port = 0; port < 6; port++) begin
+      int mps_dwords;
+      int rcb_dwords;
+      mps_dwords = 32 << (port / 2);
+      rcb_dwords = 16 << (port % 2);
+      for (int offset = 0; offset < rcb_dwords + 4; offset++) begin
+        logic [63:0] addr;
+        logic [15:0] rid;
+        addr = 64'h0000_0002_2000_0000 + 64'(port) * 64'h10_0000 + 64'(offset) * 64'h2000 +
+            64'(4 * offset);
+        rid = {sec_bus_of(port), 5'(offset % 32), 3'd0};
+        dma_read(port, addr, mps_dwords, 4'hF, 4'hF, rid, 8'(4 * offset), 1'b0);
+        dma_read(port, addr + 64'h1000, mps_dwords, 4'hC, 4'h3, rid, 8'(4 * offset + 1), 1'b0);
+        dma_read(port, addr + 64'h800, mps_dwords + 1, 4'hF, 4'hF, rid, 8'(4 * offset + 2), 1'b0);
+        expected += 4;
+        if (offset % 4 == 0) wait_cycles($urandom_range(100));
+      end
+      drain();
+    end
+    if (in_cpls - start != expected)
+      fail($sformatf("%0d completions for reads that need %0d", in_cpls - start, expected));
+  endtask
+
   // inbound reads from every port with a memory that reorders and interleaves ids,
   // including errors and reads that cross 4 KB
   task automatic test_in_reorder();
@@ -2375,6 +2463,7 @@ module wk_host_tb;
 
   initial begin
     errors = 0;
+    serves = 0;
     for (int port = 0; port < NUM_ROOT_PORTS; port++) begin
       port_mps[port] = MPS_512;
       port_rcb128[port] = 1'b0;
@@ -2397,6 +2486,7 @@ module wk_host_tb;
       "timeout": test_timeout();
       "in_write": test_in_write();
       "in_read": test_in_read();
+      "in_read_whole": test_in_read_whole();
       "in_error": test_in_error();
       "in_reorder": test_in_reorder();
       "r_stall": test_r_stall();

@@ -35,6 +35,7 @@ package wk_tracker_model_pkg;
     bit     timed;
     bit     late_reported;
     bit     departed;
+    bit     queued;
   } tag_t;
 
   function automatic int byte_count_value(int byte_count);
@@ -88,6 +89,9 @@ package wk_tracker_model_pkg;
       int index = tag % NUM_TAGS;
       int gen = tag / NUM_TAGS;
       if (tags[index].busy) return $sformatf("tag %0d granted while in use", index);
+      if (tags[index].queued) begin
+        return $sformatf("tag %0d granted while its last request is in input 8", index);
+      end
       if (tags[index].gen != gen) begin
         return $sformatf("tag %0d granted with generation %0d, expected %0d", index, gen,
                          tags[index].gen);
@@ -109,11 +113,29 @@ package wk_tracker_model_pkg;
       return "";
     endfunction
 
+    // a request taken by input 8 holds its index until it is checked on leaving or flushed
+    function string enter(int index);
+      if (!tags[index].busy) return $sformatf("tag %0d entered input 8 while not in use", index);
+      tags[index].queued = 1'b1;
+      return "";
+    endfunction
+
+    function void flush(int port);
+      foreach (tags[index]) begin
+        if (tags[index].port == port) tags[index].queued = 1'b0;
+      end
+    endfunction
+
+    function bit held(int index);
+      return tags[index].busy || tags[index].queued;
+    endfunction
+
     // a request may leave input 8 once, while its tag is held and not ending in the same cycle
     function string depart(int tag, bit live, bit ending);
       int index = tag % NUM_TAGS;
       int gen = tag / NUM_TAGS;
       bit want = tags[index].busy && tags[index].gen == gen && !tags[index].departed && !ending;
+      tags[index].queued = 1'b0;
       if (live !== want) begin
         return $sformatf("departure of tag %0h: live %0b, expected %0b", tag, live, want);
       end

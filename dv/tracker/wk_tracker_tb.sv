@@ -90,6 +90,7 @@ module wk_tracker_tb;
   alloc_req_t               alloc_queue       [$];
   lookup_req_t              lookup_queue      [$];
   depart_req_t              depart_queue      [$];
+  depart_req_t              enter_queue       [$];
   int                       end_ready_percent;
   logic                     tags_valid;
   logic        [PORT_W-1:0] tags_port;
@@ -127,6 +128,13 @@ module wk_tracker_tb;
     tag_bus.alloc_valid  = 1'b0;
     tag_bus.lookup_valid = 1'b0;
     depart.check         = 1'b0;
+    tag_bus.enter_valid  = 1'b0;
+    if (rst_n && enter_queue.size() > 0 && enter_queue[0].at <= cycle) begin
+      depart_req_t request;
+      request             = enter_queue.pop_front();
+      tag_bus.enter_valid = 1'b1;
+      tag_bus.enter_index = TAG_INDEX_W'(request.tag);
+    end
     if (rst_n && depart_queue.size() > 0 && depart_queue[0].at <= cycle) begin
       depart_req_t request;
       request      = depart_queue.pop_front();
@@ -246,6 +254,11 @@ module wk_tracker_tb;
         depart_at_tag[int'(depart.tag)]   = cycle;
         depart_live_tag[int'(depart.tag)] = depart.live;
       end
+      if (tag_bus.enter_valid) begin
+        message = model.enter(int'(tag_bus.enter_index));
+        if (message != "") fail(message);
+      end
+      if (contain.tags_valid) model.flush(int'(contain.tags_port));
 
       if (blk.prescale != prescale_q) model.prescale_changed();
       if (tag_bus.result_valid || !tag_bus.end_ready) model.stalls++;
@@ -542,6 +555,7 @@ module wk_tracker_tb;
     alloc_queue.delete();
     lookup_queue.delete();
     depart_queue.delete();
+    enter_queue.delete();
     tags_valid = 1'b0;
     repeat (cycles) @(negedge clk);
     rst_n = 1'b1;
@@ -557,7 +571,8 @@ module wk_tracker_tb;
   endtask
 
   task automatic wait_queues();
-    while (alloc_queue.size() > 0 || lookup_queue.size() > 0 || depart_queue.size() > 0) begin
+    while (alloc_queue.size() > 0 || lookup_queue.size() > 0 || depart_queue.size() > 0 ||
+           enter_queue.size() > 0) begin
       @(negedge clk);
     end
   endtask
@@ -882,6 +897,92 @@ module wk_tracker_tb;
     if (!final_at_ctx.exists(22)) fail("completion not committed");
     if (depart_live_tag[tag]) fail("departure accepted in the cycle of the final completion");
     drain();
+  endtask
+
+  task automatic enter_now(int tag);
+    enter_queue.push_back('{at: cycle, tag: tag % NUM_TAGS});
+    wait_queues();
+  endtask
+
+  task automatic wait_end(int ctx);
+    while (!end_at_ctx.exists(ctx)) @(negedge clk);
+  endtask
+
+  // A request that timed out in input 8 keeps its index until its departure check or the flush of
+  // its port, so timeouts of later requests cannot bring its tag round again.
+  task automatic test_queued_wrap();
+    int stale;
+    int tag;
+    int first_round;
+    int departed_tag;
+    int live_index;
+    configure(0, 30);
+
+    // the stale request, then five more that time out in input 8 after it
+    grant_now(1'b0, 1'b0, 1, 64, 0, 40, stale);
+    enter_now(stale);
+    wait_end(40);
+    for (int round = 0; round < 5; round++) begin
+      grant_now(1'b0, 1'b0, 1, 64, 0, 41 + round, tag);
+      if (tag % NUM_TAGS == stale % NUM_TAGS) begin
+        fail($sformatf("tag %0h granted while its timed-out request is in input 8", tag));
+      end
+      if (round == 0) first_round = tag;
+      enter_now(tag);
+      wait_end(41 + round);
+    end
+
+    // a request that enters and leaves frees its index with its final completion
+    grant_now(1'b0, 1'b0, 3, 4, 0, 50, departed_tag);
+    enter_now(departed_tag);
+    queue_depart(cycle, departed_tag);
+    wait_queues();
+    wait_cycles(1);
+    if (!depart_live_tag[departed_tag]) fail("departure of a live request refused");
+    queue_lookup(cycle, completion(departed_tag, 3, 4, 0, 1));
+    wait_queues();
+    wait_cycles(4);
+    if (!final_at_ctx.exists(50)) fail("completion of the departed request not committed");
+    live_index = departed_tag % NUM_TAGS;
+    grant_now(1'b0, 1'b0, 3, 4, 0, 51, tag);
+    if (tag % NUM_TAGS != live_index) begin
+      fail($sformatf("tag %0h granted, expected index %0d freed by its completion", tag, live_index
+           ));
+    end
+    wait_end(51);
+
+    // the stale request leaves and is killed, and only then is its index offered again
+    queue_depart(cycle, stale);
+    wait_queues();
+    wait_cycles(1);
+    if (depart_live_tag[stale]) fail("stale request departed");
+    wait_cycles(2);
+    grant_now(1'b0, 1'b0, 1, 64, 0, 60, tag);
+    if (tag != (stale + NUM_TAGS) % (4 * NUM_TAGS)) begin
+      fail($sformatf(
+           "tag %0h granted after the stale request left, expected %0h",
+           tag,
+           (stale + NUM_TAGS) % (4 * NUM_TAGS)
+           ));
+    end
+    wait_end(60);
+
+    // the flush of port 1 releases the five requests still in input 8
+    wait_cycles(2);
+    tags_port  = PORT_W'(1);
+    tags_valid = 1'b1;
+    while (!contain.tags_done) @(negedge clk);
+    tags_valid = 1'b0;
+    wait_cycles(3);
+    configure(0, 2000);
+    for (int request = 0; request < 6; request++) begin
+      grant_now(1'b0, 1'b0, 2, 64, 0, 61 + request, tag);
+      if (tag % NUM_TAGS != request) begin
+        fail($sformatf("tag %0h granted after the flush, expected index %0d", tag, request));
+      end
+    end
+    if (first_round % NUM_TAGS != 1) fail("first round did not take the next index");
+    wait_end(66);
   endtask
 
   // every single upset must leave the outcome exactly as without it
@@ -1655,6 +1756,7 @@ module wk_tracker_tb;
       "alloc_back_to_back": test_alloc_back_to_back();
       "depart_expiry_same_cycle": test_depart_expiry_same_cycle();
       "depart_then_timeout": test_depart_then_timeout();
+      "queued_wrap": test_queued_wrap();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 

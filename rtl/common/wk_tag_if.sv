@@ -39,6 +39,10 @@ interface wk_tag_if;
   logic                    result_write;
   logic [       CTX_W-1:0] result_ctx;
 
+  // a tagged request taken by input 8
+  logic                    enter_valid;
+  logic [ TAG_INDEX_W-1:0] enter_index;
+
   // tag ended without a completion
   logic                    end_ready;
   logic                    end_valid;
@@ -61,6 +65,7 @@ interface wk_tag_if;
       input lookup_ready,
       input result_valid, result_match, result_final, result_error, result_config, result_write,
       result_ctx,
+      output enter_valid, enter_index,
       input end_valid, end_tag, end_timeout, end_port, end_config, end_write, end_ctx,
       output end_ready
   );
@@ -73,6 +78,7 @@ interface wk_tag_if;
       output lookup_ready,
       output result_valid, result_match, result_final, result_error, result_config, result_write,
       result_ctx,
+      input enter_valid, enter_index,
       output end_valid, end_tag, end_timeout, end_port, end_config, end_write, end_ctx,
       input end_ready
   );

@@ -19,6 +19,8 @@ module wk_cpl_tracker
   // tag store
   wk_tag_state_t    [NUM_TAGS-1:0]             state;
   logic             [NUM_TAGS-1:0]             departed;
+  logic             [NUM_TAGS-1:0]             queued;
+  logic             [NUM_TAGS-1:0]             flushed;
   logic             [NUM_TAGS-1:0][TICK_W-1:0] stamp;
   wk_tag_req_t      [NUM_TAGS-1:0]             req;
   wk_tag_progress_t [NUM_TAGS-1:0]             progress;
@@ -55,8 +57,14 @@ module wk_cpl_tracker
       .progress_d    (progress_d),
       .depart_we     (depart_go),
       .depart_index  (depart_index),
+      .enter_we      (tag.enter_valid),
+      .enter_index   (tag.enter_index),
+      .leave_we      (depart.check),
+      .leave_index   (depart_index),
+      .flushed       (flushed),
       .state         (state),
       .departed      (departed),
+      .queued        (queued),
       .stamp         (stamp),
       .req           (req),
       .progress      (progress),
@@ -118,7 +126,9 @@ module wk_cpl_tracker
   always_comb begin
     pick_any   = '0;
     pick_other = '0;
-    for (int index = 0; index < NUM_TAGS; index++) free[index] = !state[index].valid;
+    for (int index = 0; index < NUM_TAGS; index++) begin
+      free[index] = !state[index].valid && !queued[index];
+    end
     for (int index = NUM_TAGS - 1; index >= 0; index--) begin
       if (free[index])
         pick_any = '{valid: 1'b1, index: wk_tag_index_t'(index), gen: state[index].gen};
@@ -267,6 +277,12 @@ module wk_cpl_tracker
       state_index = candidate_index;
       state_d     = '{valid: 1'b0, gen: candidate_gen + wk_tag_gen_t'(1)};
     end
+  end
+
+  // The flush of a port has discarded its requests in input 8 before the tags
+  // step of its sequence starts.
+  for (genvar index = 0; index < NUM_TAGS; index++) begin : g_flushed
+    assign flushed[index] = contain.tags_valid && req[index].port == contain.tags_port;
   end
 
   // departure from input 8, in the commit stage

@@ -24,9 +24,17 @@ module wk_cpl_tracker_store
     input logic          depart_we,
     input wk_tag_index_t depart_index,
 
+    // request taken by input 8, and checked on its way out or flushed
+    input logic                         enter_we,
+    input wk_tag_index_t                enter_index,
+    input logic                         leave_we,
+    input wk_tag_index_t                leave_index,
+    input logic          [NUM_TAGS-1:0] flushed,
+
     // voted contents
     output wk_tag_state_t    [NUM_TAGS-1:0]             state,
     output logic             [NUM_TAGS-1:0]             departed,
+    output logic             [NUM_TAGS-1:0]             queued,
     output logic             [NUM_TAGS-1:0][TICK_W-1:0] stamp,
     output wk_tag_req_t      [NUM_TAGS-1:0]             req,
     output wk_tag_progress_t [NUM_TAGS-1:0]             progress,
@@ -37,16 +45,21 @@ module wk_cpl_tracker_store
 
   logic [NUM_TAGS-1:0] state_mismatch;
   logic [NUM_TAGS-1:0] departed_mismatch;
+  logic [NUM_TAGS-1:0] queued_mismatch;
   logic [NUM_TAGS-1:0] stamp_mismatch;
 
   for (genvar tag = 0; tag < NUM_TAGS; tag++) begin : g_tag
     logic          alloc_hit;
     logic          state_hit;
+    logic          enter_hit;
+    logic          leave_hit;
     wk_tag_state_t state_next;
 
     assign alloc_hit  = alloc_we && alloc_index == wk_tag_index_t'(tag);
     assign state_hit  = state_we && state_index == wk_tag_index_t'(tag);
     assign state_next = alloc_hit ? '{valid: 1'b1, gen: state[tag].gen} : state_d;
+    assign enter_hit  = enter_we && enter_index == wk_tag_index_t'(tag);
+    assign leave_hit  = (leave_we && leave_index == wk_tag_index_t'(tag)) || flushed[tag];
 
     // valid and generation
     wk_tmr_reg #(
@@ -72,6 +85,19 @@ module wk_cpl_tracker_store
         .disagree(departed_mismatch[tag])
     );
 
+    // A request that is still in input 8 keeps its index out of allocation, even
+    // after its tag has ended, so no generation can come round to it again.
+    wk_tmr_reg #(
+        .WIDTH(1)
+    ) u_queued (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .we      (enter_hit || leave_hit),
+        .d       (enter_hit),
+        .q       (queued[tag]),
+        .disagree(queued_mismatch[tag])
+    );
+
     // expiry stamp in ticks
     wk_tmr_reg #(
         .WIDTH(TICK_W)
@@ -95,7 +121,7 @@ module wk_cpl_tracker_store
     end
   end
 
-  assign state_disagree = |{state_mismatch, departed_mismatch};
+  assign state_disagree = |{state_mismatch, departed_mismatch, queued_mismatch};
   assign stamp_disagree = |stamp_mismatch;
 
 endmodule

@@ -47,7 +47,9 @@ module wk_host_cplgen
     output logic [BEAT_W-1:0] err_hdr
 );
 
-  localparam int DATA_DEPTH = 32;
+  // A whole completion of 512 bytes that starts inside a beat spans 33 beats,
+  // and all of them must fit before its descriptor is written.
+  localparam int DATA_DEPTH = 33;
   localparam int DESC_DEPTH = 4;
   localparam int PLAN_DEPTH = 4;
   localparam int PLANS_W = $clog2(PLAN_DEPTH + 1);
@@ -117,7 +119,7 @@ module wk_host_cplgen
   wk_mps_e                     plan_split;
   logic                        plan_rcb;
   logic         [   BYTES_W:0] reach;
-  logic         [   BYTES_W:0] boundary;
+  logic         [ BYTES_W-1:0] boundary;
   logic         [ BYTES_W-1:0] cpl_end;
   logic         [         5:0] cpl_chunks;
   logic                        r_take;
@@ -223,18 +225,19 @@ module wk_host_cplgen
     end
   end
 
-  // The first completion ends at the last completion boundary of the requester's
-  // port within one payload size of its first dword, and every later one is a
-  // whole payload size long.
+  // A remainder that fits the payload size of the requester's port goes whole.
+  // Otherwise the first completion ends at the last completion boundary within
+  // one payload size of its first dword, and every later one is a whole payload
+  // size long.
   always_comb begin
     unique case (split_q)
       MPS_512: reach = {1'b0, cur_q} + (BYTES_W + 1)'(512);
       MPS_256: reach = {1'b0, cur_q} + (BYTES_W + 1)'(256);
       default: reach = {1'b0, cur_q} + (BYTES_W + 1)'(128);
     endcase
-    boundary = reach;
+    boundary = reach[BYTES_W-1:0];
     if (first_cpl_q) boundary[6:0] = rcb_q ? 7'd0 : {reach[6], 6'd0};
-    cpl_end    = (boundary < {1'b0, end_q}) ? boundary[BYTES_W-1:0] : end_q;
+    cpl_end    = (reach < {1'b0, end_q}) ? boundary : end_q;
     cpl_chunks = 6'(((cpl_end - 1'b1) >> 4) - (cur_q >> 4)) + 6'd1;
   end
 

@@ -50,6 +50,11 @@ module wk_host_mux
     output logic [             7:0] alloc_ctx,
     input  logic                    end_valid,
     input  logic [       TAG_W-1:0] end_tag,
+    output logic                    enter_valid,
+    output logic [ TAG_INDEX_W-1:0] enter_index,
+
+    // root ports closed by containment or a port reset
+    input logic [NUM_ROOT_PORTS-1:0] blocked,
 
     // host input
     output logic                        out_valid,
@@ -159,10 +164,17 @@ module wk_host_mux
     end
   end
 
-  // output register, which drops a request whose tag ends while it waits
+  // Output register. A request is dropped here when its tag ends or its port
+  // is blocked while it waits. The tracker releases the tags queued toward a
+  // port once that port's flush is over, which holds only if nothing enters
+  // input 8 toward a blocked port.
   assign out_valid = rst_n && out_valid_q && !(out_sop && sop_sent_q);
   assign transfer = out_valid && out_ready;
-  assign kill = out_valid_q && out_tagged_q && end_valid && end_tag == out_tag_q && !transfer;
+  assign kill = out_valid_q && out_tagged_q && !transfer &&
+      ((end_valid && end_tag == out_tag_q) || blocked[out_meta.dest[2:0]]);
+
+  assign enter_valid = transfer && out_sop && out_tagged_q;
+  assign enter_index = out_tag_q[TAG_INDEX_W-1:0];
   assign can_load = rst_n && (!out_valid_q || transfer);
   assign load_src = locked_q ? lock_src_q : pick;
   assign load = can_load && (locked_q ? src_valid[lock_src_q] : start);
