@@ -287,7 +287,8 @@ A request that needs a tag takes it as it is loaded into the bridge's output
 register. The bridge places the tag in byte 6 of the header. If the tag ends,
 or the request's port is blocked, while the request is still in that
 register, the request is dropped there and never enters input 8. A request
-dropped for a blocked port keeps its tag until the tracker ends it.
+toward a blocked port is not presented to input 8 at all, and keeps its tag
+until the tracker ends it.
 
 Output 8 and the manager
 ------------------------

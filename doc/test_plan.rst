@@ -637,8 +637,9 @@ Completion tracker (tracker)
      - Exists
    * - ``queued_wrap``
      - A request that times out in input 8 keeps its index out of allocation
-       through five more timeouts, until its departure check kills it, and
-       requests still in input 8 are released by the flush of their port
+       through five more timeouts and an upset in one copy of its held bit,
+       until its departure check kills it, and requests still in input 8 are
+       released by the flush of their port
      - Exists
 
 Configuration (cfg)

@@ -404,7 +404,8 @@ module wk_tracker_tb;
     UPSET_AT_SWEEP_CANDIDATE,
     UPSET_AT_PICK,
     UPSET_AT_STAMP,
-    UPSET_AT_STATE
+    UPSET_AT_STATE,
+    UPSET_AT_QUEUED
   } upset_site_e;
 
   event                       flip_event;
@@ -414,6 +415,7 @@ module wk_tracker_tb;
   int                         flip_bit;
   logic        [NUM_TAGS-1:0] stamp_agree;
   logic        [NUM_TAGS-1:0] state_agree;
+  logic        [NUM_TAGS-1:0] queued_agree;
 
   for (genvar index = 0; index < NUM_TAGS; index++) begin : g_probe
     always @(flip_event) begin
@@ -431,6 +433,13 @@ module wk_tracker_tb;
           default: dut.u_store.g_tag[index].u_state.copy_c[flip_bit] ^= 1'b1;
         endcase
       end
+      if (flip_tag == index && flip_site == UPSET_AT_QUEUED) begin
+        case (flip_copy)
+          0: dut.u_store.g_tag[index].u_queued.copy_a[flip_bit] ^= 1'b1;
+          1: dut.u_store.g_tag[index].u_queued.copy_b[flip_bit] ^= 1'b1;
+          default: dut.u_store.g_tag[index].u_queued.copy_c[flip_bit] ^= 1'b1;
+        endcase
+      end
     end
 
     assign stamp_agree[index] =
@@ -439,6 +448,9 @@ module wk_tracker_tb;
     assign state_agree[index] =
         dut.u_store.g_tag[index].u_state.copy_a == dut.u_store.g_tag[index].u_state.copy_b &&
         dut.u_store.g_tag[index].u_state.copy_b == dut.u_store.g_tag[index].u_state.copy_c;
+    assign queued_agree[index] =
+        dut.u_store.g_tag[index].u_queued.copy_a == dut.u_store.g_tag[index].u_queued.copy_b &&
+        dut.u_store.g_tag[index].u_queued.copy_b == dut.u_store.g_tag[index].u_queued.copy_c;
   end
 
   function automatic int site_width(upset_site_e site);
@@ -450,6 +462,7 @@ module wk_tracker_tb;
       UPSET_AT_SWEEP_CANDIDATE: return $bits(dut.u_sweep.u_candidate.copy_a);
       UPSET_AT_PICK: return $bits(dut.u_pick.copy_a);
       UPSET_AT_STAMP: return $bits(dut.u_store.g_tag[0].u_stamp.copy_a);
+      UPSET_AT_QUEUED: return $bits(dut.u_store.g_tag[0].u_queued.copy_a);
       default: return $bits(dut.u_store.g_tag[0].u_state.copy_a);
     endcase
   endfunction
@@ -458,7 +471,7 @@ module wk_tracker_tb;
     case (site)
       UPSET_AT_PRESCALER: return UPSET_PRESCALER;
       UPSET_AT_STAMP: return UPSET_EXPIRY_STAMP;
-      UPSET_AT_STATE, UPSET_AT_PICK: return UPSET_TAG_STATE;
+      UPSET_AT_STATE, UPSET_AT_PICK, UPSET_AT_QUEUED: return UPSET_TAG_STATE;
       default: return UPSET_TIME_BASE;
     endcase
   endfunction
@@ -483,6 +496,7 @@ module wk_tracker_tb;
       UPSET_AT_PICK:
       return dut.u_pick.copy_a == dut.u_pick.copy_b && dut.u_pick.copy_b == dut.u_pick.copy_c;
       UPSET_AT_STAMP: return stamp_agree[index];
+      UPSET_AT_QUEUED: return queued_agree[index];
       default: return state_agree[index];
     endcase
   endfunction
@@ -931,6 +945,14 @@ module wk_tracker_tb;
       enter_now(tag);
       wait_end(41 + round);
     end
+
+    // one upset copy of the held bit neither frees the index nor holds another
+    inject(UPSET_AT_QUEUED, stale % NUM_TAGS, 1, 0);
+    inject(UPSET_AT_QUEUED, 20, 2, 0);
+    grant_now(1'b0, 1'b0, 1, 64, 0, 47, tag);
+    if (tag % NUM_TAGS == stale % NUM_TAGS) fail("held index granted after an upset");
+    wait_end(47);
+    wait_cycles(2);
 
     // a request that enters and leaves frees its index with its final completion
     grant_now(1'b0, 1'b0, 3, 4, 0, 50, departed_tag);

@@ -106,6 +106,7 @@ module wk_host_mux
   src_e                                                load_src;
   logic                                                load;
   logic                                                kill;
+  logic                                                port_blocked;
 
   // sources
   assign src_valid  = {msi_valid, cpl_valid, rd_valid, wr_valid};
@@ -168,10 +169,11 @@ module wk_host_mux
   // is blocked while it waits. The tracker releases the tags queued toward a
   // port once that port's flush is over, which holds only if nothing enters
   // input 8 toward a blocked port.
-  assign out_valid = rst_n && out_valid_q && !(out_sop && sop_sent_q);
+  assign port_blocked = out_tagged_q && blocked[out_meta.dest[2:0]];
+  assign out_valid = rst_n && out_valid_q && !(out_sop && sop_sent_q) && !port_blocked;
   assign transfer = out_valid && out_ready;
   assign kill = out_valid_q && out_tagged_q && !transfer &&
-      ((end_valid && end_tag == out_tag_q) || blocked[out_meta.dest[2:0]]);
+      ((end_valid && end_tag == out_tag_q) || port_blocked);
 
   assign enter_valid = transfer && out_sop && out_tagged_q;
   assign enter_index = out_tag_q[TAG_INDEX_W-1:0];
