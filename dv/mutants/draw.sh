@@ -2,7 +2,8 @@
 # Draws one-line faults into dv/mutants/mutants.tsv, for example
 #   dv/mutants/draw.sh prim:4 sched:4 ingress:3
 # Rows are only ever appended. The test column is written as "?" and is set by
-# hand before the table is committed.
+# hand before the table is committed, and the result column holds "-" until the
+# row has run.
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 
@@ -217,7 +218,7 @@ if [ "${1:-}" = "--list" ]; then
 fi
 
 if [ ! -f "$table" ]; then
-  printf 'id\tunit\tfile\tline\tkind\told\tnew\tbench\ttest\n' > "$table"
+  printf 'id\tunit\tfile\tline\tkind\told\tnew\tbench\ttest\tresult\n' > "$table"
 fi
 
 for request in "$@"; do
@@ -263,7 +264,7 @@ for request in "$@"; do
 
     while IFS=$'\t' read -r file number kindname old new; do
       id=$(awk -F '\t' 'NR > 1 && $1 + 0 > max { max = $1 + 0 } END { printf "m%02d", max + 1 }' <(sed 's/^m//' "$table"))
-      printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\t?\n' "$id" "$unit" "$file" "$number" "$kindname" "$old" "$new" "$unit" >> "$table"
+      printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\t?\t-\n' "$id" "$unit" "$file" "$number" "$kindname" "$old" "$new" "$unit" >> "$table"
       echo "$id $unit $file:$number $kindname"
     done <<< "$picked"
   done

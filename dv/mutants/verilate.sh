@@ -28,8 +28,12 @@ stage=$mdir.stage
 rm -rf "$stage"
 mkdir -p "$mdir"
 # Each build runs one short test, so it is compiled without optimization
-# unless MUTANT_OPT asks for it, for a test that needs the speed.
-"${VERILATOR_BIN:-verilator}" "${args[@]}" -CFLAGS "${MUTANT_OPT:--O0}" --cc -Mdir "$stage"
+# unless MUTANT_OPT asks for it, for a test that needs the speed. Every
+# generated file is compiled on its own, and the dataflow optimizer is off
+# because its temporaries are renumbered by most mutants, which changes the
+# root header and so recompiles every file.
+"${VERILATOR_BIN:-verilator}" "${args[@]}" -CFLAGS "${MUTANT_OPT:--O0}" --output-groups 0 -fno-dfg \
+  --cc -Mdir "$stage"
 
 for file in "$stage"/*; do
   cmp -s "$file" "$mdir/${file##*/}" || cp "$file" "$mdir/"
