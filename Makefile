@@ -18,12 +18,15 @@ LINT_WAIVE :=
 VL_COMMON := --timing --assert -Wall $(LINT_WAIVE) -Wno-fatal --x-assign unique --x-initial unique
 # c++ optimization of the bench builds; -O0 builds several times faster and simulates slower
 VL_OPT ?= -O1
-VL_BUILD := --binary -j $(JOBS) $(VL_COMMON) --build-jobs $(JOBS) -O2 -CFLAGS $(VL_OPT)
+# coverage instrumentation, set only by make coverage in a build folder of its own
+VL_COVER ?=
+VL_BUILD := --binary -j $(JOBS) $(VL_COMMON) --build-jobs $(JOBS) -O2 -CFLAGS $(VL_OPT) $(VL_COVER)
 
 BENCHES :=
 -include $(sort $(wildcard dv/*/bench.mk))
 -include $(sort $(wildcard dv/*/model.mk))
 -include dv/mutants/mutants.mk
+-include dv/coverage/coverage.mk
 
 .PHONY: all lint test test-full elab synth synth-units model clean $(addprefix test-,$(BENCHES)) \
   $(addsuffix -full,$(addprefix test-,$(BENCHES)))
@@ -93,7 +96,8 @@ define RUN_TESTS
 running=0; for t in $(2); do \
   { log=$(BUILD)/$(1)/$$t.log; start=$$(date +%s); \
     if timeout $(or $($(1)_TIMEOUT),300) $(BUILD)/$(1)/V$($(1)_TOP) +test=$$t \
-         +verilator+rand+reset+2 +verilator+seed+$(or $($(1)_SEED),1) $($(1)_PLUSARGS) > $$log 2>&1 \
+         +verilator+rand+reset+2 +verilator+seed+$(or $($(1)_SEED),1) $($(1)_PLUSARGS) \
+         $(if $(VL_COVER),+verilator+coverage+file+$(BUILD)/$(1)/$$t.cover.dat) > $$log 2>&1 \
        && grep -q '^TEST PASSED' $$log; then verdict=PASS; else verdict=FAIL; fi; \
     echo "$$verdict $$(( $$(date +%s) - start ))" > $(BUILD)/$(1)/$$t.verdict; } & \
   running=$$((running + 1)); \

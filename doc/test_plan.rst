@@ -1121,17 +1121,75 @@ Cover points of the top level:
 * A tag generation wrapping, the read buffer full, a timeout for several
   prescale values, a completion and a timeout in the same cycle
 
+Coverage (coverage)
+-------------------
+
+``make coverage`` builds every bench again with Verilator's line and user
+coverage, in ``build/coverage`` so that ``make test`` is unchanged, runs each
+bench's CI tests there (for the top bench, its CI subset) and merges their
+databases with ``verilator_coverage``. ``dv/coverage/report.sh`` then reads
+the merged database and gives line and branch coverage of the files under
+``rtl/`` against the target of 90%, and the hits of every cover property.
+
+Verilator counts each statement block as a line and each arm of an ``if``,
+``case`` or conditional operator as a branch, once per instance. The report
+adds the counts of each source location over all instances and tests, so a
+line is covered when any instance runs it. A module that no bench instantiates
+has no points and does not appear. Exclusions are listed in
+``dv/coverage/exclude.tsv`` as a file, the text of the excluded line (or ``*``
+for the whole file) and the reason. An exclusion without a reason fails the
+run. The uncovered points are written to ``build/coverage/uncovered.txt``.
+
+The run fails when lines or branches fall below 90% or a cover property is
+never hit, unless ``COVERAGE_KNOWN_MISS=yes`` marks the miss as listed in the
+README known issues.
+
+Cover properties sit in the bound checkers. The table gives those that record
+cover points of this plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Cover point
+     - Cover property
+   * - Each FIFO full and empty with a transfer in the same cycle
+     - ``c_full_pop``, ``c_empty_push`` (``wk_fifo_chk``)
+   * - The scrub race in both orders
+     - ``c_write_back``, ``c_write_back_cancelled`` (``wk_ecc_ram_chk``)
+   * - A replay, a halted link, a nullified TLP
+     - ``c_replay``, ``c_halted``, ``c_nullify`` (``wk_dll_chk``)
+   * - A cell packed full, a packed cell sealed by a grant in the commit cycle,
+       a flush that converts or discards
+     - ``c_cell_packed_full``, ``c_sealed_by_grant``, ``c_flush_converts``,
+       ``c_flush_discards`` (``wk_voq_chk``)
+   * - Each of the 56 peer pairs carrying traffic
+     - ``c_peer_pair``, one instance per pair (``wk_sched_cover``)
+   * - Each containment step entered, containment of two ports at once,
+       containment of a port whose link is down
+     - ``c_step_flush``, ``c_step_reasm``, ``c_step_tags``, ``c_step_answer``,
+       ``c_step_msi``, ``c_two_ports``, ``c_link_down`` (``wk_contain_cover``)
+   * - A completion and a timeout in the same cycle
+     - ``c_cpl_with_timeout``, ``c_cpl_with_own_timeout``
+       (``wk_cpl_tracker_cover``)
+
+The other cover points of this plan have no cover property yet.
+
 Mutants (mutants)
 -----------------
 
 The mutants are deliberate test bugs. Each row of ``dv/mutants/mutants.tsv``
 is a one-line fault in the RTL, drawn once by ``dv/mutants/draw.sh`` from a
 fixed list of operators, and names the unit test that must catch it. The
-faults never enter the design. ``make mutants`` (``dv/mutants/run.sh``) first
-runs every named test on the unmutated RTL, then copies the repository once
-per row, changes the one line in the copy and runs the named test there. The
-line is found by its old text, nearest the drawn line number, because other
-edits move it. A row whose old text is gone is reported as ``line-gone``.
+faults never enter the design. ``make mutants`` copies the repository once,
+builds every bench named in the table there without the fault and runs the
+named tests on it, then copies the repository again for each row, changes the
+one line in the copy and runs the named test there. ``MUTANT_IDS`` selects
+rows. The line is found by its old text, nearest the drawn line number,
+because other edits move it. A row whose old text is gone is reported as
+``line-gone``. Where the old text occurs more than once in its file, a moved
+line could be taken for another, so such a row fails as ``ambiguous`` until
+its line number in the table is brought up to date.
 
 A mutant is killed when its test fails, including by the bench's cycle
 watchdog. A build error, a wall-clock time-out, a test that fails without the
@@ -1139,11 +1197,17 @@ mutant, or a missing bench or test fails the run instead. A surviving mutant
 gets a new test, or an equivalence proof with eqy or mcy, and at most two are
 waived in ``dv/mutants/waivers.tsv``, each with its reason. Rows leave the
 table only when they no longer build or their line is gone, and later draws
-only add rows. ``dv/mutants/enabled.txt`` lists the units whose rows run.
+only add rows.
 
-The mutant builds are compiled with ``-O0``, because each runs one short test.
-``MUTANT_OPT=-O1`` restores optimization for a test whose mutant only ends at
-the bench's cycle watchdog.
+Every row is a make job of its own, so rows run in parallel up to the ``-j``
+of make, each with one compile job. A row starts from a copy of the unmutated
+objects of its bench and compiles only the generated files that differ. The
+mutant builds are verilated with ``--output-groups 0``, so that each file is
+compiled on its own, and with ``-fno-dfg``, because the dataflow optimizer
+renumbers its temporaries after most faults, which changes the root header and
+recompiles every file. They are compiled with ``-O0``, because each runs one
+short test, and ``MUTANT_OPT=-O1`` restores optimization for a test whose
+mutant only ends at the bench's cycle watchdog.
 
 .. list-table:: Results of the table
    :header-rows: 1

@@ -5,7 +5,9 @@
 -f rtl/wk_rc.f
 dv/chk/wk_cfg_chk.sv
 dv/chk/wk_contain_chk.sv
+dv/chk/wk_contain_cover.sv
 dv/chk/wk_cpl_tracker_chk.sv
+dv/chk/wk_cpl_tracker_cover.sv
 dv/chk/wk_dll_chk.sv
 dv/chk/wk_ecc_ram_chk.sv
 dv/chk/wk_fifo_chk.sv
@@ -16,6 +18,7 @@ dv/chk/wk_peer_table_chk.sv
 dv/chk/wk_ram_1rw_chk.sv
 dv/chk/wk_reasm_chk.sv
 dv/chk/wk_sched_chk.sv
+dv/chk/wk_sched_cover.sv
 dv/chk/wk_scrub_chk.sv
 dv/chk/wk_tl_egress_chk.sv
 dv/chk/wk_tl_egress_field_chk.sv
