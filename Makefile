@@ -84,7 +84,9 @@ synth-units:
 	$(foreach unit,$(SYNTH_UNITS),$(MAKE) synth SYNTH_TOP=$(firstword $(subst $(comma), ,$(unit))) \
 	  SYNTH_PARAMS="$(wordlist 2,9,$(subst $(comma), ,$(unit)))" &&) true
 
-test: $(addprefix test-,$(BENCHES))
+# the top bench's build and tests are the longest chain, so make -j starts them first
+TEST_FIRST ?= top
+test: $(addprefix test-,$(filter $(TEST_FIRST),$(BENCHES)) $(filter-out $(TEST_FIRST),$(BENCHES)))
 	@echo "all benches passed: $(BENCHES)"
 
 # a bench may name a shorter list for ci in <bench>_CI_TESTS; test-full runs every test of every bench
