@@ -50,6 +50,10 @@ module wk_prim_tb;
       default: $fatal(1, "unknown test %0s", test);
     endcase
     run[selected] = 1'b1;
+
+    // Each sub-test clears its done at time 0, which can come after this
+    // point, so the random initial value of done must not end the wait.
+    wait (!done[selected]);
     wait (done[selected]);
     if (errors[selected] == 0) begin
       $display("TEST PASSED");
