@@ -124,6 +124,126 @@ Model checking (model)
 
 Each counterexample found becomes a directed test of the dll bench.
 
+Formal proofs (formal)
+----------------------
+
+``make formal`` runs SymbiYosys on small harness modules in
+``dv/formal/<proof>``. Each harness instantiates one unit, resets it in the
+first cycle (``tmr_reg`` instead starts from any state with at most one copy
+upset), leaves its inputs free apart from the stated assumptions, and states
+each property as an immediate assertion of one expression. A full proof holds
+in every reachable state. A bounded proof holds for the stated number of
+cycles after reset and says nothing beyond them. Where a property is about one
+entry, tag or cell, the solver chooses which one, so the proof covers them
+all. A proof that fails, ends undecided or runs past its time bound fails
+``make formal``, unless it is listed in ``FORMAL_KNOWN_FAIL`` and in the
+README known issues.
+
+Every property also has a concurrent assertion in the unit's bound checker in
+``dv/chk``, so the unit benches and the top-level tests check it in simulation
+as well. The last column names them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 22 34 14 16
+
+   * - Proof
+     - Unit and size
+     - Properties
+     - Kind
+     - Checker twin
+   * - ``fifo/depth4``, ``fifo/depth2``
+     - ``wk_fifo``, 4 bits wide, 4 and 2 entries
+     - Every pop returns the oldest entry not yet popped. The count follows
+       pushes and pops and never exceeds the depth, and ``in_ready`` and
+       ``out_valid`` follow the count
+     - Full, abc pdr
+     - ``wk_fifo_chk``: ``a_order``, ``a_count_update``, ``a_no_overflow``,
+       ``a_ready_tracks_count``, ``a_valid_tracks_count``
+   * - ``tmr_reg``
+     - ``wk_tmr_reg``, 3 bits
+     - From any state in which at most one copy differs, ``q`` is the
+       majority, and one cycle later the copies agree and hold the write or
+       the majority. ``disagree`` is raised exactly when the copies differ
+     - Full, abc pdr
+     - ``wk_tmr_reg_chk``: ``a_outvoted``, ``a_next``, ``a_resync``,
+       ``a_disagree``
+   * - ``peer_table``
+     - ``wk_peer_table``, 4 entries, 2 lanes, 3-bit age
+     - No overflow. The used count equals the entries held, so each entry is
+       freed exactly once. The reservation count equals the reservations not
+       yet arrived plus the arrivals not yet returned. The free count never
+       offers an entry that is held or reserved. An arriving request never
+       takes a held entry, and two lanes never take one entry
+     - Full, abc pdr
+     - ``wk_peer_table_chk``: ``a_no_overflow``, ``a_used``, ``a_reserved``,
+       ``a_free_safe``, ``a_slot_free``, ``a_slots_differ``
+   * - ``sched_grant``
+     - ``wk_sched_grant``, 9 ports
+     - The grants form a matching. A pair is granted exactly when it passes
+       revalidation in phase 3: non-zero weight, reassembly space, neither
+       port blocked or held, and the head's credits, taken from the peer
+       table for a non-posted head from a root port. A two-cell grant also
+       needs the second cell's credits, the same class, two cells and
+       ``pool_two``. The crossbar selection and the reservations agree with
+       the grants
+     - Full, k-induction of depth 2
+     - ``wk_sched_chk``: the partial permutation assertions,
+       ``a_revalidated``, ``a_pair_revalidated``, ``grants_agree``
+   * - ``cpl_tracker``
+     - ``wk_cpl_tracker``, 64 tags, with the time base and the expiry stamps
+       cut free, so any tag may expire in any cycle
+     - A tag is granted only while free. A final completion or an end
+       happens only while its tag is held and carries its generation, never
+       twice, and a result and an end never share a cycle. A request departs
+       input 8 only while its tag is held
+     - Bounded, 16 cycles
+     - ``wk_cpl_tracker_chk``: ``a_grant_free``, ``a_final_once``,
+       ``a_end_once``, ``a_one_commit``, ``a_depart_in_use``
+   * - ``order/np``, ``order/cpl``
+     - ``wk_order`` for input 0, the non-posted and the completion head of
+       VOQ 0, other heads free
+     - A head of the class that is chosen in phase 2, and is neither a
+       continuation nor relaxed (RO or IDO), had no posted TLP of its VOQ
+       ahead of it when its verdict was taken. The posted counts of the
+       engine equal those of the harness. The posted TLPs ahead of a head are
+       its stamp less the posted TLPs that have left, when that is within the
+       queue, so the proof also covers the wrap of the 12-bit stamps
+     - Full, k-induction of depth 6
+     - ``wk_voq_chk``: ``a_after_posted`` for every VOQ, and
+       ``a_head_phase`` for the proof's assumption
+   * - ``voq_free``
+     - ``wk_voq_free`` at its full 512 cells, with its SECDED memory replaced
+       by a model of the same read timing in which any read may be
+       uncorrectable (``dv/formal/voq_free/wk_ecc_ram.sv``)
+     - A cell is never handed out while the store holds it. The free count
+       plus the cells held plus the cells lost to uncorrectable words is 512.
+       The harness adds the invariants that the induction needs: where the
+       followed cell can be, the stack and spill limits, and the fill in
+       flight
+     - Full, k-induction of depth 2
+     - ``wk_voq_chk``: ``a_no_double_alloc``, ``a_no_double_free`` (the
+       proof's assumption), ``a_free_count``
+
+The proofs assume what the neighbouring units guarantee. The peer table sees
+reservations of at most its free count, arrivals only against a reservation,
+returns only after the arrival, and no ``rsv_clear``. The grant stage sees a
+matching from stage B. The ordering engine sees at most 2,044 posted TLPs
+queued in a VOQ (511 cells of four TLPs each), posted departures only of
+queued TLPs, and a valid head that changes only in phase 1, after the grant
+of phase 0 has taken the one before it. No VOQ is cleared and the input is not
+reinitialized. The free list sees returns only of cells it handed out,
+each once, while ``push_room`` is asserted, and no other traffic in a cycle of
+``reinit``. The checker twins test these assumptions in simulation where the
+checker can observe them.
+
+Not proved formally: the IDO relaxation, which needs the posted counts per
+requester hash, the merge and fill stages of the scheduler, where a bounded
+run over three timeslots does not finish within the time bound, and the
+tracker's limit of timeout plus one sweep, which needs the depth of the
+prescaler. Their properties are checked in simulation by the voq bench,
+``wk_sched_chk`` and ``wk_cpl_tracker_chk``.
+
 Primitives (prim)
 -----------------
 
@@ -539,9 +659,9 @@ Host bridge (host)
      - Posted writes in order per input, reads and completions wait for B
      - Exists as ``in_write``
    * - ``mgr_read_cpl``
-     - DMA reads answered as completions cut by MPS and RCB, SLVERR and
-       DECERR mapped to CA and UR
-     - Exists as ``in_read`` and ``in_error``
+     - DMA reads answered as completions, whole when they fit the MPS and
+       otherwise cut by MPS and RCB, SLVERR and DECERR mapped to CA and UR
+     - Exists as ``in_read``, ``in_read_whole`` and ``in_error``
    * - ``reset_first_cycle``
      - No channel accepts during reset and initialization, an access in the
        first cycle after
@@ -638,6 +758,12 @@ Completion tracker (tracker)
      - A departed request times out as usual, departs only once, and neither
        an ended tag, a stale generation nor a tag whose final completion
        commits in the same cycle departs
+     - Exists
+   * - ``queued_wrap``
+     - A request that times out in input 8 keeps its index out of allocation
+       through five more timeouts and an upset in one copy of its held bit,
+       until its departure check kills it, and requests still in input 8 are
+       released by the flush of their port
      - Exists
 
 Configuration (cfg)
@@ -1125,17 +1251,75 @@ Cover points of the top level:
 * A tag generation wrapping, the read buffer full, a timeout for several
   prescale values, a completion and a timeout in the same cycle
 
+Coverage (coverage)
+-------------------
+
+``make coverage`` builds every bench again with Verilator's line and user
+coverage, in ``build/coverage`` so that ``make test`` is unchanged, runs each
+bench's CI tests there (for the top bench, its CI subset) and merges their
+databases with ``verilator_coverage``. ``dv/coverage/report.sh`` then reads
+the merged database and gives line and branch coverage of the files under
+``rtl/`` against the target of 90%, and the hits of every cover property.
+
+Verilator counts each statement block as a line and each arm of an ``if``,
+``case`` or conditional operator as a branch, once per instance. The report
+adds the counts of each source location over all instances and tests, so a
+line is covered when any instance runs it. A module that no bench instantiates
+has no points and does not appear. Exclusions are listed in
+``dv/coverage/exclude.tsv`` as a file, the text of the excluded line (or ``*``
+for the whole file) and the reason. An exclusion without a reason fails the
+run. The uncovered points are written to ``build/coverage/uncovered.txt``.
+
+The run fails when lines or branches fall below 90% or a cover property is
+never hit, unless ``COVERAGE_KNOWN_MISS=yes`` marks the miss as listed in the
+README known issues.
+
+Cover properties sit in the bound checkers. The table gives those that record
+cover points of this plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Cover point
+     - Cover property
+   * - Each FIFO full and empty with a transfer in the same cycle
+     - ``c_full_pop``, ``c_empty_push`` (``wk_fifo_chk``)
+   * - The scrub race in both orders
+     - ``c_write_back``, ``c_write_back_cancelled`` (``wk_ecc_ram_chk``)
+   * - A replay, a halted link, a nullified TLP
+     - ``c_replay``, ``c_halted``, ``c_nullify`` (``wk_dll_chk``)
+   * - A cell packed full, a packed cell sealed by a grant in the commit cycle,
+       a flush that converts or discards
+     - ``c_cell_packed_full``, ``c_sealed_by_grant``, ``c_flush_converts``,
+       ``c_flush_discards`` (``wk_voq_chk``)
+   * - Each of the 56 peer pairs carrying traffic
+     - ``c_peer_pair``, one instance per pair (``wk_sched_cover``)
+   * - Each containment step entered, containment of two ports at once,
+       containment of a port whose link is down
+     - ``c_step_flush``, ``c_step_reasm``, ``c_step_tags``, ``c_step_answer``,
+       ``c_step_msi``, ``c_two_ports``, ``c_link_down`` (``wk_contain_cover``)
+   * - A completion and a timeout in the same cycle
+     - ``c_cpl_with_timeout``, ``c_cpl_with_own_timeout``
+       (``wk_cpl_tracker_cover``)
+
+The other cover points of this plan have no cover property yet.
+
 Mutants (mutants)
 -----------------
 
 The mutants are deliberate test bugs. Each row of ``dv/mutants/mutants.tsv``
 is a one-line fault in the RTL, drawn once by ``dv/mutants/draw.sh`` from a
 fixed list of operators, and names the unit test that must catch it. The
-faults never enter the design. ``make mutants`` (``dv/mutants/run.sh``) first
-runs every named test on the unmutated RTL, then copies the repository once
-per row, changes the one line in the copy and runs the named test there. The
-line is found by its old text, nearest the drawn line number, because other
-edits move it. A row whose old text is gone is reported as ``line-gone``.
+faults never enter the design. ``make mutants`` copies the repository once,
+builds every bench named in the table there without the fault and runs the
+named tests on it, then copies the repository again for each row, changes the
+one line in the copy and runs the named test there. ``MUTANT_IDS`` selects
+rows. The line is found by its old text, nearest the drawn line number,
+because other edits move it. A row whose old text is gone is reported as
+``line-gone``. Where the old text occurs more than once in its file, a moved
+line could be taken for another, so such a row fails as ``ambiguous`` until
+its line number in the table is brought up to date.
 
 A mutant is killed when its test fails, including by the bench's cycle
 watchdog. A build error, a wall-clock time-out, a test that fails without the
@@ -1143,11 +1327,17 @@ mutant, or a missing bench or test fails the run instead. A surviving mutant
 gets a new test, or an equivalence proof with eqy or mcy, and at most two are
 waived in ``dv/mutants/waivers.tsv``, each with its reason. Rows leave the
 table only when they no longer build or their line is gone, and later draws
-only add rows. ``dv/mutants/enabled.txt`` lists the units whose rows run.
+only add rows.
 
-The mutant builds are compiled with ``-O0``, because each runs one short test.
-``MUTANT_OPT=-O1`` restores optimization for a test whose mutant only ends at
-the bench's cycle watchdog.
+Every row is a make job of its own, so rows run in parallel up to the ``-j``
+of make, each with one compile job. A row starts from a copy of the unmutated
+objects of its bench and compiles only the generated files that differ. The
+mutant builds are verilated with ``--output-groups 0``, so that each file is
+compiled on its own, and with ``-fno-dfg``, because the dataflow optimizer
+renumbers its temporaries after most faults, which changes the root header and
+recompiles every file. They are compiled with ``-O0``, because each runs one
+short test, and ``MUTANT_OPT=-O1`` restores optimization for a test whose
+mutant only ends at the bench's cycle watchdog.
 
 .. list-table:: Results of the table
    :header-rows: 1
