@@ -1314,51 +1314,30 @@ recompiles every file. They are compiled with ``-O0``, because each runs one
 short test, and ``MUTANT_OPT=-O1`` restores optimization for a test whose
 mutant only ends at the bench's cycle watchdog.
 
-.. list-table:: Results of the table
+The result column of the table holds the outcome of the last run of each
+row. The prim rows m03, m04 and m31 first survived because the prim bench
+could pass a test at time 0 before it ran, and m20 survived because its line
+had moved and the runner took the other line with the same text. After both
+faults were corrected the four rows were run again and killed, m20 by the host
+bench's cycle watchdog. m29 was run again after its file changed.
+
+.. list-table:: Last full run of the table, two make jobs, on a machine shared with other builds
    :header-rows: 1
-   :widths: 20 40 40
+   :widths: 40 20 20 20
 
-   * - Unit
-     - Rows
-     - Result
-   * - prim
-     - m02 to m04, m31
-     - All killed
-   * - sched
-     - m05, m07, m08, m32
-     - All killed
-   * - ingress
-     - m09 to m11
-     - All killed
-   * - voq
-     - m12, m14, m15, m33
-     - m14, m15 and m33 killed, m12 waived
-   * - switch_out
-     - m18, m19, m34, m35
-     - m18, m34 and m35 killed, m19 waived
-   * - host
-     - m20 to m22
-     - All killed
-   * - tracker
-     - m23 to m25
-     - All killed, m24 by the containment bound of ``contain_ends_port``
-   * - cfg
-     - m26 and m27
-     - All killed
-   * - dll
-     - m28
+   * - Part
      - Killed
-   * - contain
-     - m29
-     - Killed
-   * - scrub
-     - m30
-     - Killed
-
-The rows m01, m06, m13, m16 and m17 left the table because their lines are
-gone, and m31 to m35 were drawn in their units. The new rows, m24 and m28 were
-run on their own after the redraw. The other rows keep the result of the last
-full run of the table, which has not been repeated since.
+     - Waived
+     - CPU time
+   * - 26 rows of ten unit benches, with their ten unmutated builds (the
+       CPU time is that of the first run, before four rows were run again)
+     - 25
+     - 1 (m12)
+     - 1,627 s
+   * - 4 rows of switch_out, with its unmutated build
+     - 3
+     - 1 (m19)
+     - 457 s
 
 Known issues
 ------------
