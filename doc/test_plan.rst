@@ -1269,7 +1269,8 @@ cover points of this plan.
      - ``c_cell_packed_full``, ``c_sealed_by_grant``, ``c_flush_converts``,
        ``c_flush_discards`` (``wk_voq_chk``)
    * - Each of the 56 peer pairs carrying traffic
-     - ``c_peer_pair``, one instance per pair (``wk_sched_cover``)
+     - ``c_peer_pair`` (``wk_sched_cover``), one property per pair in a
+       generate loop, which Verilator counts as a single point
    * - Each containment step entered, containment of two ports at once,
        containment of a port whose link is down
      - ``c_step_flush``, ``c_step_reasm``, ``c_step_tags``, ``c_step_answer``,
@@ -1279,6 +1280,28 @@ cover points of this plan.
        (``wk_cpl_tracker_cover``)
 
 The other cover points of this plan have no cover property yet.
+
+.. list-table:: Last coverage run
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Measure
+     - Result
+   * - Tests run
+     - The CI tests of every unit bench except switch_out, and 4 of the top
+       bench's 22 CI tests (peer, ordering, contain_cpl_race and
+       timeout_race), with seed 1
+   * - RTL lines
+     - 1,200 of 1,249 (96.1%), no exclusion
+   * - RTL branches
+     - 2,028 of 2,094 (96.8%), no exclusion
+   * - Cover points
+     - 18 of 21 hit, never ``c_two_ports``, ``c_cpl_with_timeout`` or
+       ``c_cpl_with_own_timeout``
+
+The run is incomplete, so it does not show that the CI tests meet the target.
+The unit benches other than prim, sched, ingress and tracker were built with
+``VL_OPT=-O0`` for it, which changes no count.
 
 Mutants (mutants)
 -----------------

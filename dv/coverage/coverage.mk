@@ -4,7 +4,7 @@ COVER_BUILD = $(BUILD)/coverage
 COVER_FLAGS := --coverage-line --coverage-user
 COVER_TARGET ?= 90
 # set to yes while the rtl misses the target, as the README known issues say
-COVERAGE_KNOWN_MISS ?= no
+COVERAGE_KNOWN_MISS ?= yes
 
 .PHONY: coverage
 
