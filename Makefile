@@ -25,7 +25,7 @@ BENCHES :=
 -include $(sort $(wildcard dv/*/model.mk))
 -include dv/mutants/mutants.mk
 
-.PHONY: all lint test test-full elab synth synth-units model clean $(addprefix test-,$(BENCHES)) \
+.PHONY: all lint test test-full elab synth synth-block synth-glue synth-unit synth-units pnr model clean $(addprefix test-,$(BENCHES)) \
   $(addsuffix -full,$(addprefix test-,$(BENCHES)))
 
 all: lint test elab
@@ -44,8 +44,8 @@ elab:
 	ELAB_DIR=$(BUILD)/elab $(YOSYS) -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
 	$(PYTHON) syn/elab_check.py $(BUILD)/elab
 
-# the whole block, or one unit alone with SYNTH_TOP and its parameters as name
-# and value pairs (for example SYNTH_TOP=wk_voq SYNTH_PARAMS="INPUT 8")
+# The whole block, or one unit alone with SYNTH_TOP and its parameters as name
+# and value pairs (for example SYNTH_TOP=wk_voq SYNTH_PARAMS="INPUT 8").
 SYNTH_TOP ?= wk_rc
 SYNTH_PARAMS ?=
 SYNTH_CORES ?= 2
@@ -58,28 +58,96 @@ SYNTH_REPORTS = $(SYNTH_WORK)/reports/asap7/$(SYNTH_NAME)/base
 ORFS = MAKEFLAGS= TMPDIR=/tmp $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
   DESIGN_NAME=$(SYNTH_TOP) DESIGN_NICKNAME=$(SYNTH_NAME) VERILOG_TOP_PARAMS="$(SYNTH_PARAMS)" \
   WORK_HOME=$(SYNTH_WORK) NUM_CORES=$(SYNTH_CORES)
+STA_LIBS = $$($(ORFS) -s print-LIB_FILES | sed 's/^LIB_FILES: //')
 
-synth:
+ifeq ($(SYNTH_TOP),wk_rc)
+synth: synth-block
+else
+synth: synth-unit
+endif
+
+synth-unit:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME must name the OpenROAD flow"; exit 1; }
 	$(ORFS) synth
-	WK_LIBS="$$($(ORFS) -s print-LIB_FILES | sed 's/^LIB_FILES: //')" \
-	  WK_NETLIST=$(SYNTH_WORK)/results/asap7/$(SYNTH_NAME)/base/1_2_yosys.v \
+	WK_LIBS="$(STA_LIBS)" WK_NETLIST=$(SYNTH_WORK)/results/asap7/$(SYNTH_NAME)/base/1_2_yosys.v \
 	  WK_SDC=$(CURDIR)/syn/constraint.sdc WK_REPORTS=$(SYNTH_REPORTS) WK_PATHS=$(SYNTH_PATHS) \
 	  DESIGN_NAME=$(SYNTH_TOP) sta -no_splash -exit syn/sta.tcl > $(SYNTH_REPORTS)/sta.log
 	$(PYTHON) syn/paths.py $(SYNTH_REPORTS) | tee $(SYNTH_REPORTS)/summary.txt
 
-# Every distinct unit alone, one after another, as top, parameter and value
-# joined by commas. Root ports differ only in their numbers, so one stands for
-# all eight, and input and output 8 differ from the root-port ones. Paths
-# between units are not timed this way.
+# every distinct unit alone, one after another, as top, parameter and value
+# joined by commas. Paths between units are not timed this way.
 comma := ,
 SYNTH_UNITS ?= wk_root_port,PORT,0 wk_voq,INPUT,0 wk_voq,INPUT,8 wk_sched wk_xbar \
   wk_reasm,OUTPUT,0 wk_reasm,OUTPUT,8 wk_reasm_quota wk_host_bridge wk_cpl_tracker \
   wk_contain,NUM_DISCARD_SRC,34 wk_cfg wk_scrub,NUM_RAMS,72,NUM_UPSET_SRC,17
 
 synth-units:
-	$(foreach unit,$(SYNTH_UNITS),$(MAKE) synth SYNTH_TOP=$(firstword $(subst $(comma), ,$(unit))) \
+	$(foreach unit,$(SYNTH_UNITS),$(MAKE) synth-unit SYNTH_TOP=$(firstword $(subst $(comma), ,$(unit))) \
 	  SYNTH_PARAMS="$(wordlist 2,9,$(subst $(comma), ,$(unit)))" &&) true
+
+# The whole block is read once and cut at its units. Each unit is synthesized
+# flat by the OpenROAD flow, SYNTH_JOBS at a time, then the glue with the units
+# as black boxes, and one timing run links them all.
+SYNTH_BLOCK_UNITS ?= wk_root_port wk_voq wk_sched wk_xbar wk_reasm wk_reasm_quota \
+  wk_host_bridge wk_cpl_tracker wk_contain wk_cfg wk_scrub
+SYNTH_JOBS ?= 2
+BLOCK_WORK = $(SYNTH_WORK)/block
+BLOCK_SPLIT = $(BLOCK_WORK)/split
+BLOCK_RESULTS = $(BLOCK_WORK)/results/asap7
+BLOCK_REPORTS = $(BLOCK_WORK)/reports/asap7/wk_rc/base
+ORFS_BLOCK = MAKEFLAGS= TMPDIR=/tmp $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+  WORK_HOME=$(BLOCK_WORK) NUM_CORES=$(SYNTH_CORES) SYNTH_HDL_FRONTEND= SYNTH_CANONICALIZE_TCL=
+
+# The root port is mapped flat, because its submodules share the port's
+# configuration and containment interfaces, and with the hierarchy kept every
+# modport output that one of them leaves unassigned becomes a second driver.
+SYNTH_FLAT ?= wk_root_port_0
+
+BLOCK_SOURCES = $(shell grep -h '^[a-z]' rtl/wk_rc.f $(MACRO_MODELS)) syn/split.tcl \
+  syn/canonicalize.tcl syn/undefined_buffers.py
+
+$(BLOCK_SPLIT)/units.txt: $(BLOCK_SOURCES)
+	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME must name the OpenROAD flow"; exit 1; }
+	mkdir -p $(BLOCK_SPLIT)
+	SPLIT_DIR=$(BLOCK_SPLIT) SPLIT_UNITS="$(SYNTH_BLOCK_UNITS)" \
+	  SPLIT_MACROS="$$($(ORFS) -s print-WK_MACROS | sed 's/^WK_MACROS: //')" \
+	  TMPDIR=/tmp $(YOSYS) -q -l $(BLOCK_SPLIT)/yosys.log -c syn/split.tcl
+
+synth-block-%:
+	$(ORFS_BLOCK) DESIGN_NAME=$* VERILOG_FILES=$(BLOCK_SPLIT)/$*.v \
+	  SYNTH_HIERARCHICAL=$(if $(filter $*,$(SYNTH_FLAT)),0,1) $(BLOCK_RESULTS)/$*/base/1_2_yosys.v
+
+synth-glue: $(BLOCK_SPLIT)/units.txt
+	$(ORFS_BLOCK) DESIGN_NAME=wk_rc VERILOG_FILES=$(BLOCK_SPLIT)/wk_rc.v SYNTH_HIERARCHICAL=0 \
+	  SYNTH_BLACKBOXES="$$(cat $(BLOCK_SPLIT)/units.txt)" $(BLOCK_RESULTS)/wk_rc/base/1_2_yosys.v
+
+synth-block: $(BLOCK_SPLIT)/units.txt
+	xargs -P $(SYNTH_JOBS) -I {} $(MAKE) --no-print-directory synth-block-{} < $(BLOCK_SPLIT)/units.txt
+	$(MAKE) --no-print-directory synth-glue
+	mkdir -p $(BLOCK_REPORTS)
+	WK_LIBS="$(STA_LIBS)" WK_NETLIST="$(BLOCK_RESULTS)/wk_rc/base/1_2_yosys.v \
+	  $$(sed 's|.*|$(BLOCK_RESULTS)/&/base/1_2_yosys.v|' $(BLOCK_SPLIT)/units.txt)" \
+	  WK_SDC=$(CURDIR)/syn/constraint.sdc WK_REPORTS=$(BLOCK_REPORTS) WK_PATHS=$(SYNTH_PATHS) \
+	  DESIGN_NAME=wk_rc sta -no_splash -exit syn/sta.tcl > $(BLOCK_REPORTS)/sta.log
+	$(PYTHON) syn/paths.py $(BLOCK_REPORTS) $(BLOCK_WORK)/reports/asap7 | tee $(BLOCK_REPORTS)/summary.txt
+
+# Layout of one unit alone (PNR_TOP, PNR_PARAMS) by the OpenROAD flow from the
+# same config and constraints, to every net routed, with the slack of both
+# corners and the router's violations reported.
+PNR_TOP ?= wk_sched
+PNR_PARAMS ?=
+PNR_NAME = $(subst $(space),_,$(strip $(PNR_TOP) $(PNR_PARAMS)))
+PNR_REPORTS = $(abspath $(BUILD))/pnr/reports/asap7/$(PNR_NAME)/base
+ORFS_PNR = MAKEFLAGS= TMPDIR=/tmp $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+  DESIGN_NAME=$(PNR_TOP) DESIGN_NICKNAME=$(PNR_NAME) VERILOG_TOP_PARAMS="$(PNR_PARAMS)" \
+  WORK_HOME=$(abspath $(BUILD))/pnr NUM_CORES=$(SYNTH_CORES)
+
+pnr:
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME must name the OpenROAD flow"; exit 1; }
+	$(ORFS_PNR) finish
+	grep -h -A3 -E "report_(tns|wns|worst_slack)" $(PNR_REPORTS)/6_finish.rpt
+	@violations=$$(grep -c "violation type" $(PNR_REPORTS)/5_route_drc.rpt || true); \
+	  echo "router violations: $$violations"; test "$$violations" = 0
 
 test: $(addprefix test-,$(BENCHES))
 	@echo "all benches passed: $(BENCHES)"

@@ -29,6 +29,7 @@ Microarchitecture
 * `Containment unit <contain.rst>`_
 * `Scrubber <scrub.rst>`_
 * `Primitives <prim.rst>`_
+* `Synthesis and timing <synthesis.rst>`_
 
 Verification
 ------------

@@ -1,12 +1,17 @@
 #!/usr/bin/env python3
-"""Prints the cell count, the area and the worst setup and hold paths of each unit."""
+"""Prints the cell count, the area and the worst setup and hold paths of each unit.
+
+With a second argument, the reports folder of a block synthesized unit by unit,
+the totals add up the glue and every unit instance it holds.
+"""
 import json
 import pathlib
 import re
 import sys
 
 reports = pathlib.Path(sys.argv[1])
-stat_file = reports / "synth_stat.txt"
+units = pathlib.Path(sys.argv[2]) if len(sys.argv) > 2 else None
+stat_file = units / "wk_rc" / "base" / "synth_stat.txt" if units else reports / "synth_stat.txt"
 setup_file = reports / "sta_paths.json"
 hold_file = reports / "sta_hold.json"
 for needed in (stat_file, setup_file, hold_file):
@@ -14,14 +19,21 @@ for needed in (stat_file, setup_file, hold_file):
         sys.exit(f"paths: {needed} is missing, so the timing was not checked")
 
 
-# instance path of a pin, with the generate scopes and their indices dropped
+# instance path of a pin, with the generate scopes dropped and their index kept
 def unit(pin):
     if "/" not in pin:
         return "(port)"
     instance = pin.rsplit("/", 1)[0].replace("\\", "")
     levels = re.split(r"[./](?![^\[]*\])", instance)[:-1]
-    names = [re.sub(r"\[\d+\]", "", level) for level in levels]
-    names = [name for name in names if name.startswith("u_")]
+    names = []
+    index = ""
+    for level in levels:
+        scope = re.fullmatch(r"g_\w+(\[\d+\])", level)
+        if scope:
+            index = scope.group(1)
+        elif level.startswith("u_"):
+            names.append(level + index)
+            index = ""
     return ".".join(names[:2]) or "(top)"
 
 
@@ -44,17 +56,36 @@ def load(path):
     return checks
 
 
-stat = stat_file.read_text()
-# a hierarchical netlist gives its totals in the design hierarchy section, a
-# unit without submodules in its own section
-hierarchy = stat.find("=== design hierarchy ===")
-total = stat[hierarchy:] if hierarchy >= 0 else stat
-cells = re.search(r"^\s*(\d+)\s+\S+\s+cells$", total, re.M)
-area = re.search(r"Chip area for (?:top )?module .*?:\s+([\d.]+)", total)
-if not cells or not area:
-    sys.exit("paths: the synthesis statistics have no cell count or area")
-print(f"cells {int(cells.group(1))}")
-print(f"area {float(area.group(1)):.0f} um2")
+def totals(path):
+    stat = path.read_text()
+    # a hierarchical netlist gives its totals in the design hierarchy section, a
+    # unit without submodules in its own section
+    hierarchy = stat.find("=== design hierarchy ===")
+    total = stat[hierarchy:] if hierarchy >= 0 else stat
+    cells = re.search(r"^\s*(\d+)\s+\S+\s+cells$", total, re.M)
+    area = re.search(r"Chip area for (?:top )?module .*?:\s+([\d.]+)", total)
+    if not cells or not area:
+        sys.exit(f"paths: {path} has no cell count or area")
+    return int(cells.group(1)), float(area.group(1)), stat
+
+
+cells, area, stat = totals(stat_file)
+if units:
+    print(f"{'instances':>9} {'cells':>9} {'area um2':>9}  unit")
+    print(f"{1:9d} {cells:9d} {area:9.0f}  glue")
+    for unit_stat in sorted(units.glob("*/base/synth_stat.txt")):
+        name = unit_stat.parent.parent.name
+        used = re.search(rf"^\s*(\d+)\s+\S*\s+{re.escape(name)}$", stat, re.M)
+        if name == "wk_rc" or not used:
+            continue
+        count = int(used.group(1))
+        unit_cells, unit_area, _ = totals(unit_stat)
+        print(f"{count:9d} {unit_cells:9d} {unit_area:9.0f}  {name}")
+        cells += count * unit_cells
+        area += count * unit_area
+    print()
+print(f"cells {cells}")
+print(f"area {area:.0f} um2")
 
 for title, path in (("setup", setup_file), ("hold", hold_file)):
     checks = load(path)

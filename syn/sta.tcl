@@ -1,7 +1,9 @@
 foreach lib $::env(WK_LIBS) {
   read_liberty $lib
 }
-read_verilog $::env(WK_NETLIST)
+foreach netlist $::env(WK_NETLIST) {
+  read_verilog $netlist
+}
 link_design $::env(DESIGN_NAME)
 read_sdc $::env(WK_SDC)
 
