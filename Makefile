@@ -119,7 +119,7 @@ synth-block-%:
 
 synth-glue: $(BLOCK_SPLIT)/units.txt
 	$(ORFS_BLOCK) DESIGN_NAME=wk_rc VERILOG_FILES=$(BLOCK_SPLIT)/wk_rc.v SYNTH_HIERARCHICAL=0 \
-	  SYNTH_BLACKBOXES="$$(cat $(BLOCK_SPLIT)/units.txt)" $(BLOCK_RESULTS)/wk_rc/base/1_2_yosys.v
+	  SYNTH_BLACKBOXES="$$(tr "\n" " " < $(BLOCK_SPLIT)/units.txt)" $(BLOCK_RESULTS)/wk_rc/base/1_2_yosys.v
 
 synth-block: $(BLOCK_SPLIT)/units.txt
 	xargs -P $(SYNTH_JOBS) -I {} $(MAKE) --no-print-directory synth-block-{} < $(BLOCK_SPLIT)/units.txt

@@ -56,13 +56,32 @@ yosys hierarchy -top wk_rc
 # the Verilog writer has no form for a bitwise multiplexer
 yosys bwmuxmap
 
+# A file is replaced only when its text changes, so that the flow synthesizes
+# again only the units that changed.
+proc write_if_changed {path} {
+  yosys write_verilog -noattr $path.new
+  if {[file exists $path]} {
+    set channel [open $path]
+    set old [read $channel]
+    close $channel
+    set channel [open $path.new]
+    set new [read $channel]
+    close $channel
+    if {$old eq $new} {
+      file delete $path.new
+      return
+    }
+  }
+  file rename -force $path.new $path
+}
+
 # each unit alone, with the modules below it, listed largest first
 yosys design -save block
 set sizes {}
 foreach {module name} $kept {
   yosys design -load block
   yosys hierarchy -top $name
-  yosys write_verilog -noattr $out/$name.v
+  write_if_changed $out/$name.v
   lappend sizes [list $name [file size $out/$name.v]]
 }
 set listing [open $out/units.txt w]
@@ -71,11 +90,26 @@ foreach entry [lsort -integer -decreasing -index 1 $sizes] {
 }
 close $listing
 
-# the glue, with every unit as a black box
+# the glue, with an empty module for every unit
 yosys design -load block
+foreach macro $::env(SPLIT_MACROS) {
+  yosys delete =$macro
+}
 foreach {module name} $kept {
   yosys blackbox $name
+  yosys setattr -mod -unset blackbox =$name
 }
 yosys hierarchy -top wk_rc
-yosys tee -o $out/glue_check.txt check
-yosys write_verilog -noattr -blackboxes $out/wk_rc.v
+set checkpoint $out/glue.il
+yosys write_rtlil $checkpoint
+set names {}
+foreach {module name} $kept {
+  lappend names $name
+}
+puts [exec python3 [file join [file dirname [info script]] shared_outputs.py] $checkpoint \\wk_rc {*}$names]
+yosys design -reset
+yosys read_rtlil $checkpoint
+file delete $checkpoint
+yosys hierarchy -top wk_rc
+yosys tee -q -o $out/glue_check.txt check
+write_if_changed $out/wk_rc.v
