@@ -65,3 +65,68 @@ unit alone from the same config and constraints, and ``make synth-units`` does
 so for every distinct unit. A unit alone sees the port delays above on every
 port, so it is timed more strictly than inside the block, and no path between
 units is timed this way.
+
+Results
+-------
+
+The glue and the units that had been synthesized were linked and timed in one
+OpenSTA run. The others entered that run as black boxes, so no path into or out
+of them was timed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 14 14 28
+
+   * - Unit netlist
+     - Instances
+     - Cells
+     - Area (um2)
+     - In the timing run
+   * - Glue (``wk_rc``)
+     - 1
+     - 10,653
+     - 998
+     - yes
+   * - ``wk_root_port`` (port 0, flat)
+     - 8
+     - 116,796
+     - 18,744
+     - yes
+   * - ``wk_host_bridge``
+     - 1
+     - 220,734
+     - 36,490
+     - yes
+   * - ``wk_sched``
+     - 1
+     - 83,596
+     - 10,496
+     - yes
+   * - ``wk_cpl_tracker``
+     - 1
+     - 33,169
+     - 4,183
+     - yes
+   * - ``wk_contain``
+     - 1
+     - 27,858
+     - 4,178
+     - yes
+   * - ``wk_cfg``
+     - 1
+     - 29,197
+     - 3,856
+     - no
+   * - ``wk_voq``, ``wk_reasm``, ``wk_xbar``, ``wk_reasm_quota``, ``wk_scrub``
+     - 22
+     - not synthesized
+     - not synthesized
+     - no
+
+With these parts linked, no setup path fails at 384 MHz before placement. The
+worst is the scheduler's A1 to A3 iteration path (``u_sched.u_iter``, marks to
+marks, 50 cells) at +190.6 ps, followed by the iteration to merge path at
++226.4 ps. A flat mapping of ``wk_voq`` did not finish within an hour on the
+shared machine, so the inputs, and with them the paths between the inputs and
+the scheduler, crossbar and completion tracker, have not been timed in the
+block.
