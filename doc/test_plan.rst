@@ -1076,8 +1076,9 @@ copy, at the next falling clock edge.
        with exactly one UR each at containment
      - Exists
    * - ``contain_peer_released``
-     - A peer read queued at output 1 behind long writes on a Gen1 x1
-       link and not yet sent gets exactly one UR
+     - A peer read released at output 1 and not yet sent, because port 1's
+       partner takes no packet and a 512-byte write waits at the head of the
+       link, gets exactly one UR
      - Exists
    * - ``contain_peer_half``
      - Containment at eight moments after a peer read and a 512-byte
@@ -1104,7 +1105,7 @@ copy, at the next falling clock edge.
        completion within 32 cycles of its limit, PEER_AGED counts every
        entry, PEER_AGED_LAST holds the last one, and later peer reads to the
        port find free entries
-     - Not built
+     - Exists
 
 Cover points of the top level:
 
@@ -1197,5 +1198,4 @@ Known issues
 Failing tests, missed targets and features not yet built are kept in the known
 issues of the README. Several tests of this plan wait for features that are not
 built. In ``make link-util`` the three mixes meet the 95% target on every
-link and 16-byte TLPs miss it (91.5% on the worst link). The ``peer_age`` test
-of the forwarded-request table's age limit is planned and not built.
+link and 16-byte TLPs miss it (91.5% on the worst link).

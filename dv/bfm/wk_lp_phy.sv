@@ -240,7 +240,7 @@ module wk_lp_phy
       tx_sop_held <= tx_sop;
       tx_eop_held <= tx_eop;
       if (budget > 1000 * (BEAT_BYTES + FRAMING)) budget = 1000 * (BEAT_BYTES + FRAMING);
-      tx_ready <= state == PHY_UP && budget >= 0;
+      tx_ready <= state == PHY_UP && budget >= 0 && !(port_state.hold_tx && !tx_open);
       tx_budget <= budget;
     end
     link_disable_prev <= link_disable;

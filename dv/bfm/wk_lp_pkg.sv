@@ -27,6 +27,9 @@ package wk_lp_pkg;
     packet_t from_block[$];
     bit tx_busy;
 
+    // no new packet is taken from the block while set, a packet already begun still ends
+    bit hold_tx;
+
     // credits the partner advertises, 0 for infinite
     int adv_hdr[3];
     int adv_data[3];
@@ -270,6 +273,17 @@ package wk_lp_pkg;
       end
       late_q.delete();
       late_cycle.delete();
+    endfunction
+
+    // the device's own completion timeout ends a request that was never answered
+    function void give_up(wk_ep_req req);
+      int tag = int'(req.tlp.tag());
+      if (outstanding[tag] != req) return;
+      req.done = 1'b1;
+      req.failed = 1'b1;
+      req.status = 3'b111;
+      req.t_done = cycle;
+      outstanding[tag] = null;
     endfunction
 
     function int outstanding_count();

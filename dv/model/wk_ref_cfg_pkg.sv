@@ -124,6 +124,9 @@ package wk_ref_cfg_pkg;
     space.dynamic('h080);
     space.define('h084, 32'h0, 32'h000F_FFFF);
     for (int offset = 'h090; offset <= 'h09C; offset += 4) space.dynamic(offset);
+    space.define('h0A0, 32'h0001_86A0, 32'h00FF_FFFF);
+    space.dynamic('h0A4);
+    space.dynamic('h0A8);
     return space;
   endfunction
 

@@ -74,6 +74,8 @@ function void add_host_request(wk_host_req req, wk_tlp tlp, longint unsigned fir
   req.ended.push_back(1'b0);
   req.bytes_left.push_back(count);
   req.first_addr.push_back(first_addr);
+  req.beat_value.push_back('0);
+  req.beat_known.push_back('0);
   if (unsettled(req.port)) req.blocked = 1'b1;
 endfunction
 
@@ -269,8 +271,11 @@ function bit read_beat(wk_host_req req, int beat, output logic [127:0] expected)
   for (longint unsigned lane = lane_first; lane <= lane_last; lane++) begin
     longint unsigned byte_addr = (addr & ~longint'(15)) + lane;
     if (txn.burst == 2'd0) begin
-      if (!req.data.exists(byte_addr) || req.ended[beat] == 1'b0) return 1'b0;
-    end else if (!req.data.exists(byte_addr)) return 1'b0;
+      if (!req.beat_known[beat][4'(lane)] || !req.ended[beat]) return 1'b0;
+      expected[8*int'(lane)+:8] = req.beat_value[beat][8*int'(lane)+:8];
+      continue;
+    end
+    if (!req.data.exists(byte_addr)) return 1'b0;
     expected[8*int'(lane)+:8] = req.data[byte_addr];
   end
   return 1'b1;
@@ -444,7 +449,14 @@ function void host_completion(int port, wk_tlp tlp);
   lead  = req.cfg ? 0 : int'(tlp.lower_addr()) & 3;
   valid = tlp.payload_bytes() - lead;
   if (valid > tlp.byte_count()) valid = tlp.byte_count();
-  for (int i = 0; i < valid; i++) req.data[addr+longint'(i)] = tlp.data(lead + i);
+  for (int i = 0; i < valid; i++) begin
+    longint unsigned byte_addr = addr + longint'(i);
+    req.data[byte_addr] = tlp.data(lead + i);
+    if (!req.cfg && byte_addr >> 4 == req.first_addr[k] >> 4) begin
+      req.beat_value[k][8*int'(byte_addr&15)+:8] = tlp.data(lead + i);
+      req.beat_known[k][4'(byte_addr)] = 1'b1;
+    end
+  end
   entry.next_byte = addr;
   req.bytes_left[k] -= valid;
   if (req.bytes_left[k] <= 0) req.ended[k] = 1'b1;

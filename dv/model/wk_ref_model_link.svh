@@ -338,6 +338,7 @@ function bit stranded_answer(int port, wk_tlp tlp);
       else check_answer(port, tlp, 4, 7'h0, entry.tlp.ro());
       entry.dropped = 1'b1;
       entry.ur_answered = 1'b1;
+      entry.may_count_twice = 1'b1;
       answered_ur++;
       return 1'b1;
     end
@@ -431,6 +432,26 @@ function void egress(int port, wk_tlp tlp);
       end
     end
   endcase
+endfunction
+
+// a forwarded request whose table entry aged out, so that no completion answers it
+function void entry_aged(int port, logic [15:0] req_id, logic [7:0] tag);
+  foreach (forwarded[port][i])
+  if (forwarded[port][i].req_id == req_id && forwarded[port][i].tag == tag) begin
+    forwarded[port].delete(i);
+    return;
+  end
+  error($sformatf("port %0d: aged entry %h tag %h was never forwarded", port, req_id, tag));
+endfunction
+
+// the oldest tlp of a pair not yet seen at the egress, which a test knows to be held at the head
+// of the link when the port goes down, so it may count as a replay discard instead of its class
+function void head_in_link(int src, int dst);
+  foreach (pairs[src][dst][k])
+  if (!pairs[src][dst][k].done && !pairs[src][dst][k].dropped) begin
+    pairs[src][dst][k].ambiguous = 1'b1;
+    return;
+  end
 endfunction
 
 // link down, hot reset, link disable or containment of a root port

@@ -369,6 +369,7 @@ package wk_ref_model_pkg;
         if (port >= NUM_ROOT_PORTS) continue;
         if (entry.ambiguous) dropped_maybe[port][int'(entry.cls)]++;
         else dropped_certain[port][int'(entry.cls)]++;
+        if (entry.may_count_twice) dropped_maybe[port][int'(entry.cls)]++;
       end
 
       // each forwarded-request table entry answered with ur counts as a non-posted discard

@@ -62,6 +62,10 @@ package wk_ref_pkg;
     bit may_drop;
     bit dropped;
     bit ur_answered;
+
+    // a request answered at containment that may have been released at output p, where both its
+    // drop and its table answer are counted
+    bit may_count_twice;
     bit host_discard;
     longint unsigned t_out;
 
@@ -103,6 +107,10 @@ package wk_ref_pkg;
     wk_exp requests[$];
     int tags[$];
     byte unsigned data[longint unsigned];
+
+    // each beat of a fixed read returns the data of its own request
+    logic [127:0] beat_value[$];
+    logic [15:0] beat_known[$];
     bit ended[$];
     bit failed;
     bit timed_out;

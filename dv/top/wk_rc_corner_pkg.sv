@@ -302,25 +302,29 @@ package wk_rc_corner_pkg;
       cpu_round_trip(port, 'h200, 16, 9);
     endtask
 
-    // a peer read released at output 1 behind long writes on a slow link, not yet sent
+    // a peer read released at output 1 and not yet sent: the partner takes no packet, so the
+    // first write waits at the head of the link and the read waits behind it in the output
     static task test_contain_peer_released();
       int port = 1;
-      int taken;
+      int received;
       wk_ep_req req;
-      lp[port].rate  = RATE_GEN1;
-      lp[port].width = WIDTH_X1;
       setup(2);
       ep[port].drop_requests = 1'b1;
+      lp[port].hold_tx = 1'b1;
+      received = lp[port].tlps_received;
       for (int i = 0; i < 3; i++) ep[2].mem_write(bar0(port, 'h1000 + 'h200 * i), pattern(512, i));
       repeat (40) @(tick);
       req = ep[0].mem_read(bar0(port, 'h80), 16);
       repeat (400) @(tick);
-      taken = ep[port].peer_reads_taken;
+      if (lp[port].tlps_received != received || ep[port].peer_reads_taken != 0)
+        error("a tlp left on the held link before containment");
       cpu.port_write(port, 'h118, 32'h1);
-      if (taken != 0) error("the peer read left on the link before containment");
       wait_contained(port, 5'h1F);
+      ref_model.head_in_link(2, port);
+      lp[port].hold_tx = 1'b0;
       wait_idle(50000);
       check_single_answer(req, "peer read released at output 1");
+      check_discards(port);
       ep[port].drop_requests = 1'b0;
       release_port(port);
       cpu_round_trip(port, 'h200, 16, 9);
@@ -417,6 +421,108 @@ package wk_rc_corner_pkg;
       ep[port].cpl_delay = 0;
       wait_idle(200000);
       foreach (reqs[i]) check_single_answer(reqs[i], $sformatf("table read %0d", i), 1'b0);
+    endtask
+
+    // a device that never answers peer reads: its table entries age out after PEER_AGE_LIMIT
+    // ticks, are counted and logged, and the peer reads waiting for entries then go through
+    static task test_peer_age();
+      int port = 1;
+      int sources[] = '{0, 2, 3, 4};
+      int prescale = 3;
+      int limit = 1000;
+      longint unsigned tick_cycles = 64'(prescale + 1);
+      longint unsigned first_made = 0;
+      longint unsigned last_made;
+      longint unsigned earliest;
+      longint unsigned latest;
+      logic [31:0] aged;
+      logic [31:0] value;
+      bit logged = 1'b0;
+      wk_ep_req dropped[$];
+      wk_ep_req later[$];
+      setup(0);
+      cpu.reg_write('h010, 32'(prescale));
+      cpu.reg_write('h0A0, 32'(limit));
+      cpu.reg_read('h0A4, aged);
+      ep[port].drop_requests = 1'b1;
+
+      // fill the table with reads the device drops
+      foreach (sources[s])
+        for (int i = 0; i < PEER_TABLE_ENTRIES / 4; i++)
+          dropped.push_back(ep[sources[s]].mem_read(bar0(port, 'h400 * s + 4 * i), 4));
+      last_made = cycle;
+      while (ep[port].peer_reads_taken < PEER_TABLE_ENTRIES) begin
+        if (cycle - last_made > 20000) begin
+          error($sformatf("only %0d peer reads reached port %0d", ep[port].peer_reads_taken, port));
+          return;
+        end
+        @(tick);
+      end
+      last_made = cycle;
+      foreach (dropped[i])
+        if (first_made == 0 || dropped[i].tlp.rx_done < first_made)
+          first_made = dropped[i].tlp.rx_done;
+
+      // reads behind them wait for entries, and the requesters of the dropped reads give up
+      foreach (sources[s])
+        for (int i = 0; i < 2; i++)
+          later.push_back(ep[sources[s]].mem_read(bar0(port, 'h2000 + 'h100 * s + 8 * i), 8));
+      ep[port].drop_requests = 1'b0;
+      foreach (dropped[i]) ep[sources[i/(PEER_TABLE_ENTRIES/4)]].give_up(dropped[i]);
+
+      // an entry ages at a tick boundary, from one tick before its limit after it was made, and
+      // is freed within 32 cycles of reaching it
+      earliest = first_made + 64'(limit - 1) * tick_cycles;
+      latest = last_made + 64'(limit + 1) * tick_cycles + 32;
+      wait_until(earliest - 300);
+      cpu.reg_read('h0A4, value);
+      if (cycle <= earliest && value != aged)
+        error($sformatf("PEER_AGED went from %0d to %0d before the age limit", aged, value));
+      if (ep[port].peer_reads_taken != PEER_TABLE_ENTRIES)
+        error($sformatf(
+              "%0d peer reads reached port %0d with its table full",
+              ep[port].peer_reads_taken,
+              port
+              ));
+      wait_until(latest);
+      cpu.reg_read('h0A4, value);
+      if (value != aged + PEER_TABLE_ENTRIES)
+        error($sformatf(
+              "PEER_AGED went from %0d to %0d, expected %0d entries aged",
+              aged,
+              value,
+              PEER_TABLE_ENTRIES
+              ));
+
+      // the log holds one of the aged entries of port 1, and its valid bit clears
+      cpu.reg_read('h0A8, value);
+      foreach (dropped[i])
+        if (value[23:8] == dropped[i].tlp.req_id() && value[7:0] == dropped[i].tlp.tag())
+          logged = 1'b1;
+      if (!value[31] || value[26:24] != 3'(port) || !logged)
+        error($sformatf("PEER_AGED_LAST %h does not hold an aged entry of port %0d", value, port));
+      cpu.reg_write('h0A8, 32'h8000_0000);
+      cpu.reg_read('h0A8, value);
+      if (value[31]) error($sformatf("PEER_AGED_LAST %h still valid after clearing", value));
+      foreach (dropped[i]) ref_model.entry_aged(port, dropped[i].tlp.req_id(), dropped[i].tlp.tag());
+
+      wait_idle(50000);
+      foreach (later[i]) begin
+        check_single_answer(later[i], $sformatf("peer read %0d after the ageing", i), 1'b0);
+        if (later[i].status != CPL_SC)
+          error($sformatf("peer read %0d after the ageing ended with status %0d", i,
+                          later[i].status));
+        else begin
+          bytes_t want;
+          bytes_t seen = later[i].data;
+          for (int b = 0; b < 8; b++) want.push_back(ep[port].peek(later[i].addr + 64'(b)));
+          if (bytes_diff(seen, want) != "")
+            error($sformatf("peer read %0d after the ageing: %s", i, bytes_diff(seen, want)));
+        end
+      end
+      if (ep[port].peer_reads_taken != PEER_TABLE_ENTRIES + later.size())
+        error($sformatf("port %0d took %0d peer reads, expected %0d", port,
+                        ep[port].peer_reads_taken, PEER_TABLE_ENTRIES + later.size()));
     endtask
 
     // containment at a sweep of moments around the completion of a peer read: the completion is

@@ -1167,6 +1167,7 @@ package wk_rc_test_pkg;
         "contain_peer_half": test_contain_peer_half();
         "contain_cpl_held": test_contain_cpl_held();
         "peer_table_full": test_peer_table_full();
+        "peer_age": test_peer_age();
         "contain_cpl_race": test_contain_cpl_race();
         "contain_half_xbar": test_contain_half_xbar();
         "seq_wrap_replay": test_seq_wrap_replay();
