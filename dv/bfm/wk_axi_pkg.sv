@@ -236,7 +236,8 @@ package wk_axi_pkg;
     endfunction
 
     task enumerate_function(logic [7:0] bus, logic [4:0] dev, int mps_code, bit bus_master,
-                            output bit bridge, output logic [15:0] device_id);
+                            output bit bridge, output logic [15:0] device_id,
+                            inout logic [63:0] mem_next, inout logic [63:0] pref_next);
       logic [31:0] value;
       logic [31:0] header;
       logic [1:0] resp;
@@ -270,11 +271,11 @@ package wk_axi_pkg;
           cfg_read(bus, dev, 3'd0, 'h014 + 4 * bar, 4, upper);
           mask = ~{upper, value} | 64'hF;
           if (value[3]) begin
-            addr = align_up(next_pref, mask);
-            next_pref = addr + mask + 1;
+            addr = align_up(pref_next, mask);
+            pref_next = addr + mask + 1;
           end else begin
-            addr = align_up(next_mem, mask);
-            next_mem = addr + mask + 1;
+            addr = align_up(mem_next, mask);
+            mem_next = addr + mask + 1;
           end
           if (bus != 0 && bar == 2) ep_bar2[int'(bus)-1] = addr;
           cfg_write(bus, dev, 3'd0, 'h010 + 4 * bar, 4, addr[31:0] | {28'h0, value[3:0]}, resp);
@@ -282,8 +283,8 @@ package wk_axi_pkg;
           bar += 2;
         end else begin
           logic [63:0] mask = {32'h0, ~value | 32'hF};
-          logic [63:0] addr = align_up(next_mem, mask);
-          next_mem = addr + mask + 1;
+          logic [63:0] addr = align_up(mem_next, mask);
+          mem_next = addr + mask + 1;
           if (bus != 0 && bar == 0) ep_bar0[int'(bus)-1] = addr;
           cfg_write(bus, dev, 3'd0, 'h010 + 4 * bar, 4, addr[31:0] | {28'h0, value[3:0]}, resp);
           bar++;
@@ -339,6 +340,10 @@ package wk_axi_pkg;
         cap_ids[p].delete();
         cap_ptrs[p].delete();
       end
+      if (!full) begin
+        enumerate_short(mps_code, bus_master);
+        return;
+      end
       for (int dev = 1; dev < (full ? 32 : NUM_ROOT_PORTS + 1); dev++) begin
         bit bridge;
         logic [15:0] device_id;
@@ -353,7 +358,8 @@ package wk_axi_pkg;
           continue;
         end
         port_found[port] = 1'b1;
-        enumerate_function(8'h00, 5'(dev), mps_code, bus_master, bridge, device_id);
+        enumerate_function(8'h00, 5'(dev), mps_code, bus_master, bridge, device_id, next_mem,
+                           next_pref);
         if (!bridge) begin
           error($sformatf("bus 0 device %0d is not a bridge", dev));
           continue;
@@ -374,7 +380,8 @@ package wk_axi_pkg;
             continue;
           end
           ep_found[port] = 1'b1;
-          enumerate_function(8'(sec), 5'(sub_dev), mps_code, bus_master, bridge, device_id);
+          enumerate_function(8'(sec), 5'(sub_dev), mps_code, bus_master, bridge, device_id,
+                             next_mem, next_pref);
           ep_device_id[port] = device_id;
         end
         next_mem = align_up(next_mem, 64'hF_FFFF);
@@ -397,6 +404,88 @@ package wk_axi_pkg;
                   pref_limit[port][31:20], 4'h0, pref_base[port][31:20], 4'h0}, resp);
         cfg_write(8'h00, 5'(dev), 3'd0, 'h028, 4, pref_base[port][63:32], resp);
         cfg_write(8'h00, 5'(dev), 3'd0, 'h02C, 4, pref_limit[port][63:32], resp);
+      end
+    endtask
+
+    // the endpoint behind one root port, with its bars placed from the port's window bases
+    int walks_running;
+
+    task walk_endpoint(int port, int mps_code, bit bus_master);
+      logic [63:0] mem_next = mem_base[port];
+      logic [63:0] pref_next = pref_base[port];
+      logic [31:0] value;
+      bit bridge;
+      logic [15:0] device_id;
+      cfg_read(sec_bus[port], 5'd0, 3'd0, 'h000, 4, value);
+      if (value != 32'hFFFF_FFFF) begin
+        ep_found[port] = 1'b1;
+        enumerate_function(sec_bus[port], 5'd0, mps_code, bus_master, bridge, device_id, mem_next,
+                           pref_next);
+        ep_device_id[port] = device_id;
+      end
+      mem_limit[port]  = align_up(mem_next, 64'hF_FFFF) - 1;
+      pref_limit[port] = align_up(pref_next, 64'hF_FFFF) - 1;
+    endtask
+
+    // The short walk places the same bars and windows as the full one, but the endpoints behind
+    // ports 1 to 7 are walked side by side, since each configuration access to them is a round
+    // trip over a link. The endpoint behind port 0 is walked first to learn the space one takes.
+    task enumerate_short(int mps_code, bit bus_master);
+      logic [31:0] value;
+      logic [ 1:0] resp;
+      logic [63:0] mem_step;
+      logic [63:0] pref_step;
+      for (int p = 0; p < NUM_ROOT_PORTS; p++) begin
+        bit bridge;
+        logic [15:0] device_id;
+        cfg_read(8'h00, 5'(p + 1), 3'd0, 'h000, 4, value);
+        if (value == 32'hFFFF_FFFF) begin
+          error($sformatf("root port %0d not found", p));
+          return;
+        end
+        port_found[p] = 1'b1;
+        enumerate_function(8'h00, 5'(p + 1), mps_code, bus_master, bridge, device_id, next_mem,
+                           next_pref);
+        sec_bus[p] = 8'(next_bus + p);
+        sub_bus[p] = sec_bus[p];
+        cfg_write(8'h00, 5'(p + 1), 3'd0, 'h018, 3, {8'h00, sec_bus[p], sec_bus[p], 8'h00}, resp);
+      end
+      next_bus += NUM_ROOT_PORTS;
+
+      mem_base[0]  = align_up(next_mem, 64'hF_FFFF);
+      pref_base[0] = align_up(next_pref, 64'hF_FFFF);
+      walk_endpoint(0, mps_code, bus_master);
+      mem_step  = mem_limit[0] + 1 - mem_base[0];
+      pref_step = pref_limit[0] + 1 - pref_base[0];
+      walks_running = 0;
+      for (int p = 1; p < NUM_ROOT_PORTS; p++) begin
+        mem_base[p]  = mem_base[0] + 64'(p) * mem_step;
+        pref_base[p] = pref_base[0] + 64'(p) * pref_step;
+        walks_running++;
+        fork
+          automatic int port = p;
+          begin
+            walk_endpoint(port, mps_code, bus_master);
+            walks_running--;
+          end
+        join_none
+      end
+      while (walks_running != 0) @(tick);
+      next_mem  = mem_limit[NUM_ROOT_PORTS-1] + 1;
+      next_pref = pref_limit[NUM_ROOT_PORTS-1] + 1;
+
+      for (int p = 0; p < NUM_ROOT_PORTS; p++) begin
+        if (mem_limit[p] + 1 - mem_base[p] != mem_step ||
+            pref_limit[p] + 1 - pref_base[p] != pref_step)
+          error($sformatf("the endpoint behind port %0d takes other space than port 0's", p));
+        cfg_write(8'h00, 5'(p + 1), 3'd0, 'h01C, 2, 32'h0, resp);
+        cfg_write(8'h00, 5'(p + 1), 3'd0, 'h030, 4, 32'h0, resp);
+        cfg_write(8'h00, 5'(p + 1), 3'd0, 'h020, 4, {
+                  mem_limit[p][31:20], 4'h0, mem_base[p][31:20], 4'h0}, resp);
+        cfg_write(8'h00, 5'(p + 1), 3'd0, 'h024, 4, {
+                  pref_limit[p][31:20], 4'h0, pref_base[p][31:20], 4'h0}, resp);
+        cfg_write(8'h00, 5'(p + 1), 3'd0, 'h028, 4, pref_base[p][63:32], resp);
+        cfg_write(8'h00, 5'(p + 1), 3'd0, 'h02C, 4, pref_limit[p][63:32], resp);
       end
     endtask
 
