@@ -219,6 +219,15 @@ package wk_ref_model_pkg;
       return earlier.t_sure < later.t_in;
     endfunction
 
+    // completions for cpu requests of different ids, or on different axi channels, reach the
+    // cpu in any order, so their order inside the block is not seen
+    function bit apart_at_host(wk_exp earlier, wk_exp later);
+      if (earlier.kind != KIND_CPL || later.kind != KIND_CPL) return 1'b0;
+      if (earlier.host == null || later.host == null || earlier.host == later.host) return 1'b0;
+      return earlier.host.txn.id != later.host.txn.id ||
+          earlier.host.txn.write != later.host.txn.write;
+    endfunction
+
     function void check_order(wk_exp later, longint unsigned when);
       wk_exp pending[$] = pairs[later.src][later.dst];
       logic [15:0] posted_ids[$];
@@ -242,7 +251,7 @@ package wk_ref_model_pkg;
           if (later.cls == CLS_P) allowed = 1'b0;
           else if (later.cls == CLS_NP) allowed = later.ido && id_clear;
           else allowed = later.ro || later.relaxed || (later.ido && id_clear);
-        end else allowed = earlier.cls != later.cls;
+        end else allowed = earlier.cls != later.cls || apart_at_host(earlier, later);
         if (!allowed)
           error($sformatf(
                 "ordering: %s left at %0d ahead of %s", later.sprint(), when, earlier.sprint()));
