@@ -366,7 +366,10 @@ package wk_rc_corner_pkg;
       setup(0);
       lp[0].hold_updates[2] = 1'b1;
       for (int i = 0; i < 2; i++) reqs.push_back(ep[0].mem_read(bar0(port, 'h300 + 16 * i), 16));
-      repeat (600) @(tick);
+      begin
+        longint unsigned start = cycle;
+        while (!(reqs[0].done && reqs[1].done) && cycle - start < 600) @(tick);
+      end
       held = ep[0].mem_read(bar0(port, 'h380), 16);
       repeat (600) @(tick);
       foreach (reqs[i])

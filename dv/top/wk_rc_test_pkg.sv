@@ -602,7 +602,10 @@ package wk_rc_test_pkg;
         if (p != port)
           for (int i = 0; i < 2; i++)
             reqs.push_back(ep[p].mem_read(bar0(port, 'h100 * p + 4 * i), 8));
-      repeat (1500) @(tick);
+      begin
+        longint unsigned start = cycle;
+        while (ep[port].peer_reads_taken < reqs.size() && cycle - start < 1500) @(tick);
+      end
       cpu.port_write(port, 'h118, 32'h1);
       wait_contained(port, 5'h1F);
       wait_idle(50000);
@@ -880,7 +883,10 @@ package wk_rc_test_pkg;
         ep[p].mem_write(host_addr(p, 'h8000 + 'h80 * i), pattern(64, p + i));
         ep[p].mem_write(host_addr(8, 4 * p), pattern(4, p));
       end
-      repeat (3000) @(tick);
+      begin
+        longint unsigned start = cycle;
+        while (mem.writes_done - writes < 8 * 9 && cycle - start < 3000) @(tick);
+      end
       if (mem.writes_done - writes != 8 * 9)
         error($sformatf(
               "%0d of %0d dma writes and msis reached host memory while AR was held",
