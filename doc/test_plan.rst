@@ -866,7 +866,17 @@ expected errors. Correctable classes are left free unless a test expects them.
 The model keeps a forwarded peer read until its final completion has left, so a
 UR answer from the forwarded-request table is accepted only while no final
 completion was delivered, and it must carry the Byte Count, Lower Address and
-RO still expected.
+RO still expected. Such an answer is expected once or twice in
+DISCARD_NONPOSTED, because the model cannot tell whether the request had been
+released at the port's output, where its drop and its table answer are both
+counted. Completions for CPU requests of different AXI IDs, or on the read and
+write channels, may reach the CPU in any order, so their order is checked only
+within one ID and channel.
+
+Most tests start with a short enumeration. It places the same bars and windows
+as the full walk of the ``enumerate`` test, but walks the endpoints behind
+ports 1 to 7 side by side once the endpoint behind port 0 has shown the space
+that one endpoint takes.
 
 Stored-bit upsets reach the block through its storage wrappers only. Every
 ``wk_ram_1rw`` and ``wk_tmr_reg`` of the block registers itself as an upset
