@@ -996,7 +996,17 @@ expected errors. Correctable classes are left free unless a test expects them.
 The model keeps a forwarded peer read until its final completion has left, so a
 UR answer from the forwarded-request table is accepted only while no final
 completion was delivered, and it must carry the Byte Count, Lower Address and
-RO still expected.
+RO still expected. Such an answer is expected once or twice in
+DISCARD_NONPOSTED, because the model cannot tell whether the request had been
+released at the port's output, where its drop and its table answer are both
+counted. Completions for CPU requests of different AXI IDs, or on the read and
+write channels, may reach the CPU in any order, so their order is checked only
+within one ID and channel.
+
+Most tests start with a short enumeration. It places the same bars and windows
+as the full walk of the ``enumerate`` test, but walks the endpoints behind
+ports 1 to 7 side by side once the endpoint behind port 0 has shown the space
+that one endpoint takes.
 
 Stored-bit upsets reach the block through its storage wrappers only. Every
 ``wk_ram_1rw`` and ``wk_tmr_reg`` of the block registers itself as an upset
@@ -1206,8 +1216,9 @@ copy, at the next falling clock edge.
        with exactly one UR each at containment
      - Exists
    * - ``contain_peer_released``
-     - A peer read queued at output 1 behind long writes on a Gen1 x1
-       link and not yet sent gets exactly one UR
+     - A peer read released at output 1 and not yet sent, because port 1's
+       partner takes no packet and a 512-byte write waits at the head of the
+       link, gets exactly one UR
      - Exists
    * - ``contain_peer_half``
      - Containment at eight moments after a peer read and a 512-byte
@@ -1234,7 +1245,7 @@ copy, at the next falling clock edge.
        completion within 32 cycles of its limit, PEER_AGED counts every
        entry, PEER_AGED_LAST holds the last one, and later peer reads to the
        port find free entries
-     - Not built
+     - Exists
 
 Cover points of the top level:
 
@@ -1393,5 +1404,4 @@ Known issues
 Failing tests, missed targets and features not yet built are kept in the known
 issues of the README. Several tests of this plan wait for features that are not
 built. In ``make link-util`` the three mixes meet the 95% target on every
-link and 16-byte TLPs miss it (91.5% on the worst link). The ``peer_age`` test
-of the forwarded-request table's age limit is planned and not built.
+link and 16-byte TLPs miss it (91.5% on the worst link).
