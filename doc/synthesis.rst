@@ -117,8 +117,23 @@ of them was timed.
      - 29,197
      - 3,856
      - no
-   * - ``wk_voq``, ``wk_reasm``, ``wk_xbar``, ``wk_reasm_quota``, ``wk_scrub``
-     - 22
+   * - ``wk_xbar``
+     - 1
+     - 41,174
+     - 4,739
+     - no
+   * - ``wk_reasm_quota``
+     - 1
+     - 21,522
+     - 2,771
+     - no
+   * - ``wk_scrub``
+     - 1
+     - 13,268
+     - 2,093
+     - no
+   * - ``wk_voq`` (input 0 and input 8), ``wk_reasm`` (output 0 and output 8)
+     - 18
      - not synthesized
      - not synthesized
      - no
