@@ -596,6 +596,10 @@ input 8 and the tag protocol.
    * - ``in_ar_lag``
      - 60 DMA writes complete while AR is held off with 60 reads waiting and
        output 8 decides on ``host_ready`` as it was 10 cycles earlier
+   * - ``in_ar_many``
+     - 24 reads of 64 bytes from each of the eight ports wait while AR is
+       held off and 64 DMA writes complete, then all 192 are answered, with
+       output 8 deciding on ``host_ready`` as it was 10 cycles earlier
    * - ``msi``
      - 40 MSI writes enter input 8 unchanged and in order while CPU requests
        and inbound read completions compete for it, and MSI writes released

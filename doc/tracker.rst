@@ -95,13 +95,13 @@ Allocation
 ~~~~~~~~~~
 
 The tag offered on ``alloc_tag`` is the lowest index that is free and not
-queued, with its current generation. It is held in a triplicated register and chosen one cycle ahead,
-so ``alloc_ready`` and ``alloc_tag`` come straight from flops. When the
-offered tag is taken, the register moves to the lowest free index other than
-that one. A tag freed by a commit in cycle c is offered from cycle c + 2.
-``alloc_ready`` is low while ``rst_n`` is low and while no tag is free and
-unqueued. It is
-high in the first cycle after reset, offering tag 00h.
+queued, with its current generation. It is held in a triplicated register
+and chosen one cycle ahead, so ``alloc_ready`` and ``alloc_tag`` come
+straight from flops. When the offered tag is taken, the register moves to the
+lowest such index other than that one. A tag freed by a commit in cycle c is
+offered from cycle c + 2. ``alloc_ready`` is low while ``rst_n`` is low and
+while every index is in use or queued. It is high in the first cycle after
+reset, offering tag 00h.
 
 An allocation writes the entry and sets the stamp to the tick count plus
 CPL_TIMEOUT plus one, with a CPL_TIMEOUT of 0 taken as 1. The extra tick

@@ -2325,6 +2325,30 @@ module wk_host_tb;
     drain();
   endtask
 
+  // 24 reads of 64 bytes from every port wait while AR is held, as output 8 releases them
+  task automatic test_in_ar_many();
+    int writes;
+    ready_lag   = 10;
+    mem_ar_rate = 0;
+    for (int k = 0; k < 24; k++) begin
+      for (int port = 0; port < NUM_ROOT_PORTS; port++) begin
+        dma_read(port, 64'h0000_0005_6000_0000 + 64'(port) * 64'h10_0000 + 64'(k) * 64'h80, 16,
+                 4'hF, 4'hF, {sec_bus_of(port), 8'h00}, 8'(k), 1'b0);
+      end
+    end
+    wait_cycles(300);
+    for (int k = 0; k < 64; k++) begin
+      dma_write(k % 8, 64'h0000_0005_7000_0000 + 64'(k) * 64'h80, 16, 4'hF, 4'hF, {
+                sec_bus_of(k % 8), 8'h10}, 1'b0);
+    end
+    wait_cycles(4000);
+    writes = answered_writes();
+    if (writes != 64) fail($sformatf("%0d of 64 writes answered while reads were stalled", writes));
+    mem_ar_rate = 100;
+    drain();
+    if (in_reads_open != 0) fail($sformatf("%0d reads never answered", in_reads_open));
+  endtask
+
   task automatic test_in_error();
     mem_slverr_base = 64'h0000_0003_0000_5000;
     mem_decerr_base = 64'h0000_0003_0000_9000;
@@ -2492,6 +2516,7 @@ module wk_host_tb;
       "r_stall": test_r_stall();
       "msi": test_msi();
       "in_ar_lag": test_in_ar_lag();
+      "in_ar_many": test_in_ar_many();
       "in_ar_stall": test_in_ar_stall();
       "reset": test_reset();
       default: fail($sformatf("unknown test %s", test_name));
