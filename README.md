@@ -78,7 +78,7 @@ for software is `sw/wk_rc_regs.h`.
 The test command, which `.ci/run` calls, is
 
 ```
-make -j2 lint test elab
+make -j2 lint test elab mutants formal
 ```
 
 `make test-<bench>` runs one bench (for the top bench, the subset of passing
@@ -87,15 +87,20 @@ tests that CI runs), `make test-<bench>-full` every test of the bench,
 utilization runs, `make sched-perf` the scheduler's performance runs and
 `make model` the Murphi models. Bench builds take their C++ optimization from
 `VL_OPT` (default `-O1`), except the top and output benches, which build at
-`-O0`. `make mutants` runs the
-mutants table against the unit benches. `make synth` synthesizes the block with
-the stock OpenROAD flow (`FLOW_HOME`) for ASAP7, times it at 384 MHz at the
-slow corner with OpenSTA and prints the cell count, the area and the worst
-paths grouped by unit. `make synth SYNTH_TOP=wk_sched` synthesizes one unit
-alone from the same config and constraints, and `SYNTH_PARAMS="INPUT 8"` sets
-its parameters. The tools are Verilator
-5.052, slang, Yosys with `read_slang`, Python 3 with NumPy and SciPy, and rumur
-for the models.
+`-O0`. `make mutants` applies each row of `dv/mutants/mutants.tsv` to a copy of
+the RTL and runs the test that catches it, and `make formal` runs the
+SymbiYosys proofs under `dv/formal`. `make coverage` rebuilds the benches with
+line and user coverage in a folder of its own and reports the RTL's lines,
+branches and cover properties. `make synth` synthesizes the block for ASAP7
+with the stock OpenROAD flow (`FLOW_HOME`) unit by unit, each unit from the
+same config and constraints, the glue with the units as black boxes, and times
+the linked netlists at 384 MHz at the slow corner with OpenSTA, printing the
+cell count, the area and the worst paths grouped by unit.
+`make synth SYNTH_TOP=wk_sched` synthesizes one unit alone, and
+`SYNTH_PARAMS="INPUT 8"` sets its parameters. `make pnr` lays out one unit
+(`PNR_TOP`, default `wk_sched`). The tools are Verilator 5.052, slang, Yosys
+with `read_slang`, SymbiYosys with yices and bitwuzla, Python 3 with NumPy and
+SciPy, and rumur for the models.
 
 ## Measured results
 
