@@ -120,8 +120,8 @@ not been measured.
 | Idle latency of a 64-byte posted write, 48 cycles or fewer | 35 cycles (met), 2 of them in the data link layer's write-through transmit path | `make latency` |
 | Link utilization at least 95% of the cycles with credits and traffic, every link, full peer-to-peer load | worst link: 16-byte TLPs 91.5% (missed), 32, 64, 76, 128, 140, 268 and 524-byte TLPs 99.8% to 100%, alternating 76 and 16-byte TLPs 96.0%, alternating 20 and 36-byte TLPs 100%, 68-byte TLPs 95.8% | `make link-util` |
 | 384 MHz at the ASAP7 slow corner, `wk_sched` alone | worst setup slack +132 ps before placement on the reworked retention, no failing path (54,066 cells, 6,998 um2 and +802 ps before the rework) | `make synth SYNTH_TOP=wk_sched` |
-| Same, `wk_voq` for input 8 alone | 212,551 cells, 44,292 um2, worst setup slack -178 ps (missed) after the grant was decoded per sub-queue, -689 ps before; the later sealing change not yet synthesized | `make synth SYNTH_TOP=wk_voq SYNTH_PARAMS="INPUT 8"` |
-| Same, `wk_voq` for a root-port input alone | worst setup slack -340 ps (missed), measured before the sealing change | `make synth SYNTH_TOP=wk_voq SYNTH_PARAMS="INPUT 0"` |
+| Same, `wk_voq` for input 8 alone | 210,956 cells, 44,092 um2, worst setup slack +56.6 ps, no failing path, after the grant was decoded per sub-queue and the cells a grant may take were sealed from phase 3 (-689 ps before, -178 ps after the first change) | `make synth SYNTH_TOP=wk_voq SYNTH_PARAMS="INPUT 8"` |
+| Same, `wk_voq` for a root-port input alone | worst setup slack -340 ps (missed) before the cells were sealed, not synthesized since | `make synth SYNTH_TOP=wk_voq SYNTH_PARAMS="INPUT 0"` |
 | Same, `wk_reasm` for output 8 alone | 91,461 cells, 15,345 um2, worst setup slack +945 ps, no failing path | `make synth SYNTH_TOP=wk_reasm SYNTH_PARAMS="OUTPUT 8"` |
 | Same, `wk_host_bridge` alone | 177,226 cells, 30,128 um2, worst setup slack +634 ps, no failing path | `make synth SYNTH_TOP=wk_host_bridge` |
 | Same, `wk_cpl_tracker` alone | 47,637 cells, 6,814 um2, worst setup slack +1,091 ps, no failing path | `make synth SYNTH_TOP=wk_cpl_tracker` |
@@ -137,7 +137,8 @@ The scheduler figures are measured with one cell per grant, as the targets
 are defined. With two-cell grants the same runs give a mean occupancy of 22.14
 cells (uniform) and 12.28 cells (diagonal), peak 8 cells in both. The synthesis figures are before placement, with a fifth of the clock period
 as port delay, and `make synth-units` runs the units alone. The unit rows other
-than `wk_voq` were measured on an earlier RTL. The Murphi models of the Ack/Nak protocol (805,699 states) and of
+than `wk_voq` were measured on an earlier RTL, and the link utilization figures
+before the VOQ's cells were sealed from phase 3. The Murphi models of the Ack/Nak protocol (805,699 states) and of
 the replay pipeline (615,781 states, 143 s on two threads) pass under
 `make model`.
 
@@ -148,10 +149,10 @@ Each line gives an open problem and its reason.
 - The scheduler misses the occupancy and matched-weight targets (uniform 1.73 times the maximum-weight-matching model and 0.718 of its weight, diagonal 2.72 times and 0.854). At nine ports and 0.9 load a VOQ holds about one cell, so the edges that FSA-M keeps and merges are light and are fixed before the fill. Every model variant tried (`make sched-perf SCHED_PERF_VARIANTS=...`), an ideal heaviest-first fill included, stays at or above 1.73 and 2.68.
 - Link utilization misses 95% for a stream of 16-byte TLPs (worst link 91.5%, `make link-util`, the same in two measurements). A root-port output's reassembly reader hands the egress one pool cell per timeslot, so a stream of one-beat TLPs keeps the link busy only when cells carry at least 1.71 of them on average, and under this load cells are granted with one or two. The data link layer alone keeps the link 99.9% busy with the same stream (dll bench, test `tx_stream`). Reading a second short cell's first bank word in the pool's idle scrub slot would lift the limit and is not built. Every other size and the three mixes of the budget meet the target.
 - `make synth` has not completed. It cuts the block at its units, synthesizes each with the stock flow and times the linked netlists in one OpenSTA run, but the flat and hierarchical mappings of `wk_voq` and `wk_reasm` did not finish on the shared machine (a flat `wk_voq` ran an hour in ABC). The inputs, the outputs, the crossbar, output 8's quota ledger and the scrubber therefore entered the timing run as black boxes, so the paths between the inputs and the scheduler, crossbar and completion tracker (the departure check among them) are untimed. The root-port copies of a unit are timed with the netlist of port 0, so a path that selects a bit by port number is timed on port 0's bit. Hold was not reported.
-- `wk_voq` misses 384 MHz before placement when synthesized alone with a fifth of the clock period as input delay on the grant (`make synth SYNTH_TOP=wk_voq`): by 178 ps for input 8 (212,551 cells, 44,292 um2) and by 340 ps for input 0 after the grant was decoded per sub-queue, against 689 ps for input 8 before. The remaining paths run from the grant through the end of the head unit into the tail's packing rule and the stored-TLP count, and through the taken unit's posted hashes and credit return into the IDO counters and the return accumulator. A second change, in the RTL now, seals from phase 3 the cells that a grant may take and moves the IDO counters and the credit return one cycle after the grant (an IDO head can wait one timeslot longer), and its synthesis did not finish, so its slack is not known.
+- `wk_voq` for a root-port input was last synthesized alone before the cells a grant may take were sealed from phase 3, and then missed 384 MHz by 340 ps (`make synth SYNTH_TOP=wk_voq SYNTH_PARAMS="INPUT 0"`). It has not been synthesized since. The sealing lets a TLP open a new cell when its tail cell was within a grant's reach in phase 0 even if no grant came, and an IDO head can wait one timeslot longer, and link utilization has not been measured since that change.
 - The scheduler meets 384 MHz before placement with 190.6 ps to spare on the A1 to A3 iteration path in the block run, and has not been timed after layout. `make pnr` exists (one unit, `wk_sched` by default) and has not been run, and the gate-level check from X in Icarus has not been run.
 - The root port is synthesized flat in `make synth`. With its submodules kept, the modport outputs that its ingress and egress leave unassigned become undriven output ports, which Yosys reports as 43 second drivers. None is a real driver, and `make synth SYNTH_TOP=wk_root_port` with the hierarchical unit configuration still stops at that check.
-- The top bench's tests were run on the final RTL with seed 1. These pass and run in CI: reset_first_access, smoke, enumerate, cpu_cfg, cpu_mem, dma, peer, intx_msg, link_faults, ordering, mps_split_credits, continuation_credits, packed_relaxation, claim_starvation, host_arbitration, timeout_race, timer_upset_expiry, retrain_width, reset_mid_traffic, contain_peer_table, contain_peer_sent, contain_cpl_held, fixed_wrap, random_all and seq_wrap_replay, and `make latency` passes. The others stay in `dv/top/bench.mk` as known failures, each for the reason given here. contain_cpl_race passed before and now fails, with seeds 1 and 2, since the containment sequence waits longer before clearing the reassembly and the testbench's setup became shorter: port 1's ingress checker sees a received TLP start while the previous one is still open, which points at a TLP cut off by the link disable of containment and reaching the ingress without its closing beat, and the cause is not yet located. link_down_mid and hot_reset stop on the egress credit ledger checker, which finds data credits consumed against a limit of 0 after the link returns (a fix that keeps the ledger at zero while the link is down fails its own output bench test on the discard count and is not in the RTL), and completions of DMA reads in flight when the port was reset still reach the port after its link returns, because the host bridge's completion generator does not drop them. timeout, timeout_cfg_credits, credit_stall, contain_peer_half and contain_host_read fail in the reference model, which keeps host requests killed in input 8 and TLPs discarded by containment pending, so the test's wait for idle never ends; contain_peer_half also stops on the egress ledger checker after link down. contain_peer_released fails because containment of port 1 stops in step 3 (CONTAIN_STATUS 00011F33) when a peer read is released at output 1 behind a write waiting at the head of a link that takes no packet. peer_age fails because peer reads that waited for a full forwarded-request table never reach the port after its 32 entries age out, although PEER_AGED and PEER_AGED_LAST are right. peer_table_full fails because only 12 of 64 queued peer reads reach port 1's link, so the table never fills, and the cause was not found. host_read_stall fails because 83 of 192 DMA reads from the root ports never reach AR after AR is released, while the host bridge alone drains the same pattern (host bench, test `in_ar_many`), so the stall lies between the root-port inputs and output 8. cpu_read_buffer fails because, with sixty-four 4096-byte CPU reads of different IDs outstanding, the block stops taking completions from every link after about 42 TLPs each and the test ends at its watchdog. host_r_stall ran 30 minutes on the loaded machine without a result. link_disable_mid (a grant landing in its input's reinitialization cycle freed its cells twice, which is fixed and covered by the voq test `reinit_grant`), mps_change, timeout_departure, host_quota, contain_uncorr and contain_half_xbar have no result on the final RTL. nak_scrub_replay, upset_tmr, ecc_single, ecc_double and scrub_pass were not run to an end on the final RTL, because they run for one to three million cycles and the loaded machine simulated 150 to 300 cycles a second.
+- The top bench's tests were run on the final RTL with seed 1. These pass and run in CI: reset_first_access, smoke, enumerate, cpu_cfg, cpu_mem, dma, peer, intx_msg, link_faults, ordering, mps_split_credits, continuation_credits, packed_relaxation, claim_starvation, timeout_race, timer_upset_expiry, retrain_width, reset_mid_traffic, contain_peer_table, contain_peer_sent, contain_cpl_held, fixed_wrap, random_all and seq_wrap_replay, and `make latency` passes. The others stay in `dv/top/bench.mk` as known failures, each for the reason given here. contain_cpl_race passed before and now fails, with seeds 1 and 2, since the containment sequence waits longer before clearing the reassembly and the testbench's setup became shorter: port 1's ingress checker sees a received TLP start while the previous one is still open, which points at a TLP cut off by the link disable of containment and reaching the ingress without its closing beat, and the cause is not yet located. host_arbitration also passed before and now runs for over 17 minutes without ending (eight ports with sixteen 4096-byte DMA reads each while the CPU makes sixteen round trips), which looks like the DMA read stall of host_read_stall and cpu_read_buffer below, and is not yet located. link_down_mid and hot_reset stop on the egress credit ledger checker, which finds data credits consumed against a limit of 0 after the link returns (a fix that keeps the ledger at zero while the link is down fails its own output bench test on the discard count and is not in the RTL), and completions of DMA reads in flight when the port was reset still reach the port after its link returns, because the host bridge's completion generator does not drop them. timeout, timeout_cfg_credits, credit_stall (its port 7 discard counters and error status match the model), contain_peer_half and contain_host_read fail in the reference model, which keeps host requests killed in input 8 and TLPs discarded by containment pending, so the test's wait for idle never ends; contain_peer_half also stops on the egress ledger checker after link down. contain_peer_released fails because containment of port 1 stops in step 3 (CONTAIN_STATUS 00011F33) when a peer read is released at output 1 behind a write waiting at the head of a link that takes no packet. peer_age fails because peer reads that waited for a full forwarded-request table never reach the port after its 32 entries age out, although PEER_AGED and PEER_AGED_LAST are right. peer_table_full fails because only 12 of 64 queued peer reads reach port 1's link, so the table never fills, and the cause was not found. host_read_stall fails because 83 of 192 DMA reads from the root ports never reach AR after AR is released, while the host bridge alone drains the same pattern (host bench, test `in_ar_many`), so the stall lies between the root-port inputs and output 8. cpu_read_buffer fails because, with sixty-four 4096-byte CPU reads of different IDs outstanding, the block stops taking completions from every link after about 42 TLPs each and the test ends at its watchdog. host_r_stall ran 30 minutes on the loaded machine without a result. link_disable_mid fails because input 3's checker sees a cell returned to its free list twice after the link is disabled in mid-traffic (cycle 45,037), and the cause is not yet found (a grant landing in its input's reinitialization cycle, one way to free a cell twice, is fixed and covered by the voq test `reinit_grant`). mps_change fails because the test lowers the MPS with 512-byte writes queued and the reference model expects them delivered, while the specification has the egress drop and count them. timeout_departure, host_quota, contain_uncorr and contain_half_xbar have no result on the final RTL. nak_scrub_replay, upset_tmr, ecc_single, ecc_double and scrub_pass were not run to an end on the final RTL, because they run for one to three million cycles and the loaded machine simulated 150 to 300 cycles a second.
 - The top bench simulates at 150 to 3,000 cycles per second depending on the machine's load and builds unoptimized, so its build and its tests take most of the CI run. The test command now also runs `make mutants` (the 30 rows and the eleven unmutated bench builds take about 35 CPU minutes) and `make formal` (nine proofs, about two to three minutes), so CI runs well over the half-hour aim. Tests of one bench run up to JOBS at a time and `make test` starts the top bench first. Build options of the top bench were not tried.
 - `make coverage` is not part of CI and was run only in part. The CI tests of the unit benches except switch_out and 4 of the top bench's CI tests give 96.1% of RTL lines and 96.8% of branches (Verilator's coverage points, no exclusion), and the cover properties c_two_ports, c_cpl_with_timeout and c_cpl_with_own_timeout were never hit. Its top build and tests would add about an hour to CI, so `COVERAGE_KNOWN_MISS=yes` marks the run as a listed known miss.
 - Most cover points of the test plan have no cover property yet, and `c_peer_pair` counts the 56 peer pairs as one point, because Verilator merges the cover properties of a generate loop.
