@@ -153,7 +153,7 @@ Each line gives an open problem and its reason.
 - The scheduler meets 384 MHz before placement with 190.6 ps to spare on the A1 to A3 iteration path in the block run, and has not been timed after layout. `make pnr` exists (one unit, `wk_sched` by default) and has not been run, and the gate-level check from X in Icarus has not been run.
 - The root port is synthesized flat in `make synth`. With its submodules kept, the modport outputs that its ingress and egress leave unassigned become undriven output ports, which Yosys reports as 43 second drivers. None is a real driver, and `make synth SYNTH_TOP=wk_root_port` with the hierarchical unit configuration still stops at that check.
 - The top bench's tests were run on the final RTL with seed 1. These pass and run in CI: reset_first_access, smoke, enumerate, cpu_cfg, cpu_mem, dma, peer, intx_msg, link_faults, ordering, mps_split_credits, continuation_credits, packed_relaxation, claim_starvation, timeout_race, timer_upset_expiry, retrain_width, reset_mid_traffic, contain_peer_table, contain_peer_sent, contain_cpl_held, fixed_wrap, random_all and seq_wrap_replay, and `make latency` passes. The others stay in `dv/top/bench.mk` as known failures, each for the reason given here. contain_cpl_race passed before and now fails, with seeds 1 and 2, since the containment sequence waits longer before clearing the reassembly and the testbench's setup became shorter: port 1's ingress checker sees a received TLP start while the previous one is still open, which points at a TLP cut off by the link disable of containment and reaching the ingress without its closing beat, and the cause is not yet located. host_arbitration also passed before and now runs for over 17 minutes without ending (eight ports with sixteen 4096-byte DMA reads each while the CPU makes sixteen round trips), which looks like the DMA read stall of host_read_stall and cpu_read_buffer below, and is not yet located. link_down_mid and hot_reset stop on the egress credit ledger checker, which finds data credits consumed against a limit of 0 after the link returns (a fix that keeps the ledger at zero while the link is down fails its own output bench test on the discard count and is not in the RTL), and completions of DMA reads in flight when the port was reset still reach the port after its link returns, because the host bridge's completion generator does not drop them. timeout, timeout_cfg_credits, credit_stall (its port 7 discard counters and error status match the model), contain_peer_half and contain_host_read fail in the reference model, which keeps host requests killed in input 8 and TLPs discarded by containment pending, so the test's wait for idle never ends; contain_peer_half also stops on the egress ledger checker after link down. contain_peer_released fails because containment of port 1 stops in step 3 (CONTAIN_STATUS 00011F33) when a peer read is released at output 1 behind a write waiting at the head of a link that takes no packet. peer_age fails because peer reads that waited for a full forwarded-request table never reach the port after its 32 entries age out, although PEER_AGED and PEER_AGED_LAST are right. peer_table_full fails because only 12 of 64 queued peer reads reach port 1's link, so the table never fills, and the cause was not found. host_read_stall fails because 83 of 192 DMA reads from the root ports never reach AR after AR is released, while the host bridge alone drains the same pattern (host bench, test `in_ar_many`), so the stall lies between the root-port inputs and output 8. cpu_read_buffer fails because, with sixty-four 4096-byte CPU reads of different IDs outstanding, the block stops taking completions from every link after about 42 TLPs each and the test ends at its watchdog. host_r_stall ran 30 minutes on the loaded machine without a result. link_disable_mid fails because input 3's checker sees a cell returned to its free list twice after the link is disabled in mid-traffic (cycle 45,037), and the cause is not yet found (a grant landing in its input's reinitialization cycle, one way to free a cell twice, is fixed and covered by the voq test `reinit_grant`). mps_change fails because the test lowers the MPS with 512-byte writes queued and the reference model expects them delivered, while the specification has the egress drop and count them. timeout_departure, host_quota, contain_uncorr and contain_half_xbar have no result on the final RTL. nak_scrub_replay, upset_tmr, ecc_single, ecc_double and scrub_pass were not run to an end on the final RTL, because they run for one to three million cycles and the loaded machine simulated 150 to 300 cycles a second.
-- The top bench simulates at 150 to 3,000 cycles per second depending on the machine's load and builds unoptimized, so its build and its tests take most of the CI run. The test command now also runs `make mutants` (the 30 rows and the eleven unmutated bench builds take about 35 CPU minutes) and `make formal` (nine proofs, about two to three minutes), so CI runs well over the half-hour aim. Tests of one bench run up to JOBS at a time and `make test` starts the top bench first. Build options of the top bench were not tried.
+- The top bench simulates at 150 to 3,000 cycles per second depending on the machine's load and builds unoptimized, so its build and its tests take most of the CI run. The test command now also runs `make mutants` (the 30 rows and the eleven unmutated bench builds take about 35 CPU minutes) and `make formal` (nine proofs, about two to three minutes), so CI runs well over the half-hour aim. A `.ci/run` of the final commit on a clean clone with an empty HOME took 48 minutes on this machine beside other simulations. Tests of one bench run up to JOBS at a time and `make test` starts the top bench first. Build options of the top bench were not tried.
 - `make coverage` is not part of CI and was run only in part. The CI tests of the unit benches except switch_out and 4 of the top bench's CI tests give 96.1% of RTL lines and 96.8% of branches (Verilator's coverage points, no exclusion), and the cover properties c_two_ports, c_cpl_with_timeout and c_cpl_with_own_timeout were never hit. Its top build and tests would add about an hour to CI, so `COVERAGE_KNOWN_MISS=yes` marks the run as a listed known miss.
 - Most cover points of the test plan have no cover property yet, and `c_peer_pair` counts the 56 peer pairs as one point, because Verilator merges the cover properties of a generate loop.
 - Not proved formally: the IDO relaxation of the ordering engine (the proof would need the per-hash posted counts), the scheduler's merge and fill stages (a bounded run over three timeslots did not finish within its time bound) and the tracker's bound of timeout plus one sweep (it needs the prescaler's depth). The tracker's exactly-once proof is bounded to 16 cycles. Each proof rests on assumptions stated in the test plan.
@@ -167,7 +167,7 @@ Each line gives an open problem and its reason.
 - The host bridge sends the DMA reads of one root port at a time. A read from another port waits on AR until every outstanding read has returned its last beat, so R data stays in AR order under a subordinate that reorders IDs, but inbound reads from several ports do not overlap in host memory.
 - m12 and m19 of the mutants table are waived as equivalent (m19: a purge of the egress reservation queue only ever finds the need that the same cycle's drop takes, seen in 264 purges of the output bench's containment tests). The other 28 rows are killed in `make mutants`.
 - The prim bench's `lfsr` test needs the default `VL_OPT=-O1`; at `-O0` it passes the 300-second limit.
-- The elab check places the 54,699 undefined constants (921,681 bits) that slang leaves on process paths which do not assign a variable, and fails if one reaches anything but a multiplexer data input. That they are never observed at a flop or output is not proven, because a two-copy equivalence check of the flattened block ran out of memory.
+- The elab check places the 75,800 undefined constants (1,561,868 bits) that slang leaves on process paths which do not assign a variable, and fails if one reaches anything but a multiplexer data input. That they are never observed at a flop or output is not proven, because a two-copy equivalence check of the flattened block ran out of memory.
 - With the hierarchy kept, as the OpenROAD flow reads the design, slang ties every modport output that a unit leaves unassigned to an undefined constant, and flattening lets that constant replace the real driver in another unit (369 nets). `syn/canonicalize.tcl` drops those drivers before flattening in both `make synth` and `make elab`, and `syn/shared_outputs.py` leaves one driver per bit of the interface arrays that several units drive in part.
 - With 256 replay-buffer words at most 239 TLPs can be unacknowledged, so the 2048-outstanding limit is never reached.
 - The Murphi replay-pipeline model checks safety and deadlock but no progress property, because rumur's liveness proof over its 600,000 states would take over twenty minutes on two cores.
