@@ -328,6 +328,7 @@
 #define WK_MEM_POOL_BANK0          6u
 #define WK_MEM_POOL_BANK1          7u
 #define WK_MEM_RDBUF               8u
+#define WK_MEM_DMABUF              9u
 
 #define WK_UPSET_LAST_GROUP_SHIFT  0
 #define WK_UPSET_LAST_GROUP_MASK   0x7u

@@ -81,6 +81,7 @@ package wk_pkg;
   localparam int TAG_GEN_W = 2;
   localparam int TAG_W = 8;
   localparam int RDBUF_WORDS = 512;
+  localparam int DMABUF_WORDS = 512;
 
   // address map of the axi subordinate
   localparam logic [AXI_ADDR_W-1:0] ECAM_BASE = 64'h0000_0000_E000_0000;
@@ -361,7 +362,8 @@ package wk_pkg;
     MEM_VOQ_DESC   = 4'd5,
     MEM_POOL_BANK0 = 4'd6,
     MEM_POOL_BANK1 = 4'd7,
-    MEM_RDBUF      = 4'd8
+    MEM_RDBUF      = 4'd8,
+    MEM_DMABUF     = 4'd9
   } wk_mem_e;
 
   // forwarded peer requests per root port, aged in completion tracker ticks
