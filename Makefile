@@ -16,11 +16,13 @@ MACRO_MODELS := rtl/prim_sim_macros.f
 LINT_WAIVE :=
 
 VL_COMMON := --timing --assert -Wall $(LINT_WAIVE) -Wno-fatal --x-assign unique --x-initial unique
-# c++ optimization of the bench builds; -O0 builds several times faster and simulates slower
+# c++ optimization of the bench builds; -O0 builds several times faster and simulates slower.
+# A bench may set its own in <bench>_OPT, which VL_OPT given on the command line overrides.
 VL_OPT ?= -O1
+bench_opt = $(if $(and $($(1)_OPT),$(filter-out command line,$(origin VL_OPT))),$($(1)_OPT),-CFLAGS $(VL_OPT))
 # coverage instrumentation, set only by make coverage in a build folder of its own
 VL_COVER ?=
-VL_BUILD := --binary -j $(JOBS) $(VL_COMMON) --build-jobs $(JOBS) -O2 -CFLAGS $(VL_OPT) $(VL_COVER)
+VL_BUILD := --binary -j $(JOBS) $(VL_COMMON) --build-jobs $(JOBS) -O2 $(VL_COVER)
 
 BENCHES :=
 -include $(sort $(wildcard dv/*/bench.mk))
@@ -191,7 +193,7 @@ $(BUILD)/$(1)/V$$($(1)_TOP): $$(shell cat $$($(1)_F) 2>/dev/null | grep -v '^[-+
     $$(wildcard dv/$(1)/*.svh) $$(wildcard dv/chk/*.svh) $$(shell grep -h '^rtl/' rtl/wk_rc.f)
 	mkdir -p $(BUILD)/$(1)
 	@start=$$$$(date +%s); \
-	$(VERILATOR) $(VL_BUILD) $$($(1)_VFLAGS) --top-module $$($(1)_TOP) -f $$($(1)_F) \
+	$(VERILATOR) $(VL_BUILD) $$(call bench_opt,$(1)) $$($(1)_VFLAGS) --top-module $$($(1)_TOP) -f $$($(1)_F) \
 	  -Mdir $(BUILD)/$(1)/obj -o ../V$$($(1)_TOP) > $(BUILD)/$(1)/build.log 2>&1 || \
 	  { tail -n 40 $(BUILD)/$(1)/build.log; exit 1; }; \
 	echo "built $(1) in $$$$(( $$$$(date +%s) - start )) s"

@@ -30,10 +30,10 @@ top_KNOWN_FAIL := link_down_mid hot_reset link_disable_mid timeout timeout_cfg_c
 # verilator does not follow class members through handles, so it calls them unused or undriven,
 # the bench models update their own state with blocking assignments in clocked processes,
 # and upset injection writes rtl state from the testbench
-# the bench builds unoptimized, in about a third of the time of -O1, which outweighs the slower
-# simulation of its few ci tests (the last -CFLAGS option wins)
-top_VFLAGS := -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL -Wno-UNDRIVEN -Wno-BLKSEQ -Wno-MULTIDRIVEN \
-  -CFLAGS -O0
+top_VFLAGS := -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL -Wno-UNDRIVEN -Wno-BLKSEQ -Wno-MULTIDRIVEN
+# The evaluation code is compiled at -O1, which simulates about four times as fast as -O0, and
+# the constructors and initial code, which run once, at -O0 to keep the build short.
+top_OPT := -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0
 
 include dv/top/latency.mk
 include dv/top/link_util.mk
