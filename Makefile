@@ -164,23 +164,29 @@ test: $(addprefix test-,$(filter $(TEST_FIRST),$(BENCHES)) $(filter-out $(TEST_F
 test-full: $(addsuffix -full,$(addprefix test-,$(BENCHES)))
 
 # every named test of one bench, up to JOBS at a time, reported in the listed order; a listed
-# known failure is reported and does not fail the run
+# known failure is reported and does not fail the run. A test that prints its cycle count is
+# also reported in cycles per second of its own cpu time, which a loaded machine changes
+# less than the wall time.
 define RUN_TESTS
-running=0; for t in $(2); do \
+TIMEFORMAT=%U; running=0; for t in $(2); do \
   { log=$(BUILD)/$(1)/$$t.log; start=$$(date +%s); \
-    if timeout $(or $($(1)_TIMEOUT),300) $(BUILD)/$(1)/V$($(1)_TOP) +test=$$t \
+    if { time timeout $(or $($(1)_TIMEOUT),300) $(BUILD)/$(1)/V$($(1)_TOP) +test=$$t \
          +verilator+rand+reset+2 +verilator+seed+$(or $($(1)_SEED),1) $($(1)_PLUSARGS) \
-         $(if $(VL_COVER),+verilator+coverage+file+$(BUILD)/$(1)/$$t.cover.dat) > $$log 2>&1 \
-       && grep -q '^TEST PASSED' $$log; then verdict=PASS; else verdict=FAIL; fi; \
-    echo "$$verdict $$(( $$(date +%s) - start ))" > $(BUILD)/$(1)/$$t.verdict; } & \
+         $(if $(VL_COVER),+verilator+coverage+file+$(BUILD)/$(1)/$$t.cover.dat) > $$log 2>&1; } \
+         2> $(BUILD)/$(1)/$$t.cpu && grep -q '^TEST PASSED' $$log; then verdict=PASS; else verdict=FAIL; fi; \
+    echo "$$verdict $$(( $$(date +%s) - start )) $$(tail -n 1 $(BUILD)/$(1)/$$t.cpu)" > $(BUILD)/$(1)/$$t.verdict; \
+    rm -f $(BUILD)/$(1)/$$t.cpu; } & \
   running=$$((running + 1)); \
   if [ $$running -ge $(JOBS) ]; then wait -n || true; running=$$((running - 1)); fi; \
 done; wait; \
 fail=0; for t in $(2); do \
-  log=$(BUILD)/$(1)/$$t.log; verdict=FAIL; seconds=0; \
-  if [ -f $(BUILD)/$(1)/$$t.verdict ]; then read verdict seconds < $(BUILD)/$(1)/$$t.verdict; fi; \
+  log=$(BUILD)/$(1)/$$t.log; verdict=FAIL; seconds=0; cpu=0; \
+  if [ -f $(BUILD)/$(1)/$$t.verdict ]; then read verdict seconds cpu < $(BUILD)/$(1)/$$t.verdict; fi; \
   rm -f $(BUILD)/$(1)/$$t.verdict; \
-  if [ $$verdict = PASS ]; then echo "PASS $(1) $$t in $$seconds s"; \
+  cycles=$$(sed -n 's/^\([0-9][0-9]*\) cycles, .*/\1/p' $$log 2> /dev/null | tail -n 1); \
+  rate=$$(awk -v cycles="$$cycles" -v cpu="$${cpu:-0}" \
+    'BEGIN { if (cycles != "" && cpu > 0) printf ", %d cycles, %.0f cycles/s of cpu time", cycles, cycles / cpu }'); \
+  if [ $$verdict = PASS ]; then echo "PASS $(1) $$t in $$seconds s$$rate"; \
   elif echo " $($(1)_KNOWN_FAIL) " | grep -q " $$t "; then \
     echo "KNOWN FAIL $(1) $$t (listed in the README known issues, log $$log)"; \
   else echo "FAIL $(1) $$t after $$seconds s (log $$log)"; tail -n 15 $$log; fail=1; fi; \
