@@ -31,6 +31,9 @@ top_KNOWN_FAIL := link_down_mid hot_reset link_disable_mid timeout timeout_cfg_c
 # the bench models update their own state with blocking assignments in clocked processes,
 # and upset injection writes rtl state from the testbench
 top_VFLAGS := -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL -Wno-UNDRIVEN -Wno-BLKSEQ -Wno-MULTIDRIVEN
+# Generated functions are split at 2000 statements, because the compiler takes about three
+# times as long on the unsplit ones of up to 19,000 lines.
+top_VFLAGS += --output-split-cfuncs 2000
 # The evaluation code is compiled at -O1, which simulates about four times as fast as -O0, and
 # the constructors and initial code, which run once, at -O0 to keep the build short.
 top_OPT := -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0
