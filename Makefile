@@ -166,11 +166,13 @@ test-full: $(addsuffix -full,$(addprefix test-,$(BENCHES)))
 # every named test of one bench, up to JOBS at a time, reported in the listed order; a listed
 # known failure is reported and does not fail the run. A test that prints its cycle count is
 # also reported in cycles per second of its own cpu time, which a loaded machine changes
-# less than the wall time.
+# less than the wall time. Tests in <bench>_LONG_TESTS take <bench>_LONG_TIMEOUT as their
+# time limit.
 define RUN_TESTS
 TIMEFORMAT=%U; running=0; for t in $(2); do \
-  { log=$(BUILD)/$(1)/$$t.log; start=$$(date +%s); \
-    if { time timeout $(or $($(1)_TIMEOUT),300) $(BUILD)/$(1)/V$($(1)_TOP) +test=$$t \
+  { log=$(BUILD)/$(1)/$$t.log; start=$$(date +%s); limit="$(or $($(1)_TIMEOUT),300)"; \
+    case " $($(1)_LONG_TESTS) " in *" $$t "*) limit="$(or $($(1)_LONG_TIMEOUT),$(or $($(1)_TIMEOUT),300))";; esac; \
+    if { time timeout $$limit $(BUILD)/$(1)/V$($(1)_TOP) +test=$$t \
          +verilator+rand+reset+2 +verilator+seed+$(or $($(1)_SEED),1) $($(1)_PLUSARGS) \
          $(if $(VL_COVER),+verilator+coverage+file+$(BUILD)/$(1)/$$t.cover.dat) > $$log 2>&1; } \
          2> $(BUILD)/$(1)/$$t.cpu && grep -q '^TEST PASSED' $$log; then verdict=PASS; else verdict=FAIL; fi; \

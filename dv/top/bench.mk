@@ -19,6 +19,9 @@ top_SEED := 1
 # the block simulates at about a thousand cycles a second, and a main-path test runs for tens of
 # thousands of cycles after its setup
 top_TIMEOUT := 900
+# the upset and scrubbing tests run for one to three million cycles
+top_LONG_TESTS := nak_scrub_replay upset_tmr ecc_single ecc_double scrub_pass
+top_LONG_TIMEOUT := 10800
 # failing tests, each listed in the README known issues
 top_KNOWN_FAIL := link_down_mid hot_reset link_disable_mid timeout timeout_cfg_credits \
   timeout_departure contain_uncorr contain_half_xbar contain_peer_released contain_peer_half \
