@@ -191,12 +191,6 @@ module wk_host_bridge_chk
       m_axi_arvalid |-> m_axi_arid >= 5'd16 && m_axi_arid < 5'(16 + NUM_ROOT_PORTS))
   else $error("wk_host_bridge: manager read with an id of no root port");
 
-  // read data returns in ar order only within one id, so reads of one id at a time
-  a_read_one_id :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      m_axi_arvalid && m_axi_arready |-> (mgr_busy & ~(MGR_IDS'(1) << m_axi_arid)) == '0)
-  else $error("wk_host_bridge: manager read sent while another id has reads outstanding");
-
   a_read_data_open :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_axi_rvalid && m_axi_rready |-> mgr_busy[m_axi_rid])

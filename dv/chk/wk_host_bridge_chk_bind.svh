@@ -1,1 +1,2 @@
 bind wk_host_bridge wk_host_bridge_chk u_chk (.*);
+bind wk_host_dmard wk_host_bridge_chk_dma u_chk (.*);

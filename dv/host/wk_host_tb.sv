@@ -104,14 +104,16 @@ module wk_host_tb;
   wk_port_cfg_if route[NUM_ROOT_PORTS] ();
   wk_contain_if contain ();
   wk_scrub_if scrub ();
+  wk_scrub_if dma_scrub ();
   wk_err_if err ();
   logic [PORT_W-1:0] err_port;
+  logic [1:0] stale_count;
 
-  // the block enables the bridge once all of its memories are initialized, here only the read buffer
+  // the block enables the bridge once all of its memories are initialized, here its two buffers
   wk_host_bridge dut (
       .clk          (clk),
       .rst_n        (rst_n),
-      .enable       (scrub.init_done),
+      .enable       (scrub.init_done && dma_scrub.init_done),
       .s_axi_awid   (s_axi_awid),
       .s_axi_awaddr (s_axi_awaddr),
       .s_axi_awlen  (s_axi_awlen),
@@ -180,8 +182,10 @@ module wk_host_tb;
       .route        (route),
       .contain      (contain),
       .scrub        (scrub),
+      .dma_scrub    (dma_scrub),
       .err          (err),
-      .err_port     (err_port)
+      .err_port     (err_port),
+      .stale_count  (stale_count)
   );
 
   // bench knobs
@@ -269,8 +273,9 @@ module wk_host_tb;
     end
   end
 
-  // scrubber requests of the read buffer
+  // scrubber requests of the read buffer and the dma read-data buffer
   int scrub_acks;
+  int dma_scrub_acks;
 
   initial begin
     scrub.req = 1'b0;
@@ -285,6 +290,25 @@ module wk_host_tb;
       end
     end
   end
+
+  initial begin
+    dma_scrub.req = 1'b0;
+    forever begin
+      @(posedge clk);
+      if (scrub_period != 0 && rst_n && cycle % scrub_period == scrub_period / 2) begin
+        dma_scrub.req <= 1'b1;
+        do @(posedge clk); while (!dma_scrub.ack);
+        dma_scrub_acks++;
+        if (dma_scrub.dbe) fail("scrub found an uncorrectable dma read-data buffer word");
+        dma_scrub.req <= 1'b0;
+      end
+    end
+  end
+
+  // stale manager responses and reads the bridge has consumed
+  int stale_seen;
+
+  always @(posedge clk) if (rst_n) stale_seen += int'(stale_count);
 
   // bench state
 

@@ -64,7 +64,10 @@ module wk_host_bridge
     input  logic [AXI_MGR_ID_W-1:0] m_axi_rid,
     input  logic [  AXI_DATA_W-1:0] m_axi_rdata,
     input  logic [             1:0] m_axi_rresp,
+    // bursts of one id are counted in beats, so rlast is not needed
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic                    m_axi_rlast,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                    m_axi_rvalid,
     output logic                    m_axi_rready,
 
@@ -80,13 +83,15 @@ module wk_host_bridge
     wk_port_cfg_if.route route[NUM_ROOT_PORTS],
     wk_contain_if.unit contain,
     wk_scrub_if.ram scrub,
+    wk_scrub_if.ram dma_scrub,
     wk_err_if.src err,
 
     // root port of an unexpected completion reported on err
-    output logic [PORT_W-1:0] err_port
-);
+    output logic [PORT_W-1:0] err_port,
 
-  localparam int ROOT_PORT_W = $clog2(NUM_ROOT_PORTS);
+    // stale manager responses and reads consumed in this cycle
+    output logic [1:0] stale_count
+);
 
   // root port windows and bus ranges
   logic    [NUM_ROOT_PORTS-1:0][31:20] mem_base;
@@ -329,140 +334,185 @@ module wk_host_bridge
   );
 
   // output 8
-  logic                                                      host_cpl_valid;
-  logic                                                      host_cpl_ready;
-  logic [     BEAT_W-1:0]                                    host_cpl_data;
-  logic                                                      host_cpl_sop;
-  logic                                                      host_cpl_eop;
-  logic [     PORT_W-1:0]                                    host_cpl_src;
-  logic                                                      host_cpl_ido;
-  logic [            1:0]                                    host_cpl_hash;
-  logic [ORDER_SEQ_W-1:0]                                    host_cpl_snap;
-  logic [  NUM_PORTS-1:0][ ORDER_SEQ_W-1:0]                  b_seq;
-  logic [  NUM_PORTS-1:0][ORDER_HASHES-1:0][ORDER_SEQ_W-1:0] b_seq_hash;
-  logic                                                      np_room;
-  logic                                                      cpl_room;
-  logic                                                      plan_valid;
-  logic                                                      plan_ready;
-  logic [           11:0]                                    plan_addr;
-  logic [            3:0]                                    plan_first_be;
-  logic [            3:0]                                    plan_last_be;
-  logic [        LEN_W:0]                                    plan_dwords;
-  logic [           15:0]                                    plan_requester_id;
-  logic [            7:0]                                    plan_tag;
-  logic                                                      plan_ro;
-  logic                                                      plan_ido;
-  logic [     PORT_W-1:0]                                    plan_port;
-  logic                                                      plan_ur;
-  logic                                                      err_write_slverr;
-  logic                                                      err_write_decerr;
+  logic                                                              host_cpl_valid;
+  logic                                                              host_cpl_ready;
+  logic         [     BEAT_W-1:0]                                    host_cpl_data;
+  logic                                                              host_cpl_sop;
+  logic                                                              host_cpl_eop;
+  logic         [     PORT_W-1:0]                                    host_cpl_src;
+  logic                                                              host_cpl_ido;
+  logic         [            1:0]                                    host_cpl_hash;
+  logic         [ORDER_SEQ_W-1:0]                                    host_cpl_snap;
+  logic         [  NUM_PORTS-1:0][ ORDER_SEQ_W-1:0]                  b_seq;
+  logic         [  NUM_PORTS-1:0][ORDER_HASHES-1:0][ORDER_SEQ_W-1:0] b_seq_hash;
+  logic                                                              np_room;
+  logic                                                              cpl_room;
+  logic                                                              plan_valid;
+  logic                                                              plan_ready;
+  wk_dma_plan_t                                                      plan;
+  logic                                                              err_write_slverr;
+  logic                                                              err_write_decerr;
+  logic                                                              stale_read;
+  logic                                                              stale_b;
+  logic         [  NUM_PORTS-1:0]                                    blocked_q;
+  logic         [  NUM_PORTS-1:0]                                    epoch_event_q;
+
+  // Every manager read and write of an input outstanding when the input
+  // closes belongs to an earlier epoch.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      blocked_q     <= '0;
+      epoch_event_q <= '0;
+    end else begin
+      blocked_q     <= contain.blocked;
+      epoch_event_q <= contain.blocked & ~blocked_q;
+    end
+  end
 
   wk_host_mgr u_mgr (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .in_valid         (from_reasm.valid),
-      .in_ready         (from_reasm.ready),
-      .in_data          (from_reasm.data),
-      .in_sop           (from_reasm.sop),
-      .in_eop           (from_reasm.eop),
-      .in_meta          (from_reasm.meta),
-      .np_room          (np_room),
-      .m_axi_awid       (m_axi_awid),
-      .m_axi_awaddr     (m_axi_awaddr),
-      .m_axi_awlen      (m_axi_awlen),
-      .m_axi_awsize     (m_axi_awsize),
-      .m_axi_awburst    (m_axi_awburst),
-      .m_axi_awvalid    (m_axi_awvalid),
-      .m_axi_awready    (m_axi_awready),
-      .m_axi_wdata      (m_axi_wdata),
-      .m_axi_wstrb      (m_axi_wstrb),
-      .m_axi_wlast      (m_axi_wlast),
-      .m_axi_wvalid     (m_axi_wvalid),
-      .m_axi_wready     (m_axi_wready),
-      .m_axi_bid        (m_axi_bid),
-      .m_axi_bresp      (m_axi_bresp),
-      .m_axi_bvalid     (m_axi_bvalid),
-      .m_axi_bready     (m_axi_bready),
-      .m_axi_arid       (m_axi_arid),
-      .m_axi_araddr     (m_axi_araddr),
-      .m_axi_arlen      (m_axi_arlen),
-      .m_axi_arsize     (m_axi_arsize),
-      .m_axi_arburst    (m_axi_arburst),
-      .m_axi_arvalid    (m_axi_arvalid),
-      .m_axi_arready    (m_axi_arready),
-      .cpl_valid        (host_cpl_valid),
-      .cpl_ready        (host_cpl_ready),
-      .cpl_data         (host_cpl_data),
-      .cpl_sop          (host_cpl_sop),
-      .cpl_eop          (host_cpl_eop),
-      .cpl_src          (host_cpl_src),
-      .cpl_ido          (host_cpl_ido),
-      .cpl_hash         (host_cpl_hash),
-      .cpl_snap         (host_cpl_snap),
-      .b_seq            (b_seq),
-      .b_seq_hash       (b_seq_hash),
-      .plan_valid       (plan_valid),
-      .plan_ready       (plan_ready),
-      .plan_addr        (plan_addr),
-      .plan_first_be    (plan_first_be),
-      .plan_last_be     (plan_last_be),
-      .plan_dwords      (plan_dwords),
-      .plan_requester_id(plan_requester_id),
-      .plan_tag         (plan_tag),
-      .plan_ro          (plan_ro),
-      .plan_ido         (plan_ido),
-      .plan_port        (plan_port),
-      .plan_ur          (plan_ur),
-      .err_write_slverr (err_write_slverr),
-      .err_write_decerr (err_write_decerr)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .in_valid        (from_reasm.valid),
+      .in_ready        (from_reasm.ready),
+      .in_data         (from_reasm.data),
+      .in_sop          (from_reasm.sop),
+      .in_eop          (from_reasm.eop),
+      .in_meta         (from_reasm.meta),
+      .np_room         (np_room),
+      .blocked         (blocked_q),
+      .epoch_event     (epoch_event_q),
+      .m_axi_awid      (m_axi_awid),
+      .m_axi_awaddr    (m_axi_awaddr),
+      .m_axi_awlen     (m_axi_awlen),
+      .m_axi_awsize    (m_axi_awsize),
+      .m_axi_awburst   (m_axi_awburst),
+      .m_axi_awvalid   (m_axi_awvalid),
+      .m_axi_awready   (m_axi_awready),
+      .m_axi_wdata     (m_axi_wdata),
+      .m_axi_wstrb     (m_axi_wstrb),
+      .m_axi_wlast     (m_axi_wlast),
+      .m_axi_wvalid    (m_axi_wvalid),
+      .m_axi_wready    (m_axi_wready),
+      .m_axi_bid       (m_axi_bid),
+      .m_axi_bresp     (m_axi_bresp),
+      .m_axi_bvalid    (m_axi_bvalid),
+      .m_axi_bready    (m_axi_bready),
+      .m_axi_arid      (m_axi_arid),
+      .m_axi_araddr    (m_axi_araddr),
+      .m_axi_arlen     (m_axi_arlen),
+      .m_axi_arsize    (m_axi_arsize),
+      .m_axi_arburst   (m_axi_arburst),
+      .m_axi_arvalid   (m_axi_arvalid),
+      .m_axi_arready   (m_axi_arready),
+      .cpl_valid       (host_cpl_valid),
+      .cpl_ready       (host_cpl_ready),
+      .cpl_data        (host_cpl_data),
+      .cpl_sop         (host_cpl_sop),
+      .cpl_eop         (host_cpl_eop),
+      .cpl_src         (host_cpl_src),
+      .cpl_ido         (host_cpl_ido),
+      .cpl_hash        (host_cpl_hash),
+      .cpl_snap        (host_cpl_snap),
+      .b_seq           (b_seq),
+      .b_seq_hash      (b_seq_hash),
+      .plan_valid      (plan_valid),
+      .plan_ready      (plan_ready),
+      .plan            (plan),
+      .err_write_slverr(err_write_slverr),
+      .err_write_decerr(err_write_decerr),
+      .stale_read      (stale_read),
+      .stale_b         (stale_b)
   );
 
-  // inbound read completions
-  logic                        gen_valid;
-  logic                        gen_ready;
-  logic         [  BEAT_W-1:0] gen_data;
-  logic                        gen_sop;
-  logic                        gen_eop;
-  logic         [NBYTES_W-1:0] gen_nbytes;
-  wk_tlp_meta_t                gen_meta;
-  logic                        err_abort;
-  logic                        err_unsupported;
-  logic         [  BEAT_W-1:0] gen_err_hdr;
+  // inbound read data and completions
+  logic                             dma_wr_valid;
+  logic         [DMABUF_ADDR_W-1:0] dma_wr_addr;
+  logic         [DMABUF_DATA_W-1:0] dma_wr_data;
+  logic                             dma_buf_ready;
+  logic                             job_valid;
+  logic                             job_ready;
+  logic                             job_has_desc;
+  wk_dma_desc_t                     job_desc;
+  wk_dma_job_t                      job;
+  logic                             read_done_valid;
+  logic         [   DMA_SLOT_W-1:0] read_done_slot;
+  logic                             stale_beat;
+  logic                             stray_beat;
+  logic                             gen_valid;
+  logic                             gen_ready;
+  logic         [       BEAT_W-1:0] gen_data;
+  logic                             gen_sop;
+  logic                             gen_eop;
+  logic         [     NBYTES_W-1:0] gen_nbytes;
+  wk_tlp_meta_t                     gen_meta;
+  logic                             err_abort;
+  logic                             err_unsupported;
+  logic         [       BEAT_W-1:0] gen_err_hdr;
+  logic                             dma_sbe;
+  logic                             dma_dbe;
+
+  wk_host_dmard u_dmard (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .plan_valid     (plan_valid),
+      .plan_ready     (plan_ready),
+      .plan           (plan),
+      .mps            (mps),
+      .rcb_128        (rcb_128),
+      .ido_cpl_en     (ido_cpl_en),
+      .blocked        (blocked_q),
+      .epoch_event    (epoch_event_q),
+      .m_axi_rid      (m_axi_rid),
+      .m_axi_rdata    (m_axi_rdata),
+      .m_axi_rresp    (m_axi_rresp),
+      .m_axi_rvalid   (m_axi_rvalid),
+      .m_axi_rready   (m_axi_rready),
+      .buf_ready      (dma_buf_ready),
+      .wr_valid       (dma_wr_valid),
+      .wr_addr        (dma_wr_addr),
+      .wr_data        (dma_wr_data),
+      .cpl_valid      (job_valid),
+      .cpl_ready      (job_ready),
+      .cpl_has_desc   (job_has_desc),
+      .cpl_desc       (job_desc),
+      .cpl_job        (job),
+      .read_done_valid(read_done_valid),
+      .read_done_slot (read_done_slot),
+      .stale_beat     (stale_beat),
+      .stray_beat     (stray_beat)
+  );
 
   wk_host_cplgen u_cplgen (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .plan_valid       (plan_valid),
-      .plan_ready       (plan_ready),
-      .plan_addr        (plan_addr),
-      .plan_first_be    (plan_first_be),
-      .plan_last_be     (plan_last_be),
-      .plan_dwords      (plan_dwords),
-      .plan_requester_id(plan_requester_id),
-      .plan_tag         (plan_tag),
-      .plan_ro          (plan_ro),
-      .plan_ido         (plan_ido && ido_cpl_en[ROOT_PORT_W'(plan_port)]),
-      .plan_port        (plan_port),
-      .plan_ur          (plan_ur),
-      .mps              (mps),
-      .rcb_128          (rcb_128),
-      .m_axi_rid        (m_axi_rid),
-      .m_axi_rdata      (m_axi_rdata),
-      .m_axi_rresp      (m_axi_rresp),
-      .m_axi_rlast      (m_axi_rlast),
-      .m_axi_rvalid     (m_axi_rvalid),
-      .m_axi_rready     (m_axi_rready),
-      .out_valid        (gen_valid),
-      .out_ready        (gen_ready),
-      .out_data         (gen_data),
-      .out_sop          (gen_sop),
-      .out_eop          (gen_eop),
-      .out_nbytes       (gen_nbytes),
-      .out_meta         (gen_meta),
-      .err_abort        (err_abort),
-      .err_unsupported  (err_unsupported),
-      .err_hdr          (gen_err_hdr)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .in_valid       (job_valid),
+      .in_ready       (job_ready),
+      .in_has_desc    (job_has_desc),
+      .in_desc        (job_desc),
+      .in_job         (job),
+      .read_done_valid(read_done_valid),
+      .read_done_slot (read_done_slot),
+      .wr_valid       (dma_wr_valid),
+      .wr_addr        (dma_wr_addr),
+      .wr_data        (dma_wr_data),
+      .buf_ready      (dma_buf_ready),
+      .scrub          (dma_scrub),
+      .out_valid      (gen_valid),
+      .out_ready      (gen_ready),
+      .out_data       (gen_data),
+      .out_sop        (gen_sop),
+      .out_eop        (gen_eop),
+      .out_nbytes     (gen_nbytes),
+      .out_meta       (gen_meta),
+      .err_abort      (err_abort),
+      .err_unsupported(err_unsupported),
+      .err_hdr        (gen_err_hdr),
+      .err_sbe        (dma_sbe),
+      .err_dbe        (dma_dbe)
   );
+
+  // stale responses, r beats of no read, and reads dropped before ar
+  assign stale_count = 2'(stale_beat || stray_beat) + 2'(stale_b) + 2'(stale_read);
 
   // completions of cpu requests
   logic                    st_valid;
@@ -678,8 +728,8 @@ module wk_host_bridge
       err.event_pulse[ERR_POISONED] <= err_poisoned;
       err.event_pulse[ERR_COMPLETER_ABORT] <= err_abort || abort_waiting != '0;
       err.event_pulse[ERR_UNSUPPORTED] <= err_unsupported || unsupported_waiting != '0;
-      err.event_pulse[ERR_CORR_INTERNAL] <= err_sbe;
-      err.event_pulse[ERR_UNCORR_INTERNAL] <= err_dbe;
+      err.event_pulse[ERR_CORR_INTERNAL] <= err_sbe || dma_sbe;
+      err.event_pulse[ERR_UNCORR_INTERNAL] <= err_dbe || dma_dbe;
       err.hdr_valid <= err_unexpected || err_poisoned || err_abort || err_unsupported;
       abort_held_q <= abort_waiting - 2'(!err_abort && abort_waiting != '0);
       unsupported_held_q <= unsupported_waiting - 2'(!err_unsupported && unsupported_waiting != '0);

@@ -5,33 +5,24 @@ module wk_host_cplgen
     input logic clk,
     input logic rst_n,
 
-    // inbound reads in the order their bursts were issued
-    input  logic              plan_valid,
-    output logic              plan_ready,
-    input  logic [      11:0] plan_addr,
-    input  logic [       3:0] plan_first_be,
-    input  logic [       3:0] plan_last_be,
-    input  logic [   LEN_W:0] plan_dwords,
-    input  logic [      15:0] plan_requester_id,
-    input  logic [       7:0] plan_tag,
-    input  logic              plan_ro,
-    input  logic              plan_ido,
-    input  logic [PORT_W-1:0] plan_port,
-    input  logic              plan_ur,
+    // completions and the buffer beats each one carries
+    input  logic         in_valid,
+    output logic         in_ready,
+    input  logic         in_has_desc,
+    input  wk_dma_desc_t in_desc,
+    input  wk_dma_job_t  in_job,
 
-    // maximum payload size and read completion boundary of each root port
-    input wk_mps_e [NUM_ROOT_PORTS-1:0] mps,
-    input logic    [NUM_ROOT_PORTS-1:0] rcb_128,
+    // the last buffer read of a slot has been issued
+    output logic                  read_done_valid,
+    output logic [DMA_SLOT_W-1:0] read_done_slot,
 
-    // axi4 manager read data channel, with the reads of one port outstanding at a time
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  logic [AXI_MGR_ID_W-1:0] m_axi_rid,
-    input  logic [  AXI_DATA_W-1:0] m_axi_rdata,
-    input  logic [             1:0] m_axi_rresp,
-    input  logic                    m_axi_rlast,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                    m_axi_rvalid,
-    output logic                    m_axi_rready,
+    // buffer word writes from r, which take the port whenever they come
+    input  logic                     wr_valid,
+    input  logic [DMABUF_ADDR_W-1:0] wr_addr,
+    input  logic [DMABUF_DATA_W-1:0] wr_data,
+    output logic                     buf_ready,
+
+    wk_scrub_if.ram scrub,
 
     // completions toward the host input
     output logic                        out_valid,
@@ -44,300 +35,128 @@ module wk_host_cplgen
 
     output logic              err_abort,
     output logic              err_unsupported,
-    output logic [BEAT_W-1:0] err_hdr
+    output logic [BEAT_W-1:0] err_hdr,
+    output logic              err_sbe,
+    output logic              err_dbe
 );
 
-  // A whole completion of 512 bytes that starts inside a beat spans 33 beats,
-  // and all of them must fit before its descriptor is written.
-  localparam int DATA_DEPTH = 33;
+  localparam int JOB_DEPTH = 4;
   localparam int DESC_DEPTH = 4;
-  localparam int PLAN_DEPTH = 4;
-  localparam int PLANS_W = $clog2(PLAN_DEPTH + 1);
+  // The beats of a whole completion must fit before its header goes. A
+  // completion of 512 bytes that starts inside a beat takes 17 entries.
+  localparam int ENTRY_HALF = 10;
+  localparam int ENTRIES = 2 * ENTRY_HALF;
+  localparam int ENTRY_COUNT_W = $clog2(ENTRIES + 1);
+  localparam int HALF_COUNT_W = $clog2(ENTRY_HALF + 1);
+  localparam int VERDICT_DEPTH = 24;
+  localparam int READ_LATENCY = 2;
+
+  // one buffer word as it is read, with one or two beats of a completion
+  typedef struct packed {
+    logic [BEAT_W-1:0] first;
+    logic [BEAT_W-1:0] second;
+    logic              two;
+  } entry_t;
 
   typedef struct packed {
-    logic [11:0]       addr;
-    logic [3:0]        first_be;
-    logic [3:0]        last_be;
-    logic [LEN_W:0]    dwords;
-    logic [15:0]       requester_id;
-    logic [7:0]        tag;
-    logic              ro;
-    logic              ido;
-    logic [PORT_W-1:0] port;
-    logic              ur;
-  } plan_t;
+    logic half;
+    logic two;
+    logic last;
+  } read_tag_t;
 
-  typedef struct packed {
-    logic [2:0]              status;
-    logic [BYTE_COUNT_W-1:0] byte_count;
-    logic [6:0]              lower_addr;
-    logic [7:0]              dwords;
-    logic [1:0]              lane;
-    logic [5:0]              chunks;
-    logic [15:0]             requester_id;
-    logic [7:0]              tag;
-    logic                    ro;
-    logic                    ido;
-    logic [PORT_W-1:0]       port;
-    wk_mps_e                 split;
-  } desc_t;
+  // split of each completion into its header and its buffer reads
+  logic                             job_in_ready;
+  logic                             desc_in_ready;
+  logic                             job_valid;
+  logic                             job_pop;
+  wk_dma_job_t                      job;
+  logic                             desc_valid;
+  logic                             desc_pop;
+  wk_dma_desc_t                     desc;
 
-  // reads whose bursts have been issued, oldest first
-  plan_t                       plan_in;
-  logic                        plan_in_ready;
-  logic                        plan_push;
-  logic                        head_valid;
-  logic                        head_pop;
-  plan_t                       head;
-  logic         [ PLANS_W-1:0] reads_q;
-  logic         [  PORT_W-1:0] reads_port_q;
-  logic                        read_done;
+  // buffer reads
+  logic                             rd_active_q;
+  logic                             rd_final_q;
+  logic         [   DMA_SLOT_W-1:0] rd_slot_q;
+  logic         [DMABUF_ADDR_W-1:0] rd_word_q;
+  logic                             rd_half_q;
+  logic         [              5:0] rd_left_q;
+  logic                             rd_two;
+  logic                             rd_last;
+  logic                             rd_issue;
+  logic         [ENTRY_COUNT_W-1:0] inflight_q;
+  read_tag_t    [ READ_LATENCY-1:0] tag_q;
+  logic                             dbe_seen_q;
 
-  // read being cut into completions
-  logic                        busy_q;
-  logic                        aborted_q;
-  logic         [ BYTES_W-1:0] cur_q;
-  logic         [ BYTES_W-1:0] end_q;
-  logic         [ BYTES_W-1:0] first_byte_q;
-  logic         [ BYTES_W-1:0] total_q;
-  logic         [         8:0] beats_left_q;
-  logic         [         5:0] chunk_q;
-  logic         [         6:0] lower_addr_q;
-  logic                        first_cpl_q;
-  logic         [        15:0] requester_id_q;
-  logic         [         7:0] tag_q;
-  logic                        ro_q;
-  logic                        ido_q;
-  logic         [  PORT_W-1:0] port_q;
-  wk_mps_e                     split_q;
-  logic                        rcb_q;
+  // the buffer
+  logic                             ram_req;
+  logic         [DMABUF_ADDR_W-1:0] ram_addr;
+  logic                             ram_rvalid;
+  logic         [DMABUF_DATA_W-1:0] ram_rdata;
+  logic                             ram_sbe;
+  logic                             ram_dbe;
 
-  logic         [         1:0] first_skip;
-  logic         [         1:0] last_skip;
-  logic         [ BYTES_W-1:0] plan_total;
-  logic         [         8:0] plan_beats;
-  wk_mps_e                     plan_split;
-  logic                        plan_rcb;
-  logic         [   BYTES_W:0] reach;
-  logic         [ BYTES_W-1:0] boundary;
-  logic         [ BYTES_W-1:0] cpl_end;
-  logic         [         5:0] cpl_chunks;
-  logic                        r_take;
-  logic                        r_error;
-  logic                        cpl_complete;
-  logic                        ur_push;
-  desc_t                       desc_in;
-  logic                        desc_push;
-  logic                        desc_in_ready;
-  logic                        data_in_ready;
-  logic                        data_push;
+  // staged beats and verdicts
+  logic                             entry_push;
+  entry_t                           entry_in;
+  logic                             mid_valid;
+  logic                             mid_ready;
+  entry_t                           mid_entry;
+  logic                             entry_valid;
+  logic                             entry_pop;
+  entry_t                           entry;
+  logic         [ HALF_COUNT_W-1:0] tail_count;
+  logic         [ HALF_COUNT_W-1:0] head_count;
+  logic         [ENTRY_COUNT_W-1:0] entry_count;
+  logic                             verdict_push;
+  logic                             verdict_valid;
+  logic                             verdict_pop;
+  logic                             verdict_dbe;
 
-  // emitter
-  logic                        desc_valid;
-  logic                        desc_pop;
-  desc_t                       desc;
-  logic                        data_valid;
-  logic                        data_pop;
-  logic         [  BEAT_W-1:0] data_head;
-  logic         [  BEAT_W-1:0] prev_q;
-  logic                        cpl_valid;
-  logic                        cpl_ready;
-  logic         [  BEAT_W-1:0] cpl_data;
-  logic                        cpl_sop;
-  logic                        cpl_eop;
-  logic         [NBYTES_W-1:0] cpl_nbytes;
-  wk_tlp_meta_t                cpl_meta;
-  logic         [         5:0] out_beat_q;
-  logic         [         5:0] out_beats;
-  logic                        need_chunk;
-  logic                        drain_q;
+  // completion tlps
+  logic                             cpl_valid;
+  logic                             cpl_ready;
+  logic         [       BEAT_W-1:0] cpl_data;
+  logic                             cpl_sop;
+  logic                             cpl_eop;
+  logic         [     NBYTES_W-1:0] cpl_nbytes;
+  wk_tlp_meta_t                     cpl_meta;
+  logic         [              5:0] out_beat_q;
+  logic         [              5:0] out_beats;
+  logic                             need_chunk;
+  logic                             second_q;
+  logic         [       BEAT_W-1:0] data_head;
+  logic         [       BEAT_W-1:0] prev_q;
+  logic                             beat_take;
 
-  // AXI returns data in AR order only within one ID, and each root port has
-  // its own ARID, so reads of another port wait until no read is outstanding.
-  assign plan_ready = plan_in_ready && (plan_ur || reads_q == '0 || reads_port_q == plan_port);
-  assign plan_push  = plan_valid && plan_ready;
+  assign in_ready = job_in_ready && desc_in_ready;
 
-  always_comb begin
-    plan_in              = '0;
-    plan_in.addr         = plan_addr;
-    plan_in.first_be     = plan_first_be;
-    plan_in.last_be      = plan_last_be;
-    plan_in.dwords       = plan_dwords;
-    plan_in.requester_id = plan_requester_id;
-    plan_in.tag          = plan_tag;
-    plan_in.ro           = plan_ro;
-    plan_in.ido          = plan_ido;
-    plan_in.port         = plan_port;
-    plan_in.ur           = plan_ur;
-  end
-
-  // the fill level of this fifo is not needed
+  // the fill levels of these fifos are not needed
   /* verilator lint_off PINCONNECTEMPTY */
   wk_fifo #(
-      .WIDTH($bits(plan_t)),
-      .DEPTH(PLAN_DEPTH)
-  ) u_plan_fifo (
+      .WIDTH($bits(wk_dma_job_t)),
+      .DEPTH(JOB_DEPTH)
+  ) u_job_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (plan_push),
-      .in_ready (plan_in_ready),
-      .in_data  (plan_in),
-      .out_valid(head_valid),
-      .out_ready(head_pop),
-      .out_data (head),
-      .count    ()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  assign read_done = r_take && beats_left_q == 9'd1;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      reads_q      <= '0;
-      reads_port_q <= '0;
-    end else begin
-      reads_q <= reads_q + PLANS_W'(plan_push && !plan_ur) - PLANS_W'(read_done);
-      if (plan_push && !plan_ur) reads_port_q <= plan_port;
-    end
-  end
-
-  // byte count of the whole read from its byte enables
-  always_comb begin
-    first_skip = low_skip(head.first_be);
-    last_skip = high_skip((head.dwords == (LEN_W + 1)'(1)) ? head.first_be : head.last_be);
-    plan_total = {head.dwords, 2'b00} - BYTES_W'(first_skip) - BYTES_W'(last_skip);
-    plan_beats = 9'((({1'b0, head.addr} + {head.dwords, 2'b00} - 13'd1) >> 4) -
-        13'(head.addr[11:4])) + 9'd1;
-    plan_split = (head.port < PORT_W'(NUM_ROOT_PORTS)) ? mps[head.port[2:0]] : MPS_128;
-    plan_rcb = (head.port < PORT_W'(NUM_ROOT_PORTS)) ? rcb_128[head.port[2:0]] : 1'b0;
-  end
-
-  assign head_pop = head_valid && !busy_q && desc_in_ready;
-  assign ur_push  = head_pop && head.ur;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      busy_q <= 1'b0;
-    end else if (head_pop && !head.ur) begin
-      busy_q <= 1'b1;
-    end else if (read_done) begin
-      busy_q <= 1'b0;
-    end
-  end
-
-  // A remainder that fits the payload size of the requester's port goes whole.
-  // Otherwise the first completion ends at the last completion boundary within
-  // one payload size of its first dword, and every later one is a whole payload
-  // size long.
-  always_comb begin
-    unique case (split_q)
-      MPS_512: reach = {1'b0, cur_q} + (BYTES_W + 1)'(512);
-      MPS_256: reach = {1'b0, cur_q} + (BYTES_W + 1)'(256);
-      default: reach = {1'b0, cur_q} + (BYTES_W + 1)'(128);
-    endcase
-    boundary = reach[BYTES_W-1:0];
-    if (first_cpl_q) boundary[6:0] = rcb_q ? 7'd0 : {reach[6], 6'd0};
-    cpl_end    = (reach < {1'b0, end_q}) ? boundary : end_q;
-    cpl_chunks = 6'(((cpl_end - 1'b1) >> 4) - (cur_q >> 4)) + 6'd1;
-  end
-
-  assign m_axi_rready = rst_n && busy_q && (aborted_q || (data_in_ready && desc_in_ready));
-  assign r_take       = m_axi_rvalid && m_axi_rready;
-  assign r_error      = m_axi_rresp[1];
-  assign data_push    = r_take && !aborted_q && !r_error;
-  assign cpl_complete = data_push && chunk_q == cpl_chunks - 1'b1;
-  assign desc_push    = ur_push || (r_take && !aborted_q && (r_error || cpl_complete));
-
-  always_comb begin
-    desc_in              = '0;
-    desc_in.requester_id = requester_id_q;
-    desc_in.tag          = tag_q;
-    desc_in.ro           = ro_q;
-    desc_in.ido          = ido_q;
-    desc_in.port         = port_q;
-    desc_in.split        = split_q;
-    desc_in.lower_addr   = first_cpl_q ? lower_addr_q : cur_q[6:0];
-    desc_in.byte_count   = BYTE_COUNT_W'(first_cpl_q ? total_q : total_q - (cur_q - first_byte_q));
-    desc_in.lane         = cur_q[3:2];
-    if (r_error) begin
-      desc_in.status = (m_axi_rresp == RESP_DECERR) ? CPL_UR : CPL_CA;
-      desc_in.chunks = chunk_q;
-    end else begin
-      desc_in.status = CPL_SC;
-      desc_in.dwords = 8'((cpl_end - cur_q) >> 2);
-      desc_in.chunks = cpl_chunks;
-    end
-    if (ur_push) begin
-      desc_in              = '0;
-      desc_in.status       = CPL_UR;
-      desc_in.byte_count   = BYTE_COUNT_W'(4);
-      desc_in.requester_id = head.requester_id;
-      desc_in.tag          = head.tag;
-      desc_in.ro           = head.ro;
-      desc_in.ido          = head.ido;
-      desc_in.port         = head.port;
-      desc_in.split        = plan_split;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (head_pop && !head.ur) begin
-      aborted_q      <= 1'b0;
-      cur_q          <= {1'b0, head.addr};
-      end_q          <= {1'b0, head.addr} + {head.dwords, 2'b00};
-      first_byte_q   <= {1'b0, head.addr} + BYTES_W'(first_skip);
-      total_q        <= plan_total;
-      beats_left_q   <= plan_beats;
-      chunk_q        <= '0;
-      lower_addr_q   <= {head.addr[6:2], first_skip};
-      first_cpl_q    <= 1'b1;
-      requester_id_q <= head.requester_id;
-      tag_q          <= head.tag;
-      ro_q           <= head.ro;
-      ido_q          <= head.ido;
-      port_q         <= head.port;
-      split_q        <= plan_split;
-      rcb_q          <= plan_rcb;
-    end else if (r_take) begin
-      beats_left_q <= beats_left_q - 1'b1;
-      if (!aborted_q && r_error) begin
-        aborted_q <= 1'b1;
-      end else if (cpl_complete) begin
-        chunk_q     <= '0;
-        cur_q       <= cpl_end;
-        first_cpl_q <= 1'b0;
-      end else if (data_push) begin
-        chunk_q <= chunk_q + 1'b1;
-      end
-    end
-  end
-
-  // completion data waits here until the whole completion is known good
-  /* verilator lint_off PINCONNECTEMPTY */
-  wk_fifo #(
-      .WIDTH(BEAT_W),
-      .DEPTH(DATA_DEPTH)
-  ) u_data_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (data_push),
-      .in_ready (data_in_ready),
-      .in_data  (m_axi_rdata),
-      .out_valid(data_valid),
-      .out_ready(data_pop),
-      .out_data (data_head),
+      .in_valid (in_valid && in_ready),
+      .in_ready (job_in_ready),
+      .in_data  (in_job),
+      .out_valid(job_valid),
+      .out_ready(job_pop),
+      .out_data (job),
       .count    ()
   );
 
   wk_fifo #(
-      .WIDTH($bits(desc_t)),
+      .WIDTH($bits(wk_dma_desc_t)),
       .DEPTH(DESC_DEPTH)
   ) u_desc_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (desc_push),
+      .in_valid (in_valid && in_ready && in_has_desc),
       .in_ready (desc_in_ready),
-      .in_data  (desc_in),
+      .in_data  (in_desc),
       .out_valid(desc_valid),
       .out_ready(desc_pop),
       .out_data (desc),
@@ -345,15 +164,169 @@ module wk_host_cplgen
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // completion tlps, with the data shifted behind the three header dwords
-  assign out_beats  = (desc.dwords == '0) ? 6'd1 : 6'((9'(desc.dwords) + 9'd6) >> 2);
-  assign need_chunk = desc.dwords != '0 && out_beat_q < desc.chunks;
+  // A job without beats only marks its slot done. A job with beats loads the
+  // reader, which marks the slot done with its last read.
+  assign job_pop = job_valid && !rd_active_q;
 
-  assign cpl_valid  = desc_valid && !drain_q && (!need_chunk || data_valid);
-  assign cpl_sop    = out_beat_q == '0;
-  assign cpl_eop    = out_beat_q == out_beats - 1'b1;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rd_active_q <= 1'b0;
+    end else if (job_pop) begin
+      rd_active_q <= job.beats != '0;
+    end else if (rd_issue && rd_last) begin
+      rd_active_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (job_pop) begin
+      rd_final_q <= job.final_job;
+      rd_slot_q  <= job.slot;
+      rd_word_q  <= job.word;
+      rd_half_q  <= job.half;
+      rd_left_q  <= job.beats;
+    end else if (rd_issue) begin
+      rd_word_q <= rd_word_q + 1'b1;
+      rd_half_q <= 1'b0;
+      rd_left_q <= rd_left_q - (rd_two ? 6'd2 : 6'd1);
+    end
+  end
+
+  assign read_done_valid = (job_pop && job.beats == '0 && job.final_job) ||
+      (rd_issue && rd_last && rd_final_q);
+  assign read_done_slot = job_pop ? job.slot : rd_slot_q;
+
+  // Reads take the port only when r writes nothing, and only while every
+  // word already read or in flight still fits the staging fifo.
+  assign rd_two = !rd_half_q && rd_left_q >= 6'd2;
+  assign rd_last = rd_left_q == (rd_two ? 6'd2 : 6'd1);
+  assign rd_issue = rd_active_q && !wr_valid && buf_ready &&
+      ENTRY_COUNT_W'(entry_count + inflight_q) < ENTRY_COUNT_W'(ENTRIES - 1);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      inflight_q <= '0;
+      dbe_seen_q <= 1'b0;
+    end else begin
+      inflight_q <= inflight_q + ENTRY_COUNT_W'(rd_issue) - ENTRY_COUNT_W'(entry_push);
+      if (entry_push) dbe_seen_q <= !tag_q[READ_LATENCY-1].last && (dbe_seen_q || ram_dbe);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    tag_q[0] <= '{half: rd_half_q, two: rd_two, last: rd_last};
+    for (int stage = 1; stage < READ_LATENCY; stage++) tag_q[stage] <= tag_q[stage-1];
+  end
+
+  assign ram_req  = wr_valid || rd_issue;
+  assign ram_addr = wr_valid ? wr_addr : rd_word_q;
+
+  wk_ecc_ram #(
+      .WORDS (DMABUF_WORDS),
+      .DATA_W(DMABUF_DATA_W)
+  ) u_ram (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .req       (ram_req),
+      .we        (wr_valid),
+      .addr      (ram_addr),
+      .wdata     (wr_data),
+      .rvalid    (ram_rvalid),
+      .rdata     (ram_rdata),
+      .rd_sbe    (ram_sbe),
+      .rd_dbe    (ram_dbe),
+      .rd_addr   (scrub.rd_addr),
+      .scrub_req (scrub.req),
+      .scrub_ack (scrub.ack),
+      .scrub_addr(scrub.addr),
+      .scrub_sbe (scrub.sbe),
+      .scrub_dbe (scrub.dbe),
+      .init_done (buf_ready)
+  );
+
+  assign scrub.init_done = buf_ready;
+  assign scrub.rd_sbe = ram_sbe;
+  assign scrub.rd_dbe = ram_dbe;
+  assign err_sbe = ram_sbe;
+  assign err_dbe = ram_dbe;
+
+  // every read returns into the staging fifo, which always has room for it
+  assign entry_push = ram_rvalid;
+
+  assign entry_in.first = tag_q[READ_LATENCY-1].half ? ram_rdata[DMABUF_DATA_W-1:BEAT_W] :
+      ram_rdata[BEAT_W-1:0];
+  assign entry_in.second = ram_rdata[DMABUF_DATA_W-1:BEAT_W];
+  assign entry_in.two = tag_q[READ_LATENCY-1].two;
+
+  assign verdict_push = entry_push && tag_q[READ_LATENCY-1].last;
+
+  // Two fifos in series keep each ring within the size kept in flops. The
+  // reader's count keeps the tail from filling, so its ready is not needed.
+  /* verilator lint_off PINCONNECTEMPTY */
+  wk_fifo #(
+      .WIDTH($bits(entry_t)),
+      .DEPTH(ENTRY_HALF)
+  ) u_entry_tail (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (entry_push),
+      .in_ready (),
+      .in_data  (entry_in),
+      .out_valid(mid_valid),
+      .out_ready(mid_ready),
+      .out_data (mid_entry),
+      .count    (tail_count)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  wk_fifo #(
+      .WIDTH($bits(entry_t)),
+      .DEPTH(ENTRY_HALF)
+  ) u_entry_head (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (mid_valid),
+      .in_ready (mid_ready),
+      .in_data  (mid_entry),
+      .out_valid(entry_valid),
+      .out_ready(entry_pop),
+      .out_data (entry),
+      .count    (head_count)
+  );
+
+  assign entry_count = ENTRY_COUNT_W'(tail_count) + ENTRY_COUNT_W'(head_count);
+
+  // the fill level of this fifo is not needed
+  /* verilator lint_off PINCONNECTEMPTY */
+  wk_fifo #(
+      .WIDTH(1),
+      .DEPTH(VERDICT_DEPTH)
+  ) u_verdict_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (verdict_push),
+      .in_ready (),
+      .in_data  (dbe_seen_q || ram_dbe),
+      .out_valid(verdict_valid),
+      .out_ready(verdict_pop),
+      .out_data (verdict_dbe),
+      .count    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // Completion tlps, with the data shifted behind the three header dwords. A
+  // completion with data starts only once all its beats are staged, and one
+  // whose beats read an uncorrectable word is sent poisoned.
+  assign out_beats = (desc.dwords == '0) ? 6'd1 : 6'((9'(desc.dwords) + 9'd6) >> 2);
+  assign need_chunk = desc.dwords != '0 && out_beat_q < desc.chunks;
+  assign data_head = second_q ? entry.second : entry.first;
+
+  assign cpl_sop = out_beat_q == '0;
+  assign cpl_eop = out_beat_q == out_beats - 1'b1;
+  assign cpl_valid  = desc_valid && (desc.chunks == '0 || verdict_valid) &&
+      (!need_chunk || entry_valid);
   assign cpl_nbytes = end_bytes(2'd3 + desc.dwords[1:0]);
-  assign cpl_meta   = host_meta(desc.port, CLS_CPL, desc.ro, desc.ido, desc.split);
+  assign cpl_meta = host_meta(desc.port, CLS_CPL, desc.ro, desc.ido, desc.split);
 
   always_comb begin
     logic [BEAT_W-1:0] header;
@@ -367,6 +340,7 @@ module wk_host_cplgen
       desc.ido,
       LEN_W'(desc.dwords)
     );
+    header[22] = desc.chunks != '0 && verdict_dbe;
     cpl_data =
         dw_window({need_chunk ? data_head : '0, cpl_sop ? '0 : prev_q}, 3'(desc.lane) + 3'd1);
     if (cpl_sop) cpl_data[95:0] = header[95:0];
@@ -376,34 +350,24 @@ module wk_host_cplgen
   assign err_abort = cpl_valid && cpl_ready && cpl_sop && desc.status == CPL_CA;
   assign err_unsupported = cpl_valid && cpl_ready && cpl_sop && desc.status == CPL_UR;
 
-  // An error completion carries no data, so the beats taken before the
-  // error are dropped after its header has gone.
-  assign data_pop = (cpl_valid && cpl_ready && need_chunk) || (drain_q && data_valid);
-  assign desc_pop = (cpl_valid && cpl_ready && cpl_eop &&
-                     (desc.dwords != '0 || desc.chunks == '0)) ||
-      (drain_q && data_valid && out_beat_q == desc.chunks - 1'b1);
+  assign beat_take = cpl_valid && cpl_ready && need_chunk;
+  assign entry_pop = beat_take && (second_q || !entry.two);
+  assign desc_pop = cpl_valid && cpl_ready && cpl_eop;
+  assign verdict_pop = desc_pop && desc.chunks != '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       out_beat_q <= '0;
-      drain_q    <= 1'b0;
-    end else if (desc_pop) begin
-      out_beat_q <= '0;
-      drain_q    <= 1'b0;
-    end else if (cpl_valid && cpl_ready) begin
-      if (desc.dwords == '0) begin
-        drain_q    <= 1'b1;
-        out_beat_q <= '0;
-      end else begin
-        out_beat_q <= out_beat_q + 1'b1;
-      end
-    end else if (drain_q && data_valid) begin
-      out_beat_q <= out_beat_q + 1'b1;
+      second_q   <= 1'b0;
+    end else begin
+      if (desc_pop) out_beat_q <= '0;
+      else if (cpl_valid && cpl_ready) out_beat_q <= out_beat_q + 1'b1;
+      if (beat_take) second_q <= !second_q && entry.two;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (cpl_valid && cpl_ready && need_chunk) prev_q <= data_head;
+    if (beat_take) prev_q <= data_head;
   end
 
   // the fill level of this fifo is not needed

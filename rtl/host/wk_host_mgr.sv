@@ -19,6 +19,10 @@ module wk_host_mgr
     // room for another read request
     output logic np_room,
 
+    // inputs closed by containment or a port reset, and the cycle each closes
+    input logic [NUM_PORTS-1:0] blocked,
+    input logic [NUM_PORTS-1:0] epoch_event,
+
     // axi4 manager write channels and read address channel
     output logic [AXI_MGR_ID_W-1:0] m_axi_awid,
     output logic [  AXI_ADDR_W-1:0] m_axi_awaddr,
@@ -59,22 +63,17 @@ module wk_host_mgr
     output logic [NUM_PORTS-1:0][ ORDER_SEQ_W-1:0]                  b_seq,
     output logic [NUM_PORTS-1:0][ORDER_HASHES-1:0][ORDER_SEQ_W-1:0] b_seq_hash,
 
-    // inbound reads toward the completion generator
-    output logic              plan_valid,
-    input  logic              plan_ready,
-    output logic [      11:0] plan_addr,
-    output logic [       3:0] plan_first_be,
-    output logic [       3:0] plan_last_be,
-    output logic [   LEN_W:0] plan_dwords,
-    output logic [      15:0] plan_requester_id,
-    output logic [       7:0] plan_tag,
-    output logic              plan_ro,
-    output logic              plan_ido,
-    output logic [PORT_W-1:0] plan_port,
-    output logic              plan_ur,
+    // inbound reads as their first burst issues, and requests answered ur
+    output logic         plan_valid,
+    input  logic         plan_ready,
+    output wk_dma_plan_t plan,
 
     output logic err_write_slverr,
-    output logic err_write_decerr
+    output logic err_write_decerr,
+
+    // read requests dropped as stale before ar, and b responses of stale writes
+    output logic stale_read,
+    output logic stale_b
 );
 
   localparam int DEPTH_W = $clog2(MGR_WRITE_DEPTH);
@@ -103,6 +102,8 @@ module wk_host_mgr
     logic [1:0]             hash;
     logic [ORDER_SEQ_W-1:0] snap;
     logic                   ur;
+    logic                   stale;
+    logic [EPOCH_W-1:0]     epoch;
   } np_t;
 
   logic                                                             live_q;
@@ -124,6 +125,8 @@ module wk_host_mgr
   logic      [ NUM_PORTS-1:0][    ORDER_SEQ_W-1:0]                  b_seq_q;
   logic      [ NUM_PORTS-1:0][   ORDER_HASHES-1:0][ORDER_SEQ_W-1:0] w_seq_hash_q;
   logic      [ NUM_PORTS-1:0][   ORDER_HASHES-1:0][ORDER_SEQ_W-1:0] b_seq_hash_q;
+  logic      [ NUM_PORTS-1:0][          DEPTH_W:0]                  stale_b_q;
+  logic      [ NUM_PORTS-1:0][        EPOCH_W-1:0]                  epoch_q;
   logic      [    PORT_W-1:0]                                       b_port;
   logic      [           1:0]                                       b_hash;
   logic                                                             b_take;
@@ -179,6 +182,7 @@ module wk_host_mgr
   logic                                                             np_pop;
   np_t                                                              np;
   logic                                                             np_order_ok;
+  logic                                                             np_stale;
   logic                                                             second_q;
   logic      [           8:0]                                       chunks;
   logic      [           8:0]                                       first_chunks;
@@ -286,6 +290,8 @@ module wk_host_mgr
     np_in.hash = hash;
     np_in.snap = tlp_ido(f_data) ? w_seq_hash_q[src][hash] : w_seq_q[src];
     np_in.ur = !mem_read;
+    np_in.stale = blocked[src];
+    np_in.epoch = epoch_q[src];
   end
 
   assign np_push = take && f_sop && f_cls == CLS_NP;
@@ -348,6 +354,28 @@ module wk_host_mgr
 
   assign err_write_slverr = b_take && m_axi_bresp == RESP_SLVERR;
   assign err_write_decerr = b_take && m_axi_bresp == RESP_DECERR;
+
+  // The writes of an input outstanding when it closes are stale. Their b
+  // responses still advance the write order of the input, and are counted.
+  assign stale_b = b_take && stale_b_q[b_port] != '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stale_b_q <= '0;
+      epoch_q   <= '0;
+    end else begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        logic answered;
+        answered = b_take && hash_count_q[b_port] != '0 && b_port == PORT_W'(port);
+        if (epoch_event[port]) begin
+          epoch_q[port]   <= epoch_q[port] + 1'b1;
+          stale_b_q[port] <= hash_count_q[port] - (DEPTH_W + 1)'(answered);
+        end else if (answered && stale_b_q[port] != '0) begin
+          stale_b_q[port] <= stale_b_q[port] - 1'b1;
+        end
+      end
+    end
+  end
 
   // write engine, one w beat for each tlp beat after the header and one more at the end
   assign hdr_addr = tlp_address(f_data);
@@ -470,10 +498,16 @@ module wk_host_mgr
   assign ar_len       = second_q ? 8'(chunks - first_chunks - 1'b1) :
       8'(((chunks > first_chunks) ? first_chunks : chunks) - 1'b1);
 
-  assign ar_push = np_valid && np_order_ok && !np.ur && ar_in_ready && (second_q || plan_ready);
-  assign np_pop  = np_valid && np_order_ok && (np.ur ? plan_ready :
-      (ar_push && (second_q || chunks <= first_chunks)));
-  assign plan_valid = np_valid && np_order_ok && !second_q && (np.ur || ar_in_ready);
+  // A read taken while its input was closed, or in an earlier epoch of its
+  // input, is dropped here without a burst or a completion.
+  assign np_stale = !second_q && (np.stale || np.epoch != epoch_q[np.port]);
+  assign stale_read = np_valid && np_stale;
+
+  assign ar_push = np_valid && !np_stale && np_order_ok && !np.ur && ar_in_ready &&
+      (second_q || plan_ready);
+  assign np_pop = np_valid && (np_stale || (np_order_ok && (np.ur ? plan_ready :
+      (ar_push && (second_q || chunks <= first_chunks)))));
+  assign plan_valid = np_valid && !np_stale && np_order_ok && !second_q && (np.ur || ar_in_ready);
 
   always_ff @(posedge clk) begin
     if (!rst_n) second_q <= 1'b0;
@@ -498,19 +532,23 @@ module wk_host_mgr
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign m_axi_arvalid     = rst_n && ar_valid;
-  assign m_axi_arsize      = 3'd4;
-  assign m_axi_arburst     = BURST_INCR;
+  assign m_axi_arvalid = rst_n && ar_valid;
+  assign m_axi_arsize  = 3'd4;
+  assign m_axi_arburst = BURST_INCR;
 
-  assign plan_first_be     = np.first_be;
-  assign plan_last_be      = np.last_be;
-  assign plan_addr         = np.addr[11:0];
-  assign plan_dwords       = np.dwords;
-  assign plan_requester_id = np.requester_id;
-  assign plan_tag          = np.tag;
-  assign plan_ro           = np.ro;
-  assign plan_ido          = np.ido;
-  assign plan_port         = np.port;
-  assign plan_ur           = np.ur;
+  always_comb begin
+    plan              = '0;
+    plan.addr         = np.addr[11:0];
+    plan.first_be     = np.first_be;
+    plan.last_be      = np.last_be;
+    plan.dwords       = np.dwords;
+    plan.requester_id = np.requester_id;
+    plan.tag          = np.tag;
+    plan.ro           = np.ro;
+    plan.ido          = np.ido;
+    plan.port         = np.port;
+    plan.ur           = np.ur;
+    plan.beats        = BEATS_W'(chunks);
+  end
 
 endmodule

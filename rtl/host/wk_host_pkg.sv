@@ -21,11 +21,59 @@ package wk_host_pkg;
   // byte counts up to 4096 without the pcie wrap
   localparam int BYTES_W = 13;
 
-  // manager axi ids, one per input for writes and one for all reads
+  // manager axi ids, one per input for writes and 16 plus the input for reads
   localparam logic [AXI_MGR_ID_W-1:0] MGR_READ_ID = AXI_MGR_ID_W'(16);
   localparam int MGR_WRITE_DEPTH = 16;
   localparam int ORDER_HASHES = 4;
   localparam int ORDER_SEQ_W = 8;
+
+  // dma read-data buffer of 32-byte words, and the reads staged in it
+  localparam int DMABUF_ADDR_W = 9;
+  localparam int DMABUF_DATA_W = 2 * BEAT_W;
+  localparam int DMABUF_FREE_W = DMABUF_ADDR_W + 1;
+  localparam int DMA_SLOTS = 32;
+  localparam int DMA_SLOT_W = 5;
+  localparam int EPOCH_W = 4;
+
+  // an inbound read as its first burst issues on ar
+  typedef struct packed {
+    logic [11:0]        addr;
+    logic [3:0]         first_be;
+    logic [3:0]         last_be;
+    logic [LEN_W:0]     dwords;
+    logic [15:0]        requester_id;
+    logic [7:0]         tag;
+    logic               ro;
+    logic               ido;
+    logic [PORT_W-1:0]  port;
+    logic               ur;
+    logic [BEATS_W-1:0] beats;
+  } wk_dma_plan_t;
+
+  // one completion toward the host input
+  typedef struct packed {
+    logic [2:0]              status;
+    logic [BYTE_COUNT_W-1:0] byte_count;
+    logic [6:0]              lower_addr;
+    logic [7:0]              dwords;
+    logic [1:0]              lane;
+    logic [5:0]              chunks;
+    logic [15:0]             requester_id;
+    logic [7:0]              tag;
+    logic                    ro;
+    logic                    ido;
+    logic [PORT_W-1:0]       port;
+    wk_mps_e                 split;
+  } wk_dma_desc_t;
+
+  // the buffer beats that one completion carries
+  typedef struct packed {
+    logic [DMA_SLOT_W-1:0]    slot;
+    logic                     final_job;
+    logic [DMABUF_ADDR_W-1:0] word;
+    logic                     half;
+    logic [5:0]               beats;
+  } wk_dma_job_t;
 
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;

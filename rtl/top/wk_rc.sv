@@ -96,10 +96,11 @@ module wk_rc
 );
 
 
-  localparam int NUM_RAMS = NUM_ROOT_PORTS + 5 * NUM_PORTS + 2 * NUM_PORTS + 1;
+  localparam int NUM_RAMS = NUM_ROOT_PORTS + 5 * NUM_PORTS + 2 * NUM_PORTS + 2;
   localparam int RAM_VOQ = NUM_ROOT_PORTS;
   localparam int RAM_POOL = RAM_VOQ + 5 * NUM_PORTS;
   localparam int RAM_RDBUF = RAM_POOL + 2 * NUM_PORTS;
+  localparam int RAM_DMABUF = RAM_RDBUF + 1;
   localparam int NUM_UPSET_SRC = 2 * NUM_ROOT_PORTS + 1;
   localparam int NUM_DISCARD_SRC = 2 * NUM_ROOT_PORTS + 2 * NUM_PORTS;
   localparam int ERR_SRC = 4;
@@ -110,7 +111,8 @@ module wk_rc
       if (r < RAM_VOQ) ram_last[r] = 9'(REPLAY_WORDS - 1);
       else if (r < RAM_POOL) ram_last[r] = ((r - RAM_VOQ) % 5 == 2) ? 9'd127 : 9'(VOQ_CELLS - 1);
       else if (r < RAM_RDBUF) ram_last[r] = 9'(POOL_CELLS - 1);
-      else ram_last[r] = 9'(RDBUF_WORDS - 1);
+      else if (r == RAM_RDBUF) ram_last[r] = 9'(RDBUF_WORDS - 1);
+      else ram_last[r] = 9'(DMABUF_WORDS - 1);
     end
   endfunction
 
@@ -119,7 +121,8 @@ module wk_rc
       if (r < RAM_VOQ) ram_mem[r] = MEM_REPLAY;
       else if (r < RAM_POOL) ram_mem[r] = 4'(MEM_VOQ_BANK0 + (r - RAM_VOQ) % 5);
       else if (r < RAM_RDBUF) ram_mem[r] = 4'(MEM_POOL_BANK0 + (r - RAM_POOL) % 2);
-      else ram_mem[r] = MEM_RDBUF;
+      else if (r == RAM_RDBUF) ram_mem[r] = MEM_RDBUF;
+      else ram_mem[r] = MEM_DMABUF;
     end
   endfunction
 
@@ -172,6 +175,11 @@ module wk_rc
   wk_err_if tracker_err[NUM_ROOT_PORTS] ();
   wk_err_if host_err ();
   logic [PORT_W-1:0] host_err_port;
+  // No block register counts the stale manager responses yet, so the count is
+  // only seen by the testbench.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [1:0] host_stale;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [NUM_ROOT_PORTS-1:0] host_unexpected;
   wk_err_if quota_err ();
   wk_upset_if upset[NUM_UPSET_SRC] ();
@@ -476,8 +484,10 @@ module wk_rc
       .route        (port_cfg),
       .contain      (host_contain),
       .scrub        (scrub_ram[RAM_RDBUF]),
+      .dma_scrub    (scrub_ram[RAM_DMABUF]),
       .err          (host_err),
-      .err_port     (host_err_port)
+      .err_port     (host_err_port),
+      .stale_count  (host_stale)
   );
 
   wk_cpl_tracker u_tracker (
