@@ -201,6 +201,10 @@ module wk_host_tb;
   int mem_r_rate = 100;
   // return bursts of different ids out of order and interleave their beats
   bit mem_reorder = 0;
+  // cycles from a read burst's address to its first beat, a random jitter on top, and ids held back
+  int mem_r_latency = 0;
+  int mem_r_jitter = 0;
+  logic [31:0] mem_r_hold_ids = '0;
   int mem_b_rate = 100;
   int mem_b_delay = 2;
   int ep_delay = 4;
@@ -450,6 +454,7 @@ module wk_host_tb;
     logic [63:0]             addr;
     int                      len;
     int                      beat;
+    longint                  due;
   } mem_cmd_t;
 
   typedef struct {
@@ -496,6 +501,10 @@ module wk_host_tb;
   int                 mr_pick;
   int                 mr_choices;
   int                 mr_most;
+  int                 mr_ids_most;
+  int                 mr_interleaved;
+  bit                 mr_open;
+  logic       [  4:0] mr_last_id;
   int                 b_count                          [       32];
   dma_write_t         dma_exp                          [NUM_PORTS]          [$];
   int                 dma_taken                        [NUM_PORTS];
@@ -1305,7 +1314,8 @@ module wk_host_tb;
           fail("manager write burst shape");
         if ({1'b0, m_axi_awaddr[11:4]} + m_axi_awlen > 255) fail("manager write crosses 4 KB");
         if (m_axi_awid > AXI_MGR_ID_W'(HOST_PORT)) fail("manager write id is no input");
-        maw_q.push_back('{id: m_axi_awid, addr: m_axi_awaddr, len: int'(m_axi_awlen), beat: 0});
+        maw_q.push_back('{id: m_axi_awid, addr: m_axi_awaddr, len: int'(m_axi_awlen), beat: 0,
+                        due: 0});
       end
       if (m_axi_wvalid && m_axi_wready) begin
         mw_data_q.push_back(m_axi_wdata);
@@ -1426,8 +1436,16 @@ module wk_host_tb;
         in_reads[0].bursts++;
         if (last <= page_end) void'(in_reads.pop_front());
       end
-      mar_q.push_back('{id: m_axi_arid, addr: m_axi_araddr, len: int'(m_axi_arlen), beat: 0});
+      mar_q.push_back('{id: m_axi_arid, addr: m_axi_araddr, len: int'(m_axi_arlen), beat: 0,
+                      due: cycle + longint'(mem_r_latency) + longint'($urandom_range(mem_r_jitter))
+                      });
       if (mar_q.size() > mr_most) mr_most = mar_q.size();
+      begin
+        logic [31:0] ids;
+        ids = '0;
+        foreach (mar_q[i]) ids[mar_q[i].id] = 1'b1;
+        if ($countones(ids) > mr_ids_most) mr_ids_most = $countones(ids);
+      end
     end
   end
 
@@ -1450,18 +1468,23 @@ module wk_host_tb;
         eligible.delete();
         for (int i = 0; i < mar_q.size() && (mem_reorder || i == 0); i++) begin
           bit blocked;
-          blocked = 0;
+          blocked = mar_q[i].due > cycle || mem_r_hold_ids[mar_q[i].id];
           for (int j = 0; j < i; j++) if (mar_q[j].id == mar_q[i].id) blocked = 1;
           if (!blocked) eligible.push_back(i);
         end
         if (eligible.size() > 1) mr_choices++;
-        mr_pick = eligible[$urandom_range(eligible.size()-1)];
-        addr = mar_q[mr_pick].addr + 64'(16 * mar_q[mr_pick].beat);
-        m_axi_rvalid <= 1'b1;
-        m_axi_rid    <= mar_q[mr_pick].id;
-        m_axi_rlast  <= mar_q[mr_pick].beat == mar_q[mr_pick].len;
-        m_axi_rresp  <= page_resp(addr);
-        for (int k = 0; k < 16; k++) m_axi_rdata[8*k+:8] <= host_byte(addr + 64'(k));
+        if (eligible.size() != 0) begin
+          mr_pick = eligible[$urandom_range(eligible.size()-1)];
+          addr = mar_q[mr_pick].addr + 64'(16 * mar_q[mr_pick].beat);
+          if (mr_open && mar_q[mr_pick].id != mr_last_id) mr_interleaved++;
+          mr_open    = mar_q[mr_pick].beat != mar_q[mr_pick].len;
+          mr_last_id = mar_q[mr_pick].id;
+          m_axi_rvalid <= 1'b1;
+          m_axi_rid    <= mar_q[mr_pick].id;
+          m_axi_rlast  <= mar_q[mr_pick].beat == mar_q[mr_pick].len;
+          m_axi_rresp  <= page_resp(addr);
+          for (int k = 0; k < 16; k++) m_axi_rdata[8*k+:8] <= host_byte(addr + 64'(k));
+        end
       end
     end
   end
@@ -2373,6 +2396,149 @@ module wk_host_tb;
     if (in_reads_open != 0) fail($sformatf("%0d reads never answered", in_reads_open));
   endtask
 
+  // r beats taken and cycles from the first ar to the last r beat, for the busy share
+  longint r_beats_taken;
+  longint r_first_ar;
+  longint r_last_beat;
+
+  always @(posedge clk) begin
+    if (rst_n && m_axi_arvalid && m_axi_arready && r_first_ar == 0) r_first_ar = cycle;
+    if (rst_n && m_axi_rvalid && m_axi_rready) begin
+      r_beats_taken++;
+      r_last_beat = cycle;
+    end
+  end
+
+  // Reads of all eight inputs outstanding together under a memory that answers
+  // after a few hundred cycles, reorders ids and interleaves their beats.
+  task automatic test_in_interleave();
+    mem_reorder   = 1'b1;
+    mem_r_latency = 300;
+    mem_r_jitter  = 200;
+    for (int port = 0; port < NUM_ROOT_PORTS; port++) begin
+      port_mps[port]    = wk_mps_e'(port % 3);
+      port_rcb128[port] = 1'(port % 2);
+    end
+    for (int round = 0; round < 2; round++) begin
+      for (int port = 0; port < NUM_ROOT_PORTS; port++) begin
+        dma_read(port, 64'h0000_0006_0000_0000 + 64'(port) * 64'h10_0000 + 64'(round) * 64'h1000,
+                 1024, 4'hF, 4'hF, {sec_bus_of(port), 8'h00}, 8'(round), 1'b0);
+      end
+    end
+    drain();
+    if (mr_ids_most < 4)
+      fail($sformatf("4 KB reads of at most %0d inputs outstanding", mr_ids_most));
+    $display("in_interleave: 4 KB reads of %0d inputs outstanding, %0d beats interleaved",
+             mr_ids_most, mr_interleaved);
+    $display("in_interleave: r busy %0d of %0d cycles from the first ar", r_beats_taken,
+             r_last_beat - r_first_ar + 1);
+
+    // many short reads per input keep reads of all eight outstanding
+    mr_ids_most = 0;
+    for (int k = 0; k < 6; k++) begin
+      for (int port = 0; port < NUM_ROOT_PORTS; port++) begin
+        dma_read(port,
+                 64'h0000_0006_0800_0000 + 64'(port) * 64'h10_0000 + 64'(k) * 64'h1000 +
+                 64'(4 * $urandom_range(
+                 127)), 1 + $urandom_range(127), 4'hF << $urandom_range(3), 4'hF >> $urandom_range(3
+                 ), {sec_bus_of(port), 8'h00}, 8'(16 + k), 1'b0);
+      end
+    end
+    drain();
+    if (mr_ids_most != NUM_ROOT_PORTS)
+      fail($sformatf("short reads of only %0d inputs outstanding together", mr_ids_most));
+    if (mr_interleaved == 0) fail("the memory never interleaved beats of different ids");
+  endtask
+
+  // forget the expectations of a read whose responses are stale
+  task automatic forget_read(input logic [15:0] rid, input logic [7:0] req_tag);
+    in_cpl[{rid, req_tag}].done = 1'b1;
+    in_reads_open--;
+  endtask
+
+  // Port 3 has two reads on ar and two writes waiting for b when it closes, and
+  // one more read arrives while it is closed. After it opens again its
+  // endpoint reuses the tags. Port 6 reads across the whole case.
+  task automatic stale_case(input int closed_cycles);
+    int ars;
+    int want;
+    logic [15:0] rid;
+    logic [63:0] base;
+    rid            = {sec_bus_of(3), 8'h00};
+    base           = 64'h0000_0007_0000_0000 + 64'(closed_cycles) * 64'h10_0000;
+    mem_reorder    = 1'b1;
+    mem_r_latency  = 100;
+    mem_r_hold_ids = 32'(1) << (16 + 3);
+    ars            = ar_count;
+    stale_seen     = 0;
+    dma_read(3, base, 128, 4'hF, 4'hF, rid, 8'd0, 1'b0);
+    dma_read(3, base + 64'h1000, 64, 4'hF, 4'hF, rid, 8'd1, 1'b0);
+    dma_read(6, base + 64'h2000, 256, 4'hF, 4'hF, {sec_bus_of(6), 8'h00}, 8'd0, 1'b0);
+    while (ar_count - ars < 3) @(posedge clk);
+    mem_b_rate = 0;
+    dma_write(3, base + 64'h3000, 16, 4'hF, 4'hF, rid, 1'b0);
+    dma_write(3, base + 64'h3100, 16, 4'hF, 4'hF, rid, 1'b0);
+    wait_cycles(200);
+
+    blocked[3] = 1'b1;
+    forget_read(rid, 8'd0);
+    forget_read(rid, 8'd1);
+    wait_cycles(20);
+    ars = ar_count;
+    dma_read(3, base + 64'h4000, 16, 4'hF, 4'hF, rid, 8'd2, 1'b0);
+    wait_cycles(closed_cycles);
+    if (ar_count != ars) fail("a read taken while its port was closed was sent on ar");
+    foreach (in_reads[i]) begin
+      if (in_reads[i].src == 3 && in_reads[i].addr == base + 64'h4000) begin
+        in_reads.delete(i);
+        break;
+      end
+    end
+    forget_read(rid, 8'd2);
+    blocked[3] = 1'b0;
+
+    dma_read(3, base + 64'h5000, 64, 4'hF, 4'hF, rid, 8'd0, 1'b0);
+    dma_read(3, base + 64'h6040, 33, 4'hF, 4'hF, rid, 8'd1, 1'b0);
+    wait_cycles(100);
+    mem_b_rate     = 100;
+    mem_r_hold_ids = '0;
+    drain();
+
+    // 32 and 16 stale beats, two stale b responses and one read dropped before ar
+    want = 32 + 16 + 2 + 1;
+    if (stale_seen != want)
+      fail($sformatf("%0d stale responses and reads counted, %0d expected", stale_seen, want));
+    if (in_reads_open != 0) fail($sformatf("%0d reads never answered", in_reads_open));
+  endtask
+
+  task automatic test_in_stale_contain();
+    stale_case(600);
+  endtask
+
+  task automatic test_in_stale_reset();
+    stale_case(40);
+    stale_case(5);
+  endtask
+
+  // one read among eight outstanding runs into a failing page and ends alone
+  task automatic test_in_error_one();
+    mem_reorder     = 1'b1;
+    mem_r_latency   = 150;
+    mem_r_jitter    = 100;
+    mem_slverr_base = 64'h0000_0008_0050_5000;
+    for (int port = 0; port < NUM_ROOT_PORTS; port++) begin
+      dma_read(
+          port,
+          (port == 5) ? 64'h0000_0008_0050_4E00 : 64'h0000_0008_0000_0000 + 64'(port) * 64'h10_0000,
+          256, 4'hF, 4'hF, {sec_bus_of(port), 8'h00}, 8'd7, 1'b0);
+    end
+    drain();
+    if (in_errors != 1) fail($sformatf("%0d error completions, 1 expected", in_errors));
+    if (err_count[ERR_COMPLETER_ABORT] != 1)
+      fail($sformatf("%0d completer abort events", err_count[ERR_COMPLETER_ABORT]));
+    if (in_reads_open != 0) fail($sformatf("%0d reads never answered", in_reads_open));
+  endtask
+
   task automatic test_in_error();
     mem_slverr_base = 64'h0000_0003_0000_5000;
     mem_decerr_base = 64'h0000_0003_0000_9000;
@@ -2542,6 +2708,10 @@ module wk_host_tb;
       "in_ar_lag": test_in_ar_lag();
       "in_ar_many": test_in_ar_many();
       "in_ar_stall": test_in_ar_stall();
+      "in_interleave": test_in_interleave();
+      "in_stale_contain": test_in_stale_contain();
+      "in_stale_reset": test_in_stale_reset();
+      "in_error_one": test_in_error_one();
       "reset": test_reset();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
