@@ -375,3 +375,50 @@ initialization, and the scheduler's retention and fill).
        +132 ps before placement. ``make sched-perf`` (targets missed, known
        issues)
 
+
+Review of the third change
+--------------------------
+
+One reviewer read the plan's concurrent DMA read path, its epochs, and the
+rate of inbound read data at the host port.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 30 28
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Ports 1 and 2 read on ARIDs 17 and 18 and the memory interleaves their
+       R beats. Input 8 takes one whole completion at a time, so holding
+       RREADY until one read's completion is whole stops R for every port
+     - Serious
+     - A 16 KB SECDED DMA read-data buffer, whose space each read reserves
+       when it issues on AR, takes every R beat by its ARID and hands input 8
+       whole completions in each port's request order. RREADY stays high
+     - Built. host bench, tests ``in_interleave``, ``in_reorder`` and
+       ``in_error_one`` (pass), with the bound checker's ``a_rready``. The top
+       test of eight concurrent 4 KB reads under an interleaving memory is not
+       built yet
+   * - Port 3 has two reads outstanding on ARID 19 when its link goes down. The
+       endpoint returns and reuses tag 0, and the old read's data arrives
+       first on ARID 19 and completes the new read
+     - Serious
+     - Each input has an epoch. The rising edge of ``blocked`` of port p makes
+       every read and write of input p outstanding on the manager stale. Their
+       R beats and B responses are consumed and counted without completions,
+       and reads still queued in the bridge are dropped
+     - Built. host bench, tests ``in_stale_contain`` and ``in_stale_reset``
+       (pass). The top tests of link down and of containment with reads
+       outstanding on AXI are not built yet
+   * - A 128-byte completion at MPS 128 takes three cells, and input 8 takes
+       one cell per timeslot, so inbound read data cannot exceed about
+       4.1 GB/s (minor)
+     - Minor
+     - The interface specification states the rate (4.1, 4.9 and 5.5 GB/s at
+       MPS 128, 256 and 512), and the buffer and the 32 read slots are sized
+       to it across the host memory latency given there
+     - Derived, not measured in the block. host bench, test
+       ``in_interleave``: R busy 4,096 of 5,720 cycles with 4 KB reads at a
+       latency of 300 to 500 cycles, with input 8 taking a beat every cycle

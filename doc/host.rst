@@ -70,6 +70,9 @@ Ports
    * - ``scrub``
      - ``wk_scrub_if.ram``
      - Scrub slot of the read buffer
+   * - ``dma_scrub``
+     - ``wk_scrub_if.ram``
+     - Scrub slot of the DMA read-data buffer
    * - ``err``
      - ``wk_err_if.src``
      - Error events of port 8, and unexpected completions
@@ -77,6 +80,10 @@ Ports
      - out
      - Root port that sent the completion of an ERR_UNEXPECTED_CPL event on
        ``err``, valid with it
+   * - ``stale_count``
+     - out
+     - Stale R beats, stale B responses and stale reads dropped before AR in
+       this cycle (see `Epochs`_)
 
 Address map
 -----------
@@ -323,12 +330,11 @@ request from input i waits in the same way before its data reaches R or the
 read buffer, with IDO comparing its completer ID.
 
 A read from root port i uses ARID 16 + i. A read is split into bursts at 4
-KB boundaries, which keeps every burst within 256 beats. The bridge keeps up
-to four reads queued for the completion generator. Reads of the port that
-has reads outstanding are sent on AR at once, while a read of another port
-waits until every outstanding read has returned its last beat. The data on R
-then always belongs to one ARID and returns in AR order, whatever order the
-subordinate gives to different IDs.
+KB boundaries, which keeps every burst within 256 beats. Reads of every input
+are outstanding on AR together, and a read never waits for the reads of
+another input. The subordinate may return the bursts of different ARIDs in
+any order and interleave their beats, because the bridge stages all DMA read
+data (see `DMA read-data buffer`_).
 The data returns as completions to the requester's port, with that port's MPS
 and RCB. Data that fits within one MPS of its first dword goes as one
 completion, as an egress port sends a completion that needs no split, because
@@ -358,11 +364,79 @@ completions of 252, 256 and 4 bytes.
      - Destination the requester's port, class completion, split that
        port's MPS
 
-A completion is sent only when all its data has arrived. The first R beat
-with SLVERR or DECERR ends the read. The completion that would carry that
-beat is sent without data and with the error status, and nothing more is
-sent for the request. A non-posted request other than a memory read gets a
-UR completion with byte count 4.
+A completion is sent only when all its data is in the buffer and has been
+read back. The first R beat with SLVERR or DECERR ends its own read. The
+completion that would carry that beat is sent without data and with the
+error status, and nothing more is sent for that request. Reads of other
+inputs, and later reads of the same input, carry on. A non-posted request
+other than a memory read gets a UR completion with byte count 4.
+
+DMA read-data buffer
+--------------------
+
+R data is written into a 16 KB buffer of 512 words of 32 bytes in a SECDED
+memory (``wk_ecc_ram``, memory kind ``MEM_DMABUF``). It is initialized after
+reset and scrubbed through ``dma_scrub`` like the other memories, and RREADY
+stays low until its initialization has ended.
+
+Each read takes one of 32 read slots and reserves the buffer words of all its
+beats (half its beat count, rounded up) when its first burst is pushed toward
+AR. The read waits at the head of the non-posted queue while no slot or too
+few words are free. Because the space is reserved in advance, RREADY is high
+in every cycle after initialization. Slots and words are handed out in a ring
+and reclaimed in allocation order, once all beats of a read have arrived and
+its last completion has been read from the buffer.
+
+Each input has an arrival cursor. An R beat is steered by its ARID to the
+cursor of its input, which names the oldest read of that input still
+receiving beats and the beat index within it. Beat k of a read is written to
+half k mod 2 of word k / 2 of the read's space, and an even beat waits in a
+register of its input until the odd beat joins it or the read ends. RLAST is
+not used, because the cursor counts beats.
+
+Each input also has an emission cursor, at the oldest read of that input that
+still owes completions. An input is ready when the beats that its next
+completion can need have arrived (those up to one MPS beyond its current
+byte), when its read has received all beats, or when it has failed or become
+stale. A picker takes ready inputs in round robin, one completion at a time,
+and cuts the completion as given above. Completions of one input therefore
+leave in request order and in address order, while completions of different
+inputs interleave by whole TLPs. The completion's words are read from the
+buffer into a 20-entry staging queue, and its header goes only once all its
+beats are staged, so input 8 always receives it whole. A double-bit error in
+a word that a completion carries sets EP in that completion and raises
+``ERR_UNCORR_INTERNAL``. A single-bit error is corrected and raises
+``ERR_CORR_INTERNAL``.
+
+The buffer port gives R writes priority over completion reads, and the
+scrubber takes cycles in which neither uses it. R delivers at most one word
+write every cycle, and the reads are bounded by input 8's intake, which takes
+one cell per timeslot. A completion of 128 bytes at MPS 128 takes three cells,
+so inbound read data enters input 8 at up to about 4.1 GB/s, and at up to 4.9
+and 5.5 GB/s at MPS 256 and 512, against the 6.1 GB/s that R carries.
+
+Epochs
+~~~~~~
+
+Containment or a reset of root port p makes every manager read and write of
+input p outstanding at that moment stale. The bridge sees this as the rising
+edge of ``contain.blocked[p]``, registered once. From then on:
+
+* every read slot of input p is stale. Its R beats are consumed and counted
+  and not written, and no completion is built from it. A completion that had
+  already been started is finished,
+* a read of input p still in the non-posted queue, or taken from output 8
+  while port p is blocked, is dropped before AR and counted,
+* the B responses of the writes of input p already taken from output 8 are
+  counted as stale. They still complete the write order of input p, so a
+  later read of input p still waits for them.
+
+New requests of input p may issue on ARID 16 + p and AWID p behind the stale
+ones, because AXI keeps the responses of one ID in order. The count of stale
+responses and dropped reads is reported on ``stale_count`` (up to three in a
+cycle). A read keeps the epoch of its input in a 4-bit field while it waits in
+the non-posted queue, so a read that waits through 16 closures of its port
+would be taken for a current one.
 
 Tag interface
 -------------
@@ -475,8 +549,10 @@ Reset
 -----
 
 The bridge follows ``rst_n`` alone. Reset loses every burst in progress on
-both AXI interfaces, every read slot, the read buffer contents and the
-credits of input 8, which restart at their full values. While ``rst_n`` is
+both AXI interfaces, every read slot of both buffers, the contents of both
+buffers and the credits of input 8, which restart at their full values.
+RREADY of the manager stays low until the DMA read-data buffer has been
+initialized. While ``rst_n`` is
 low every ready and every valid of the bridge is low, and they stay low in
 the first cycle after it. The subordinate's address and write data channels
 then stay closed until ``enable`` is asserted, and the read address channel
@@ -507,12 +583,13 @@ Error events
      - DECERR on a manager read (UR sent) or write
      - The UR completion's, for a read
    * - ``ERR_CORR_INTERNAL``, ``ERR_UNCORR_INTERNAL``
-     - Single-bit or double-bit error on a read buffer read
+     - Single-bit or double-bit error on a functional read of the read buffer
+       or of the DMA read-data buffer
      - None
 
 Two errors of one kind that meet in a cycle give pulses in successive
-cycles. The read buffer also reports its scrub results and functional errors
-on ``scrub``. The bridge counts one discard on ``contain.discard_pulse[8]`` for
+cycles. The two buffers also report their scrub results and functional errors
+on ``scrub`` and ``dma_scrub``. The bridge counts one discard on ``contain.discard_pulse[8]`` for
 each write burst dropped for a blocked port and drives no other containment
 signal, because the VOQ, the reassembly and the tracker carry out the flush.
 
@@ -587,6 +664,23 @@ input 8 and the tag protocol.
        running into SLVERR and DECERR pages, against a memory that returns
        bursts of different IDs in random order and interleaves their beats.
        Several reads are outstanding at once
+   * - ``in_interleave``
+     - Two 4 KB reads from each of the eight ports against a memory that
+       answers 300 to 500 cycles after AR, reorders IDs and interleaves their
+       beats. Reads of at least four inputs are on AR together, and then
+       short reads of all eight inputs
+   * - ``in_stale_contain``
+     - Port 3 closes for 600 cycles with two reads on AR (R held) and two
+       writes waiting for B, and a read taken while it is closed. No
+       completion is built from them, the count is exactly 51, reads of port
+       6 carry on, and reads of port 3 that reuse the tags afterwards are
+       answered with their own data
+   * - ``in_stale_reset``
+     - The same with a closure of 40 cycles and of 5 cycles, as a link that
+       goes down and returns
+   * - ``in_error_one``
+     - Eight 1 KB reads outstanding together, one of which runs into an
+       SLVERR page. Only that read ends, with one CA completion
    * - ``r_stall``
      - Eight 4 KB CPU reads, answered with completions of up to 512 bytes
        that output 8 starts on ``host_ready`` as it was 10 cycles earlier,

@@ -1158,10 +1158,10 @@ HOST_WRITE_ERRORS and otherwise ignored, because the write was posted.
 
 A memory read becomes one AR burst with ARID 16 + i for a read from root port
 i. A read cannot cross a 4 KB boundary (that would be malformed), so it never
-needs more than 256 beats and is not split. Reads of one root port may be
-outstanding together, but a read from another port is sent on AR only after
-every earlier read has returned its last beat. A subordinate may therefore
-return different ARIDs in any order. The data returns as completions
+needs more than 256 beats and is not split. Reads of all root ports are
+outstanding together, up to 32 reads and 16 KB of read data in all, and a
+read never waits for the reads of another port. The data returns as
+completions
 with completer ID 0000h, the request's requester ID, tag, TC and RO, and IDO
 set when the request had IDO set and IDO Completion Enable of the requester's
 port is set. A read whose data fits within the MPS of the requester's port,
@@ -1169,6 +1169,50 @@ counted from its first DW, is answered with one completion. A longer read is
 answered with completions cut as `Splitting`_ cuts a completion larger than
 the MPS. A zero-length read (one DW with no byte enabled) reads one beat
 and is answered with one DW of that data and Byte Count 1.
+
+The manager keeps and frees these orders:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Order
+     - Rule
+   * - R responses of different ARIDs
+     - Free. The subordinate may return reads of different root ports in any
+       order and interleave their beats. RREADY is never low after
+       initialization
+   * - Completions of one read
+     - Kept. They leave in address order
+   * - Completions of different reads of one root port
+     - Kept. They leave in request order
+   * - Completions of reads of different root ports
+     - Free. They interleave by whole TLPs
+   * - Posted writes of one root port
+     - Kept. They are issued in order on one AWID
+   * - A read, or a completion of a CPU request, behind earlier posted writes
+       of its root port
+     - Kept, except as `Ordering`_ relaxes it. The read is issued on AR only
+       after those writes have their B responses
+
+The read data is staged in a 16 KB buffer whose space a read reserves when it
+issues on AR. Input 8 takes one cell per timeslot, and a 128-byte completion
+at MPS 128 takes three cells, so inbound read data can enter input 8 at up to
+about 4.1 GB/s (4.9 and 5.5 GB/s at MPS 256 and 512). The buffer holds about
+1,500 cycles (4 us) of data at 4.1 GB/s. A read holds its space from AR until
+its last completion has been read out, so input 8 stays busy with inbound
+read data while the host memory latency from AR to the first R beat, plus the
+time a read spends in the buffer, stays below that. With 4 KB reads the time
+in the buffer is about 400 cycles, which leaves about 1,100 cycles (2.9 us) of
+host memory latency. A slower memory reduces inbound read data in
+proportion. Short reads are limited by the 32 read slots instead. This sizing
+is derived, not measured in the block.
+
+If root port p is contained or reset while its reads or writes are outstanding
+on the manager, their responses are stale. R beats and B responses of stale
+transactions are consumed and counted and never produce a completion, and a
+read still queued in the bridge is dropped. New requests of port p may be
+issued on the same IDs behind them.
 
 An R beat with SLVERR ends the request with a completer abort completion (CA)
 and one with DECERR ends it with an unsupported request completion (UR). That

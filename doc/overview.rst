@@ -194,6 +194,10 @@ access schedule. Arrays of 4,096 bits or fewer are flops.
      - 1
      - 512 x 256
      - Completion write, R read, scrub
+   * - DMA read-data buffer
+     - 1
+     - 512 x 256
+     - AXI R write, completion read into input 8, scrub
 
 Triplicated registers hold the data link sequence numbers of each root port,
 the contained state of each root port, and the completion tracker's time base,

@@ -96,7 +96,7 @@ block are tiled as follows.
    * - VOQ cell store bank
      - 512 x 288
      - Two rows of one 256x256 and one 256x32
-   * - Host read buffer
+   * - Host read buffer, DMA read-data buffer
      - 512 x 288
      - Two rows of one 256x256 and one 256x32
    * - Reassembly pool bank

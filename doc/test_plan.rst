@@ -698,6 +698,24 @@ Host bridge (host)
      - MSI writes enter input 8 unchanged among CPU requests and completions,
        and reach host memory from output 8
      - Exists
+   * - ``in_ar_many``
+     - 192 short reads of eight ports wait behind a held AR and are all
+       answered after it opens
+     - Exists
+   * - ``in_interleave``
+     - 4 KB reads of eight ports with reads of at least four on AR together,
+       then short reads of all eight, under a memory that answers after 300
+       to 500 cycles, reorders IDs and interleaves beats. RREADY never drops
+     - Exists
+   * - ``in_stale_contain``, ``in_stale_reset``
+     - Reads and writes of a port outstanding when it closes for 600, 40 or 5
+       cycles, and a read taken while it is closed, are consumed and counted
+       without completions. Reads reusing the tags afterwards get their own
+       data
+     - Exists
+   * - ``in_error_one``
+     - SLVERR ends one read among eight outstanding, and only that read
+     - Exists
 
 Completion tracker (tracker)
 ----------------------------
