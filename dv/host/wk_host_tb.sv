@@ -1941,6 +1941,23 @@ module wk_host_tb;
     drain();
   endtask
 
+  // the same with completions of 512 bytes that output 8 starts on a late host_ready
+  task automatic test_rd_many_large();
+    ep_cpl_blocks = 8;
+    ready_lag     = 10;
+    ep_hold       = 1;
+    for (int k = 0; k < 64; k++)
+      cpu_read(8'(k), mem_addr(k % 8, 32'h1000 * (k / 8)), 255, 4, 2'b01, READ_MEM, 2'b00);
+    while (cpu_reads_seen < 64) begin
+      @(posedge clk);
+      if (cycle > 20000) break;
+    end
+    if (cpu_reads_seen != 64)
+      fail($sformatf("only %0d of 64 reads went out together", cpu_reads_seen));
+    ep_hold = 0;
+    drain();
+  endtask
+
   task automatic test_fixed_wrap();
     int requests;
     requests = cpu_reads_seen;
@@ -2708,6 +2725,7 @@ module wk_host_tb;
       "in_ar_lag": test_in_ar_lag();
       "in_ar_many": test_in_ar_many();
       "in_ar_stall": test_in_ar_stall();
+      "rd_many_large": test_rd_many_large();
       "in_interleave": test_in_interleave();
       "in_stale_contain": test_in_stale_contain();
       "in_stale_reset": test_in_stale_reset();
