@@ -2432,6 +2432,7 @@ module wk_host_tb;
     mem_reorder   = 1'b1;
     mem_r_latency = 300;
     mem_r_jitter  = 200;
+    scrub_period  = 64;
     for (int port = 0; port < NUM_ROOT_PORTS; port++) begin
       port_mps[port]    = wk_mps_e'(port % 3);
       port_rcb128[port] = 1'(port % 2);
@@ -2465,6 +2466,8 @@ module wk_host_tb;
     if (mr_ids_most != NUM_ROOT_PORTS)
       fail($sformatf("short reads of only %0d inputs outstanding together", mr_ids_most));
     if (mr_interleaved == 0) fail("the memory never interleaved beats of different ids");
+    if (dma_scrub_acks < 100)
+      fail($sformatf("%0d scrub slots of the dma read-data buffer under traffic", dma_scrub_acks));
   endtask
 
   // forget the expectations of a read whose responses are stale
