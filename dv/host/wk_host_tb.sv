@@ -107,7 +107,7 @@ module wk_host_tb;
   wk_scrub_if dma_scrub ();
   wk_err_if err ();
   logic [PORT_W-1:0] err_port;
-  logic [1:0] stale_count;
+  logic [2:0] stale_count;
 
   // the block enables the bridge once all of its memories are initialized, here its two buffers
   wk_host_bridge dut (
@@ -192,6 +192,8 @@ module wk_host_tb;
 
   int voq_ready_rate = 100;
   int reasm_rate = 100;
+  // output 8 finishes the tlp it has started and starts no other
+  bit reasm_pause = 0;
   int cpu_rate = 100;
   int cpu_bready_rate = 100;
   int cpu_rready_rate = 100;
@@ -478,6 +480,7 @@ module wk_host_tb;
     logic        ido;
     int          snapshot;
     int          bursts;
+    bit          stale;
   } in_read_t;
 
   typedef struct {
@@ -488,6 +491,7 @@ module wk_host_tb;
     logic        ido;
     logic        done;
     logic        started;
+    logic        taken;
   } in_cpl_t;
 
   logic       [  7:0] host_mem                         [logic       [63:0]];
@@ -511,6 +515,7 @@ module wk_host_tb;
   in_read_t           in_reads                         [        $];
   in_cpl_t            in_cpl                           [logic       [23:0]];
   int                 in_reads_open;
+  int                 cpl_discarded;
   int                 in_cpls;
   int                 in_errors;
   int                 ar_count;
@@ -965,6 +970,11 @@ module wk_host_tb;
       return;
     end
     if (tlp.kind() == TYPE_CPL) begin
+      // input 8 discards a tlp toward a blocked port at its last beat
+      if (int'(tlp.meta.dest) < NUM_ROOT_PORTS && blocked[tlp.meta.dest]) begin
+        cpl_discarded++;
+        return;
+      end
       check_inbound_completion(tlp);
       return;
     end
@@ -1090,7 +1100,7 @@ module wk_host_tb;
         reasm_beat++;
         from_reasm.valid <= 1'b0;
       end
-      if (!reasm_busy && ep_hold == 0 && reasm_q.size() != 0) begin
+      if (!reasm_busy && ep_hold == 0 && !reasm_pause && reasm_q.size() != 0) begin
         int candidates[$];
         bit seen[int];
         bit posted[NUM_PORTS];
@@ -1415,6 +1425,12 @@ module wk_host_tb;
         logic [63:0] first;
         logic [63:0] last;
         logic [63:0] page_end;
+        // a stale read may have been dropped before ar
+        while (in_reads.size() > 1 && in_reads[0].stale && in_reads[0].bursts == 0 &&
+               (int'(m_axi_arid) != 16 + in_reads[0].src ||
+                m_axi_araddr != {in_reads[0].addr[63:4], 4'd0})) begin
+          void'(in_reads.pop_front());
+        end
         want     = in_reads[0];
         first    = (want.bursts == 0) ? want.addr : {want.addr[63:12] + 1'b1, 12'd0};
         last     = want.addr + 64'(4 * want.dwords) - 1;
@@ -1501,7 +1517,10 @@ module wk_host_tb;
       dma_taken[src]++;
     end else begin
       in_reads.push_back('{src: src, addr: tlp.address(), dwords: tlp.length(), ido: tlp.ido(),
-                         snapshot: dma_taken[src], bursts: 0});
+                         snapshot: dma_taken[src], bursts: 0, stale: blocked[src]});
+      if (in_cpl.exists({tlp.requester_id(), tlp.tag()}))
+        in_cpl[{tlp.requester_id(), tlp.tag()}].taken = 1'b1;
+      if (blocked[src]) forget_read(tlp.requester_id(), tlp.tag());
     end
   endtask
 
@@ -1553,7 +1572,8 @@ module wk_host_tb;
         ro: ro,
         ido: ido,
         done: 1'b0,
-        started: 1'b0
+        started: 1'b0,
+        taken: 1'b0
     };
     in_reads_open++;
     tlp = make_mem_request(1'b0, addr, dwords, first_be, (dwords == 1) ? 4'h0 : last_be, rid,
@@ -2472,8 +2492,10 @@ module wk_host_tb;
 
   // forget the expectations of a read whose responses are stale
   task automatic forget_read(input logic [15:0] rid, input logic [7:0] req_tag);
-    in_cpl[{rid, req_tag}].done = 1'b1;
-    in_reads_open--;
+    if (in_cpl.exists({rid, req_tag}) && !in_cpl[{rid, req_tag}].done) begin
+      in_cpl[{rid, req_tag}].done = 1'b1;
+      in_reads_open--;
+    end
   endtask
 
   // Port 3 has two reads on ar and two writes waiting for b when it closes, and
@@ -2508,13 +2530,6 @@ module wk_host_tb;
     dma_read(3, base + 64'h4000, 16, 4'hF, 4'hF, rid, 8'd2, 1'b0);
     wait_cycles(closed_cycles);
     if (ar_count != ars) fail("a read taken while its port was closed was sent on ar");
-    foreach (in_reads[i]) begin
-      if (in_reads[i].src == 3 && in_reads[i].addr == base + 64'h4000) begin
-        in_reads.delete(i);
-        break;
-      end
-    end
-    forget_read(rid, 8'd2);
     blocked[3] = 1'b0;
 
     dma_read(3, base + 64'h5000, 64, 4'hF, 4'hF, rid, 8'd0, 1'b0);
@@ -2528,6 +2543,113 @@ module wk_host_tb;
     want = 32 + 16 + 2 + 1;
     if (stale_seen != want)
       fail($sformatf("%0d stale responses and reads counted, %0d expected", stale_seen, want));
+    if (in_reads_open != 0) fail($sformatf("%0d reads never answered", in_reads_open));
+  endtask
+
+  // Random DMA reads and writes of all ports, with a random port closed for a
+  // random time now and then. Every read the bridge took before or during a
+  // closure must give no completion. In even rounds output 8, B and R are held
+  // first and the bridge settles, so the stale count of that closure is known
+  // exactly. In odd rounds the port closes in mid-traffic.
+  task automatic test_in_stale_random();
+    int want;
+    int counted_before;
+    int want_b;
+    int want_queued;
+    int checked;
+    bit exact;
+    mem_reorder   = 1'b1;
+    mem_r_latency = 40;
+    mem_r_jitter  = 120;
+    mem_b_delay   = 30;
+    stale_seen    = 0;
+    checked       = 0;
+    for (int round = 0; round < 12; round++) begin
+      int port;
+      int closed;
+      for (int k = 0; k < 40; k++) begin
+        int src;
+        int dwords;
+        logic [63:0] addr;
+        src = $urandom_range(NUM_ROOT_PORTS - 1);
+        dwords = 1 + $urandom_range(127);
+        addr = 64'h0000_0009_0000_0000 + 64'(round * 64 + k) * 64'h1000 +
+            64'(4 * $urandom_range(511));
+        if ($urandom_range(2) == 0)
+          dma_write(src, addr, dwords, 4'hF, (dwords == 1) ? 4'h0 : 4'hF, {sec_bus_of(src), 8'h00},
+                    1'b0);
+        else
+          dma_read(src, addr, dwords, 4'hF, (dwords == 1) ? 4'h0 : 4'hF, {sec_bus_of(src), 8'h00},
+                   8'(round * 40 + k), 1'b0);
+        wait_cycles($urandom_range(12));
+      end
+      wait_cycles($urandom_range(300));
+
+      port = $urandom_range(NUM_ROOT_PORTS - 1);
+      exact = round % 2 == 0;
+      want = 0;
+      want_b = 0;
+      want_queued = 0;
+      if (exact) begin
+        reasm_pause    = 1'b1;
+        mem_b_rate     = 0;
+        mem_r_hold_ids = '1;
+        wait_cycles(300);
+        counted_before = stale_seen;
+        want = dma_taken[port] - b_count[port];
+        want_b = want;
+        foreach (mar_q[i]) begin
+          if (mar_q[i].id == 5'(16 + port)) want += mar_q[i].len + 1 - mar_q[i].beat;
+        end
+      end
+      blocked[port] = 1'b1;
+      foreach (in_cpl[key]) begin
+        if (in_cpl[key].src == port && !in_cpl[key].done && in_cpl[key].taken) begin
+          forget_read(key[23:8], key[7:0]);
+        end
+      end
+      foreach (in_reads[i]) begin
+        if (in_reads[i].src == port && !in_reads[i].stale) begin
+          in_reads[i].stale = 1'b1;
+          if (in_reads[i].bursts == 0) begin
+            want++;
+            want_queued++;
+          end
+        end
+      end
+      if (exact) begin
+        wait_cycles(5);
+        mem_r_hold_ids = '0;
+        mem_b_rate     = 100;
+        wait_cycles(600);
+        if (stale_seen - counted_before != want)
+          fail($sformatf(
+               "closure of port %0d: %0d stale counted, %0d expected (%0d b, %0d queued reads)",
+               port,
+               stale_seen - counted_before,
+               want,
+               want_b,
+               want_queued
+               ));
+        checked++;
+      end
+      reasm_pause = 1'b0;
+      mem_b_rate = 100;
+      closed = 5 + $urandom_range(400);
+      wait_cycles(closed);
+
+      // open once output 8 is idle and the bridge has taken what it offered,
+      // so that no read is taken on the edge
+      reasm_pause = 1'b1;
+      while (reasm_busy) @(posedge clk);
+      wait_cycles(20);
+      blocked[port] = 1'b0;
+      wait_cycles(3);
+      reasm_pause = 1'b0;
+    end
+    drain();
+    $display("in_stale_random: %0d closures counted exactly, %0d stale in all", checked,
+             stale_seen);
     if (in_reads_open != 0) fail($sformatf("%0d reads never answered", in_reads_open));
   endtask
 
@@ -2732,6 +2854,7 @@ module wk_host_tb;
       "in_interleave": test_in_interleave();
       "in_stale_contain": test_in_stale_contain();
       "in_stale_reset": test_in_stale_reset();
+      "in_stale_random": test_in_stale_random();
       "in_error_one": test_in_error_one();
       "reset": test_reset();
       default: fail($sformatf("unknown test %s", test_name));

@@ -90,7 +90,7 @@ module wk_host_bridge
     output logic [PORT_W-1:0] err_port,
 
     // stale manager responses and reads consumed in this cycle
-    output logic [1:0] stale_count
+    output logic [2:0] stale_count
 );
 
   // root port windows and bus ranges
@@ -357,15 +357,21 @@ module wk_host_bridge
   logic         [  NUM_PORTS-1:0]                                    blocked_q;
   logic         [  NUM_PORTS-1:0]                                    epoch_event_q;
 
+  logic         [  NUM_PORTS-1:0][     EPOCH_W-1:0]                  epoch_q;
+
   // Every manager read and write of an input outstanding when the input
   // closes belongs to an earlier epoch.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       blocked_q     <= '0;
       epoch_event_q <= '0;
+      epoch_q       <= '0;
     end else begin
       blocked_q     <= contain.blocked;
       epoch_event_q <= contain.blocked & ~blocked_q;
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (epoch_event_q[port]) epoch_q[port] <= epoch_q[port] + 1'b1;
+      end
     end
   end
 
@@ -381,6 +387,7 @@ module wk_host_bridge
       .np_room         (np_room),
       .blocked         (blocked_q),
       .epoch_event     (epoch_event_q),
+      .epoch           (epoch_q),
       .m_axi_awid      (m_axi_awid),
       .m_axi_awaddr    (m_axi_awaddr),
       .m_axi_awlen     (m_axi_awlen),
@@ -450,6 +457,7 @@ module wk_host_bridge
   logic         [       BEAT_W-1:0] gen_err_hdr;
   logic                             dma_sbe;
   logic                             dma_dbe;
+  logic                             stale_cpl;
 
   wk_host_dmard u_dmard (
       .clk            (clk),
@@ -462,6 +470,7 @@ module wk_host_bridge
       .ido_cpl_en     (ido_cpl_en),
       .blocked        (blocked_q),
       .epoch_event    (epoch_event_q),
+      .epoch          (epoch_q),
       .m_axi_rid      (m_axi_rid),
       .m_axi_rdata    (m_axi_rdata),
       .m_axi_rresp    (m_axi_rresp),
@@ -497,6 +506,8 @@ module wk_host_bridge
       .wr_data        (dma_wr_data),
       .buf_ready      (dma_buf_ready),
       .scrub          (dma_scrub),
+      .epoch          (epoch_q),
+      .blocked        (blocked_q),
       .out_valid      (gen_valid),
       .out_ready      (gen_ready),
       .out_data       (gen_data),
@@ -508,11 +519,12 @@ module wk_host_bridge
       .err_unsupported(err_unsupported),
       .err_hdr        (gen_err_hdr),
       .err_sbe        (dma_sbe),
-      .err_dbe        (dma_dbe)
+      .err_dbe        (dma_dbe),
+      .stale_cpl      (stale_cpl)
   );
 
-  // stale responses, r beats of no read, and reads dropped before ar
-  assign stale_count = 2'(stale_beat || stray_beat) + 2'(stale_b) + 2'(stale_read);
+  // stale responses, r beats of no read, reads dropped before ar and completions dropped
+  assign stale_count = 3'(stale_beat || stray_beat) + 3'(stale_b) + 3'(stale_read) + 3'(stale_cpl);
 
   // completions of cpu requests
   logic                    st_valid;

@@ -24,6 +24,10 @@ module wk_host_cplgen
 
     wk_scrub_if.ram scrub,
 
+    // epochs of the inputs, and the inputs closed now
+    input logic [NUM_PORTS-1:0][EPOCH_W-1:0] epoch,
+    input logic [NUM_PORTS-1:0]              blocked,
+
     // completions toward the host input
     output logic                        out_valid,
     input  logic                        out_ready,
@@ -37,7 +41,10 @@ module wk_host_cplgen
     output logic              err_unsupported,
     output logic [BEAT_W-1:0] err_hdr,
     output logic              err_sbe,
-    output logic              err_dbe
+    output logic              err_dbe,
+
+    // a completion built before its input closed is dropped here
+    output logic stale_cpl
 );
 
   localparam int JOB_DEPTH = 4;
@@ -129,6 +136,10 @@ module wk_host_cplgen
   logic         [       BEAT_W-1:0] data_head;
   logic         [       BEAT_W-1:0] prev_q;
   logic                             beat_take;
+  logic                             sink;
+  logic                             drop_q;
+  logic                             desc_stale;
+  logic                             fmt_go;
 
   assign in_ready = job_in_ready && desc_in_ready;
 
@@ -355,21 +366,30 @@ module wk_host_cplgen
     err_hdr = header;
   end
 
-  assign err_abort = cpl_valid && cpl_ready && cpl_sop && desc.status == CPL_CA;
-  assign err_unsupported = cpl_valid && cpl_ready && cpl_sop && desc.status == CPL_UR;
+  // A completion whose input has closed since it was built goes nowhere, and
+  // its staged beats are read out and dropped as if it had been sent.
+  assign desc_stale = desc.epoch != epoch[desc.port] || blocked[desc.port];
+  assign sink = cpl_sop ? desc_stale : drop_q;
+  assign fmt_go = cpl_valid && (sink || cpl_ready);
+  assign stale_cpl = fmt_go && cpl_sop && sink;
 
-  assign beat_take = cpl_valid && cpl_ready && need_chunk;
+  assign err_abort = fmt_go && !sink && cpl_sop && desc.status == CPL_CA;
+  assign err_unsupported = fmt_go && !sink && cpl_sop && desc.status == CPL_UR;
+
+  assign beat_take = fmt_go && need_chunk;
   assign entry_pop = beat_take && (second_q || !entry.two);
-  assign desc_pop = cpl_valid && cpl_ready && cpl_eop;
+  assign desc_pop = fmt_go && cpl_eop;
   assign verdict_pop = desc_pop && desc.chunks != '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       out_beat_q <= '0;
       second_q   <= 1'b0;
+      drop_q     <= 1'b0;
     end else begin
+      if (fmt_go && cpl_sop) drop_q <= desc_stale;
       if (desc_pop) out_beat_q <= '0;
-      else if (cpl_valid && cpl_ready) out_beat_q <= out_beat_q + 1'b1;
+      else if (fmt_go) out_beat_q <= out_beat_q + 1'b1;
       if (beat_take) second_q <= !second_q && entry.two;
     end
   end
@@ -386,7 +406,7 @@ module wk_host_cplgen
   ) u_out_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (cpl_valid),
+      .in_valid (cpl_valid && !sink),
       .in_ready (cpl_ready),
       .in_data  ({cpl_data, cpl_sop, cpl_eop, cpl_nbytes, cpl_meta}),
       .out_valid(out_valid),

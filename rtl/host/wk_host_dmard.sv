@@ -18,6 +18,7 @@ module wk_host_dmard
     // inputs closed by containment or a port reset, and the cycle each closes
     input logic [NUM_PORTS-1:0] blocked,
     input logic [NUM_PORTS-1:0] epoch_event,
+    input logic [NUM_PORTS-1:0][EPOCH_W-1:0] epoch,
 
     // axi4 manager read data channel
     input  logic [AXI_MGR_ID_W-1:0] m_axi_rid,
@@ -169,6 +170,7 @@ module wk_host_dmard
   logic         [DMABUF_ADDR_W-1:0]                    f_base_q;
   logic         [      BYTES_W-1:0]                    f_cur_q;
   logic                                                f_first_q;
+  logic         [      EPOCH_W-1:0]                    f_epoch_q;
 
   // first cut stage
   logic         [      BYTES_W-1:0]                    c_end_q;
@@ -450,6 +452,7 @@ module wk_host_dmard
         f_ido_q       <= ur_plan.ido && (ur_plan.port < PORT_W'(NUM_ROOT_PORTS)) &&
             ido_cpl_en[ur_plan.port[2:0]];
         f_port_q <= ur_plan.port;
+        f_epoch_q <= epoch[ur_plan.port];
         f_split_q <= (ur_plan.port < PORT_W'(NUM_ROOT_PORTS)) ? mps[ur_plan.port[2:0]] : MPS_128;
       end else begin
         f_requester_q <= slot_requester_q[slot];
@@ -457,6 +460,7 @@ module wk_host_dmard
         f_ro_q        <= slot_ro_q[slot];
         f_ido_q       <= slot_ido_q[slot];
         f_port_q      <= slot_input_q[slot];
+        f_epoch_q     <= epoch[slot_input_q[slot]];
         f_split_q     <= slot_split_q[slot];
       end
       f_addr_q     <= slot_addr_q[slot];
@@ -520,6 +524,7 @@ module wk_host_dmard
     cpl_desc.ido = f_ido_q;
     cpl_desc.port = f_port_q;
     cpl_desc.split = f_split_q;
+    cpl_desc.epoch = f_epoch_q;
     cpl_desc.lower_addr = f_first_q ? {f_addr_q[6:2], c_first_skip_q} : f_cur_q[6:0];
     cpl_desc.byte_count = BYTE_COUNT_W'(f_first_q ? c_total_q :
                                         c_total_q - (f_cur_q - c_first_byte_q));

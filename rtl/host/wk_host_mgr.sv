@@ -20,8 +20,9 @@ module wk_host_mgr
     output logic np_room,
 
     // inputs closed by containment or a port reset, and the cycle each closes
-    input logic [NUM_PORTS-1:0] blocked,
-    input logic [NUM_PORTS-1:0] epoch_event,
+    input logic [NUM_PORTS-1:0]              blocked,
+    input logic [NUM_PORTS-1:0]              epoch_event,
+    input logic [NUM_PORTS-1:0][EPOCH_W-1:0] epoch,
 
     // axi4 manager write channels and read address channel
     output logic [AXI_MGR_ID_W-1:0] m_axi_awid,
@@ -126,7 +127,6 @@ module wk_host_mgr
   logic      [ NUM_PORTS-1:0][   ORDER_HASHES-1:0][ORDER_SEQ_W-1:0] w_seq_hash_q;
   logic      [ NUM_PORTS-1:0][   ORDER_HASHES-1:0][ORDER_SEQ_W-1:0] b_seq_hash_q;
   logic      [ NUM_PORTS-1:0][          DEPTH_W:0]                  stale_b_q;
-  logic      [ NUM_PORTS-1:0][        EPOCH_W-1:0]                  epoch_q;
   logic      [    PORT_W-1:0]                                       b_port;
   logic      [           1:0]                                       b_hash;
   logic                                                             b_take;
@@ -291,7 +291,7 @@ module wk_host_mgr
     np_in.snap = tlp_ido(f_data) ? w_seq_hash_q[src][hash] : w_seq_q[src];
     np_in.ur = !mem_read;
     np_in.stale = blocked[src];
-    np_in.epoch = epoch_q[src];
+    np_in.epoch = epoch[src];
   end
 
   assign np_push = take && f_sop && f_cls == CLS_NP;
@@ -362,13 +362,11 @@ module wk_host_mgr
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       stale_b_q <= '0;
-      epoch_q   <= '0;
     end else begin
       for (int port = 0; port < NUM_PORTS; port++) begin
         logic answered;
         answered = b_take && hash_count_q[b_port] != '0 && b_port == PORT_W'(port);
         if (epoch_event[port]) begin
-          epoch_q[port]   <= epoch_q[port] + 1'b1;
           stale_b_q[port] <= hash_count_q[port] - (DEPTH_W + 1)'(answered);
         end else if (answered && stale_b_q[port] != '0) begin
           stale_b_q[port] <= stale_b_q[port] - 1'b1;
@@ -500,7 +498,7 @@ module wk_host_mgr
 
   // A read taken while its input was closed, or in an earlier epoch of its
   // input, is dropped here without a burst or a completion.
-  assign np_stale = !second_q && (np.stale || np.epoch != epoch_q[np.port]);
+  assign np_stale = !second_q && (np.stale || np.epoch != epoch[np.port]);
   assign stale_read = np_valid && np_stale;
 
   assign ar_push = np_valid && !np_stale && np_order_ok && !np.ur && ar_in_ready &&

@@ -64,6 +64,7 @@ package wk_host_pkg;
     logic                    ido;
     logic [PORT_W-1:0]       port;
     wk_mps_e                 split;
+    logic [EPOCH_W-1:0]      epoch;
   } wk_dma_desc_t;
 
   // the buffer beats that one completion carries

@@ -178,7 +178,7 @@ module wk_rc
   // No block register counts the stale manager responses yet, so the count is
   // only seen by the testbench.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [1:0] host_stale;
+  logic [2:0] host_stale;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [NUM_ROOT_PORTS-1:0] host_unexpected;
   wk_err_if quota_err ();
