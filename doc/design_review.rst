@@ -420,5 +420,5 @@ rate of inbound read data at the host port.
        MPS 128, 256 and 512), and the buffer and the 32 read slots are sized
        to it across the host memory latency given there
      - Derived, not measured in the block. host bench, test
-       ``in_interleave``: R busy 4,096 of 5,720 cycles with 4 KB reads at a
+       ``in_interleave``: R busy 4,096 of 5,279 cycles with 4 KB reads at a
        latency of 300 to 500 cycles, with input 8 taking a beat every cycle

@@ -82,8 +82,8 @@ Ports
        ``err``, valid with it
    * - ``stale_count``
      - out
-     - Stale R beats, stale B responses and stale reads dropped before AR in
-       this cycle (see `Epochs`_)
+     - Stale R beats, stale B responses, stale reads dropped before AR and
+       stale completions dropped in this cycle, 3 bits (see `Epochs`_)
 
 Address map
 -----------
@@ -409,7 +409,10 @@ a word that a completion carries sets EP in that completion and raises
 ``ERR_CORR_INTERNAL``.
 
 The buffer port gives R writes priority over completion reads, and the
-scrubber takes cycles in which neither uses it. R delivers at most one word
+scrubber takes cycles in which neither uses it. While the scrubber waits,
+completion reads wait too, because R writes cannot be held back. The
+scrubber then finds its read and write-back cycles within a few cycles (7 at
+most in ``in_interleave``). R delivers at most one word
 write every cycle, and the reads are bounded by input 8's intake, which takes
 one cell per timeslot. A completion of 128 bytes at MPS 128 takes three cells,
 so inbound read data enters input 8 at up to about 4.1 GB/s, and at up to 4.9
@@ -423,8 +426,13 @@ input p outstanding at that moment stale. The bridge sees this as the rising
 edge of ``contain.blocked[p]``, registered once. From then on:
 
 * every read slot of input p is stale. Its R beats are consumed and counted
-  and not written, and no completion is built from it. A completion that had
-  already been started is finished,
+  and not written, and no completion is built from it,
+* a completion of input p that was built before the closure and has not yet
+  started toward input 8 is dropped and counted. Each completion carries the
+  epoch of its input from the cycle its read was fetched, and it is dropped
+  when that epoch is no longer current or port p is blocked as it starts. A
+  completion already in the bridge's output stages reaches input 8 while port
+  p is still blocked, and input 8 discards it,
 * a read of input p still in the non-posted queue, or taken from output 8
   while port p is blocked, is dropped before AR and counted,
 * the B responses of the writes of input p already taken from output 8 are
@@ -433,8 +441,8 @@ edge of ``contain.blocked[p]``, registered once. From then on:
 
 New requests of input p may issue on ARID 16 + p and AWID p behind the stale
 ones, because AXI keeps the responses of one ID in order. The count of stale
-responses and dropped reads is reported on ``stale_count`` (up to three in a
-cycle). A read keeps the epoch of its input in a 4-bit field while it waits in
+responses, dropped reads and dropped completions is reported on
+``stale_count`` (up to four in a cycle). A read keeps the epoch of its input in a 4-bit field while it waits in
 the non-posted queue, so a read that waits through 16 closures of its port
 would be taken for a current one.
 
@@ -629,6 +637,9 @@ input 8 and the tag protocol.
    * - ``rd_many``
      - 64 reads of 4 KB with different IDs sent before any completion returns,
        without the read buffer
+   * - ``rd_many_large``
+     - The same with completions of 512 bytes that output 8 starts on
+       ``host_ready`` as it was 10 cycles earlier
    * - ``fixed_wrap``
      - FIXED, WRAP and narrow reads and writes, byte beats that join into one
        write, and one read request per narrow INCR or WRAP burst
@@ -668,7 +679,8 @@ input 8 and the tag protocol.
      - Two 4 KB reads from each of the eight ports against a memory that
        answers 300 to 500 cycles after AR, reorders IDs and interleaves their
        beats. Reads of at least four inputs are on AR together, and then
-       short reads of all eight inputs
+       short reads of at least six. The DMA read-data buffer is scrubbed every
+       256 cycles, and no scrub waits more than 16 cycles inputs
    * - ``in_stale_contain``
      - Port 3 closes for 600 cycles with two reads on AR (R held) and two
        writes waiting for B, and a read taken while it is closed. No
@@ -678,6 +690,13 @@ input 8 and the tag protocol.
    * - ``in_stale_reset``
      - The same with a closure of 40 cycles and of 5 cycles, as a link that
        goes down and returns
+   * - ``in_stale_random``
+     - Random DMA reads and writes of all ports with twelve closures of a
+       random port for 5 to 405 cycles, half of them in mid-traffic. No
+       completion of a read taken before or during a closure reaches input 8
+       unless port p is blocked there, and for the closures made after the
+       bridge has settled the stale count equals the writes waiting for B,
+       the R beats still owed and the reads still queued
    * - ``in_error_one``
      - Eight 1 KB reads outstanding together, one of which runs into an
        SLVERR page. Only that read ends, with one CA completion
@@ -709,7 +728,15 @@ that byte in a serve of its block made after the read was issued. Where reads
 of several IDs to one block are in flight, any of their serves is accepted.
 
 Every test passes with its fixed seed under ``make test-host``. The
-``in_read``, ``in_reorder``, ``r_stall`` and ``msi`` tests also pass with seeds
-2 to 8. The other tests were last run with seeds 2 to 16 on the earlier
-completion path, which had room for 16 beats. The bench has no upset injection into the read buffer.
-The bridge has not been synthesized or timed on its own.
+``in_read``, ``in_reorder``, ``in_error``, ``in_ar_many``, ``in_interleave``,
+``in_stale_contain``, ``in_stale_reset``, ``in_stale_random``,
+``in_error_one``, ``r_stall`` and ``msi`` tests also pass with seeds 2 to 8.
+The other tests were last run with seeds 2 to 16 on the earlier completion
+path, which had room for 16 beats. The bench has no upset injection into
+either buffer, so the poisoned completion of a double-bit error in the DMA
+read-data buffer is not tested.
+
+``make synth SYNTH_TOP=wk_host_bridge`` on the concurrent read path, before
+the completion path's epoch check was added, gave 265,055 cells and
+48,639 um2 with a worst setup slack of +724 ps at 384 MHz (slow corner,
+before placement).

@@ -704,8 +704,17 @@ Host bridge (host)
      - Exists
    * - ``in_interleave``
      - 4 KB reads of eight ports with reads of at least four on AR together,
-       then short reads of all eight, under a memory that answers after 300
-       to 500 cycles, reorders IDs and interleaves beats. RREADY never drops
+       then short reads of at least six, under a memory that answers after
+       300 to 500 cycles, reorders IDs and interleaves beats. RREADY never
+       drops and the buffer's scrubber is served within 16 cycles
+     - Exists
+   * - ``in_stale_random``
+     - Random closures of random ports in mid-traffic and after the bridge
+       has settled, with the exact stale count of the settled ones
+     - Exists
+   * - ``rd_many_large``
+     - Sixty-four 4 KB CPU reads answered with 512-byte completions on a late
+       ``host_ready``
      - Exists
    * - ``in_stale_contain``, ``in_stale_reset``
      - Reads and writes of a port outstanding when it closes for 600, 40 or 5

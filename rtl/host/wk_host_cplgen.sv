@@ -94,7 +94,6 @@ module wk_host_cplgen
   logic         [ENTRY_COUNT_W-1:0] inflight_q;
   read_tag_t    [ READ_LATENCY-1:0] tag_q;
   logic                             dbe_seen_q;
-  logic                             gap_q;
 
   // the buffer
   logic                             ram_req;
@@ -209,18 +208,14 @@ module wk_host_cplgen
   assign read_done_slot = job_pop ? job.slot : rd_slot_q;
 
   // Reads take the port only when r writes nothing, and only while every
-  // word already read or in flight still fits the staging fifo. While the
-  // scrubber waits, reads also leave every other cycle free, because r
-  // writes cannot be held back.
+  // word already read or in flight still fits the staging fifo. Reads also
+  // wait while the scrubber waits, because r writes cannot be held back and
+  // only the cycles they leave free are left for the scrub read and
+  // write-back.
   assign rd_two = !rd_half_q && rd_left_q >= 6'd2;
   assign rd_last = rd_left_q == (rd_two ? 6'd2 : 6'd1);
-  assign rd_issue = rd_active_q && !wr_valid && buf_ready && !(scrub.req && gap_q) &&
+  assign rd_issue = rd_active_q && !wr_valid && buf_ready && !scrub.req &&
       ENTRY_COUNT_W'(entry_count + inflight_q) < ENTRY_COUNT_W'(ENTRIES - 1);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) gap_q <= 1'b0;
-    else gap_q <= scrub.req && !gap_q;
-  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
