@@ -442,7 +442,8 @@ edge of ``contain.blocked[p]``, registered once. From then on:
 New requests of input p may issue on ARID 16 + p and AWID p behind the stale
 ones, because AXI keeps the responses of one ID in order. The count of stale
 responses, dropped reads and dropped completions is reported on
-``stale_count`` (up to four in a cycle). A read keeps the epoch of its input in a 4-bit field while it waits in
+``stale_count`` (up to four in a cycle) and counted in the block register
+HOST_STALE. A read keeps the epoch of its input in a 4-bit field while it waits in
 the non-posted queue, so a read that waits through 16 closures of its port
 would be taken for a current one.
 

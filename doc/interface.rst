@@ -1210,8 +1210,10 @@ is derived, not measured in the block.
 
 If root port p is contained or reset while its reads or writes are outstanding
 on the manager, their responses are stale. R beats and B responses of stale
-transactions are consumed and counted and never produce a completion, and a
-read still queued in the bridge is dropped. New requests of port p may be
+transactions are consumed without effect and counted in HOST_STALE, and never
+produce a completion. A read still queued in the bridge, and a completion
+built before the closure that has not yet entered input 8, are dropped and
+counted there too. New requests of port p may be
 issued on the same IDs behind them.
 
 An R beat with SLVERR ends the request with a completer abort completion (CA)
@@ -1866,6 +1868,13 @@ are 32 bits wide. Counters (CNT) follow the access type table above.
      - The last entry freed by ageing: bit 31 VALID, bits 26:24 root port,
        bits 23:8 requester ID, bits 7:0 tag. When entries of several ports age
        in one cycle, the lowest port is kept. Writing 1 to VALID clears it
+   * - 0B0h
+     - HOST_STALE
+     - CNT
+     - 0
+     - Stale transactions of the AXI manager after a containment or reset of
+       their root port: R beats and B responses consumed without effect, reads
+       dropped before AR, and completions dropped before they entered input 8
 
 A scrub pass ends when each word of each memory has been scrubbed since the
 previous pass ended.

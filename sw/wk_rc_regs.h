@@ -287,6 +287,7 @@
 #define WK_REG_PEER_AGE_LIMIT      0x0A0u
 #define WK_REG_PEER_AGED           0x0A4u
 #define WK_REG_PEER_AGED_LAST      0x0A8u
+#define WK_REG_HOST_STALE          0x0B0u
 
 #define WK_BLK_ID_VALUE            0x574B0001u
 #define WK_CPL_PRESCALE_MASK       0x0000FFFFu

@@ -4,7 +4,7 @@ package wk_cfg_model_pkg;
   localparam int CFG_DWORDS = 1024;
   localparam int BLK_DWORDS = 64;
   localparam int NUM_COUNTERS = 6;
-  localparam int NUM_BLK_COUNTERS = 14;
+  localparam int NUM_BLK_COUNTERS = 15;
   localparam int BLK_COUNTER_OFFSETS[NUM_BLK_COUNTERS] = '{
       'h024,
       'h028,
@@ -19,7 +19,8 @@ package wk_cfg_model_pkg;
       'h094,
       'h098,
       'h09C,
-      'h0A4
+      'h0A4,
+      'h0B0
   };
 
   // access types of the specification

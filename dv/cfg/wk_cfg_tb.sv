@@ -147,6 +147,7 @@ module wk_cfg_tb;
     stat.host_timeout       = 1'b0;
     stat.host_write_error   = 1'b0;
     stat.host_uncorr        = 1'b0;
+    stat.host_stale         = '0;
     stat.peer_aged          = '0;
     stat.peer_aged_port     = '0;
     stat.peer_aged_requester = '0;

@@ -427,6 +427,7 @@ task automatic drive_events(int cycles, bit full);
     bit [     SCHED_GRANT_W-1:0] revoked = full ? '1 : SCHED_GRANT_W'($urandom_range(9));
     bit [     SCHED_CLAIM_W-1:0] claims = full ? '1 : SCHED_CLAIM_W'($urandom);
     bit [                   3:0] host = full ? '1 : 4'($urandom);
+    bit [      HOST_STALE_W-1:0] stale = full ? '1 : HOST_STALE_W'($urandom_range(4));
     @(posedge clk);
     stat.timeslot         <= timeslot;
     stat.grants           <= grants;
@@ -437,6 +438,7 @@ task automatic drive_events(int cycles, bit full);
     stat.host_timeout     <= host[1];
     stat.host_write_error <= host[2];
     stat.host_uncorr      <= host[3];
+    stat.host_stale       <= stale;
     model.blk_add('h060, timeslot);
     model.blk_add('h064, grants);
     model.blk_add('h068, weight);
@@ -446,6 +448,7 @@ task automatic drive_events(int cycles, bit full);
     model.blk_add('h094, host[1]);
     model.blk_add('h098, host[2]);
     model.blk_add('h09C, host[3]);
+    model.blk_add('h0B0, stale);
     if (host[2]) model.int_status[19] = 1'b1;
   end
   @(posedge clk);
@@ -458,6 +461,7 @@ task automatic drive_events(int cycles, bit full);
   stat.host_timeout     <= 1'b0;
   stat.host_write_error <= 1'b0;
   stat.host_uncorr      <= 1'b0;
+  stat.host_stale       <= '0;
   wait_cycles(4);
 endtask
 

@@ -53,6 +53,7 @@ module wk_cfg_blk
   localparam logic [13:0] DW_PEER_AGE_LIMIT = 14'h028;
   localparam logic [13:0] DW_PEER_AGED = 14'h029;
   localparam logic [13:0] DW_PEER_AGED_LAST = 14'h02A;
+  localparam logic [13:0] DW_HOST_STALE = 14'h02C;
 
   localparam logic [31:0] BLK_ID_VALUE = 32'h574B_0001;
   localparam logic [31:0] PRESCALE_RW = 32'h0000_FFFF;
@@ -322,6 +323,19 @@ module wk_cfg_blk
       .value(host_uncorr)
   );
 
+  // stale responses and requests of closed inputs at the host port
+  logic [COUNT_W-1:0] host_stale;
+
+  wk_reg_counter #(
+      .INC_W(HOST_STALE_W)
+  ) u_host_stale (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .clear(clear_any && dword == DW_HOST_STALE),
+      .inc  (stat.host_stale),
+      .value(host_stale)
+  );
+
   // aged peer requests, the last one held until its VALID is written with 1
   logic [COUNT_W-1:0] peer_aged;
   logic [       31:0] peer_last_q;
@@ -379,6 +393,7 @@ module wk_cfg_blk
       DW_PEER_AGE_LIMIT: rdata = peer_age_q & PEER_AGE_RW;
       DW_PEER_AGED: rdata = peer_aged;
       DW_PEER_AGED_LAST: rdata = peer_last_q;
+      DW_HOST_STALE: rdata = host_stale;
       default: rdata = '0;
     endcase
   end

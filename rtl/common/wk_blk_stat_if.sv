@@ -13,6 +13,7 @@ interface wk_blk_stat_if;
   logic                          host_timeout;
   logic                          host_write_error;
   logic                          host_uncorr;
+  logic [      HOST_STALE_W-1:0] host_stale;
 
   // peer table entries aged out in the cycle, and one of them for the log
   logic [       PEER_AGED_W-1:0] peer_aged;
@@ -22,10 +23,10 @@ interface wk_blk_stat_if;
 
   modport src(
       output timeslot, grants, weight_sum, revoked, claims, host_discard, host_timeout,
-      host_write_error, host_uncorr, peer_aged, peer_aged_port, peer_aged_requester, peer_aged_tag
+      host_write_error, host_uncorr, host_stale, peer_aged, peer_aged_port, peer_aged_requester, peer_aged_tag
   );
   modport cfg(
       input timeslot, grants, weight_sum, revoked, claims, host_discard, host_timeout,
-      host_write_error, host_uncorr, peer_aged, peer_aged_port, peer_aged_requester, peer_aged_tag
+      host_write_error, host_uncorr, host_stale, peer_aged, peer_aged_port, peer_aged_requester, peer_aged_tag
   );
 endinterface

@@ -47,4 +47,7 @@ package wk_reg_pkg;
   // peer table entries aged out in one cycle, one per root port
   localparam int PEER_AGED_W = 4;
 
+  // stale manager responses, dropped reads and dropped completions in one cycle
+  localparam int HOST_STALE_W = 3;
+
 endpackage

@@ -175,11 +175,7 @@ module wk_rc
   wk_err_if tracker_err[NUM_ROOT_PORTS] ();
   wk_err_if host_err ();
   logic [PORT_W-1:0] host_err_port;
-  // No block register counts the stale manager responses yet, so the count is
-  // only seen by the testbench.
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [2:0] host_stale;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [NUM_ROOT_PORTS-1:0] host_unexpected;
   wk_err_if quota_err ();
   wk_upset_if upset[NUM_UPSET_SRC] ();
@@ -607,6 +603,7 @@ module wk_rc
   assign blk_stat.host_discard = host_discards;
   assign blk_stat.host_timeout = tag.end_valid && tag.end_ready && tag.end_timeout;
   assign blk_stat.host_write_error = m_axi_bvalid && m_axi_bready && m_axi_bresp != 2'b00;
+  assign blk_stat.host_stale = host_stale;
   assign blk_stat.host_uncorr = port_err[HOST_PORT].event_pulse[ERR_UNCORR_INTERNAL];
 
   // aged peer requests, the lowest port of the cycle for the log
