@@ -264,7 +264,11 @@ between the write and read paths. A TLP starts only when its class has the
 credits, so each source keeps its own share of the input's store. Input 8
 gets the credits that a root port advertises, for which the store pools are
 sized (``ADV_*`` in ``wk_pkg``). At most one new TLP enters in any two
-consecutive cycles.
+consecutive cycles. A CPU request that holds its tag and its class's credits
+therefore waits at input 8 for at most one inbound read completion (33 beats)
+and one MSI write, whatever the load of DMA reads, which is about 40 cycles at
+input 8's intake of one cell per timeslot. Inbound read completions never use
+the credits of the CPU's classes.
 
 .. list-table::
    :header-rows: 1
