@@ -338,7 +338,11 @@ KB boundaries, which keeps every burst within 256 beats. Reads of every input
 are outstanding on AR together, and a read never waits for the reads of
 another input. The subordinate may return the bursts of different ARIDs in
 any order and interleave their beats, because the bridge stages all DMA read
-data (see `DMA read-data buffer`_).
+data (see `DMA read-data buffer`_). Reads of all inputs share one non-posted
+queue of 24 and leave it in the order output 8 released them. A read at its
+head that waits for the B responses of its own input's writes, or for a free
+read slot or buffer space, therefore also holds back the reads of other
+inputs queued behind it.
 The data returns as completions to the requester's port, with that port's MPS
 and RCB. Data that fits within one MPS of its first dword goes as one
 completion, as an egress port sends a completion that needs no split, because
