@@ -52,6 +52,8 @@ package wk_cfg_model_pkg;
     bit        seq_active;
     bit [2:0]  step;
     bit [4:0]  reason;
+    bit [3:0]  forced;
+    bit        incomplete;
   } port_state_t;
 
   function automatic bit [31:0] lanes(bit [3:0] be);
@@ -196,6 +198,8 @@ package wk_cfg_model_pkg;
           value[6:4] = state.step;
           value[12:8] = state.reason;
           value[16] = link_disable(port, state);
+          value[23:20] = state.forced;
+          value[24] = state.incomplete;
         end
         'h120: value = {state.log_valid, 22'd0, state.log_has_header, 3'd0, state.log_first};
         'h124, 'h128, 'h12C, 'h130: value = state.log_header[dword-'h124/4];

@@ -123,6 +123,8 @@ module wk_cfg_tb;
     contain.seq_active      = '0;
     contain.step            = '{default: CONTAIN_IDLE};
     contain.reason          = '0;
+    contain.forced          = '0;
+    contain.incomplete      = '0;
     contain.devsta_set      = '0;
     contain.port_error      = '0;
     contain.port_contained  = '0;
@@ -170,6 +172,8 @@ module wk_cfg_tb;
     state.seq_active = contain.seq_active[p];
     state.step       = contain.step[p];
     state.reason     = contain.reason[p];
+    state.forced     = contain.forced[p];
+    state.incomplete = contain.incomplete[p];
     return state;
   endfunction
 

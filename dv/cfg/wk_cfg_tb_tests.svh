@@ -80,6 +80,8 @@ task automatic randomize_stand_ins();
     contain.seq_active[p] = 1'($urandom);
     contain.step[p]       = wk_contain_step_e'($urandom_range(6));
     contain.reason[p]     = 5'($urandom);
+    contain.forced[p]     = 4'($urandom);
+    contain.incomplete[p] = 1'($urandom);
     link_up[p]            = 1'($urandom);
     link_rate[p]          = 2'($urandom_range(2));
     link_width[p]         = 2'($urandom_range(2));

@@ -13,6 +13,7 @@ module wk_contain_chk
     input logic [     NUM_PORTS-1:0] flush_done,
     input logic                      reasm_valid,
     input logic [        PORT_W-1:0] reasm_port,
+    input logic                      reasm_force,
     input logic [     NUM_PORTS-1:0] reasm_done,
     input logic                      tags_valid,
     input logic [        PORT_W-1:0] tags_port,
@@ -29,21 +30,86 @@ module wk_contain_chk
     input logic [NUM_ROOT_PORTS-1:0] flushing
 );
 
-  // one step of one port at a time
-  a_one_step :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {flush_valid, reasm_valid, tags_valid, answer_valid, msi_req}
-  ))
-  else $error("wk_contain: two steps at once");
+  localparam int RUN_W = CONTAIN_BOUND_W + 4;
 
-  // each valid rises with its done bits low and is held until all are high
+  // a whole sequence, waiting for up to seven other ports at every step
+  localparam int SEQUENCE_BOUND = NUM_ROOT_PORTS *
+      (CONTAIN_FLUSH_BOUND + CONTAIN_REASM_BOUND + CONTAIN_TAGS_BOUND + CONTAIN_ANSWER_BOUND +
+       4 * (CONTAIN_RAISE_BOUND + 2));
+
+  // cycles each valid has been high, and each port flushing
+  logic [RUN_W-1:0] flush_run;
+  logic [RUN_W-1:0] reasm_run;
+  logic [RUN_W-1:0] tags_run;
+  logic [RUN_W-1:0] answer_run;
+  logic [NUM_ROOT_PORTS-1:0][RUN_W-1:0] sequence_run;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flush_run    <= '0;
+      reasm_run    <= '0;
+      tags_run     <= '0;
+      answer_run   <= '0;
+      sequence_run <= '0;
+    end else begin
+      flush_run  <= flush_valid ? flush_run + 1'b1 : '0;
+      reasm_run  <= reasm_valid ? reasm_run + 1'b1 : '0;
+      tags_run   <= tags_valid ? tags_run + 1'b1 : '0;
+      answer_run <= answer_valid ? answer_run + 1'b1 : '0;
+      for (int p = 0; p < NUM_ROOT_PORTS; p++) begin
+        sequence_run[p] <= flushing[p] ? sequence_run[p] + 1'b1 : '0;
+      end
+    end
+  end
+
+  // every step ends within its bound, whatever the units answer
+  a_flush_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flush_valid |-> flush_run < RUN_W'(CONTAIN_FLUSH_BOUND))
+  else $error("wk_contain: flush step past its bound");
+
+  a_reasm_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reasm_valid |-> reasm_run < RUN_W'(CONTAIN_REASM_BOUND))
+  else $error("wk_contain: reassembly step past its bound");
+
+  a_tags_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tags_valid |-> tags_run < RUN_W'(CONTAIN_TAGS_BOUND))
+  else $error("wk_contain: tags step past its bound");
+
+  a_answer_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      answer_valid |-> answer_run < RUN_W'(CONTAIN_ANSWER_BOUND))
+  else $error("wk_contain: answer step past its bound");
+
+  // every started sequence ends steps 2 to 4 within its bound
+  for (genvar p = 0; p < NUM_ROOT_PORTS; p++) begin : g_sequence
+    a_sequence_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        flushing[p] |-> sequence_run[p] < RUN_W'(SEQUENCE_BOUND))
+    else $error("wk_contain: sequence of port %0d past its bound", p);
+  end
+
+  a_force_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) reasm_force |-> reasm_valid)
+  else $error("wk_contain: reassembly forced outside its step");
+
+  a_force_late :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      reasm_force
+  ) |-> reasm_run == RUN_W'(CONTAIN_REASM_FORCE))
+  else $error("wk_contain: reassembly forced before its first bound");
+
+  // each valid rises with its done bits low and, short of its bound, is held until all are high
   a_flush_rise :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(flush_valid) |-> flush_done == '0)
   else $error("wk_contain: flush raised while done bits are high");
 
   a_flush_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      flush_valid && !(&flush_done) |=> flush_valid && $stable(
+      flush_valid && !(&flush_done) && flush_run < RUN_W'(CONTAIN_FLUSH_BOUND - 1) |=>
+      flush_valid && $stable(
       flush_port
   ))
   else $error("wk_contain: flush dropped or moved before every input was done");
@@ -54,7 +120,8 @@ module wk_contain_chk
 
   a_reasm_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      reasm_valid && !(&reasm_done) |=> reasm_valid && $stable(
+      reasm_valid && !(&reasm_done) && reasm_run < RUN_W'(CONTAIN_REASM_BOUND - 1) |=>
+      reasm_valid && $stable(
       reasm_port
   ))
   else $error("wk_contain: reassembly step dropped or moved before every output was done");
@@ -65,7 +132,8 @@ module wk_contain_chk
 
   a_tags_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tags_valid && !tags_done |=> tags_valid && $stable(
+      tags_valid && !tags_done && tags_run < RUN_W'(CONTAIN_TAGS_BOUND - 1) |=>
+      tags_valid && $stable(
       tags_port
   ))
   else $error("wk_contain: tags step dropped or moved before done");
@@ -78,10 +146,32 @@ module wk_contain_chk
 
   a_answer_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      answer_valid && !answer_done[answer_port[2:0]] |=> answer_valid && $stable(
+      answer_valid && !answer_done[answer_port[2:0]] &&
+      answer_run < RUN_W'(CONTAIN_ANSWER_BOUND - 1) |=> answer_valid && $stable(
       answer_port
   ))
   else $error("wk_contain: answer step dropped or moved before done");
+
+  // steps of different ports may run together, never two steps of one port
+  logic [4:0]             step_valid;
+  logic [4:0][PORT_W-1:0] step_port;
+  logic                   clash;
+
+  assign step_valid = {msi_req, answer_valid, tags_valid, reasm_valid, flush_valid};
+  assign step_port  = {msi_port, answer_port, tags_port, reasm_port, flush_port};
+
+  always_comb begin
+    clash = 1'b0;
+    for (int a = 0; a < 5; a++) begin
+      for (int b = a + 1; b < 5; b++) begin
+        if (step_valid[a] && step_valid[b] && step_port[a] == step_port[b]) clash = 1'b1;
+      end
+    end
+  end
+
+  a_one_step_per_port :
+  assert property (@(posedge clk) disable iff (!rst_n) !clash)
+  else $error("wk_contain: two steps of one port at once");
 
   a_msi_hold :
   assert property (@(posedge clk) disable iff (!rst_n) msi_req && !msi_done |=> msi_req && $stable(

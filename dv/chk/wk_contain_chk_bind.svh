@@ -9,6 +9,7 @@ bind wk_contain wk_contain_chk u_chk (
     .flush_done  (contain.flush_done),
     .reasm_valid (contain.reasm_valid),
     .reasm_port  (contain.reasm_port),
+    .reasm_force (contain.reasm_force),
     .reasm_done  (contain.reasm_done),
     .tags_valid  (contain.tags_valid),
     .tags_port   (contain.tags_port),

@@ -44,6 +44,8 @@ package wk_contain_model_pkg;
     bit        seq_active[NUM_RP];
     bit [2:0]  step[NUM_RP];
     bit [4:0]  reason[NUM_RP];
+    bit [3:0]  forced[NUM_RP];
+    bit        incomplete[NUM_RP];
     bit        flushing[NUM_RP];
     bit        blocked[NUM_RP+1];
     bit        dl_active[NUM_RP];
@@ -66,8 +68,10 @@ package wk_contain_model_pkg;
     bit               contained   [NUM_RP];
     bit               notify      [NUM_RP];
     bit               pending     [NUM_RP];
+    bit               running     [NUM_RP];
     bit        [ 4:0] reason      [NUM_RP];
-    int               active;
+    bit        [ 3:0] forced      [NUM_RP];
+    bit               incomplete  [NUM_RP];
     longint           counts      [NUM_RP] [NUM_KINDS];
 
     function new();
@@ -93,10 +97,12 @@ package wk_contain_model_pkg;
         contained[p] = 0;
         notify[p] = 0;
         pending[p] = 0;
+        running[p] = 0;
         reason[p] = 0;
+        forced[p] = 0;
+        incomplete[p] = 0;
         foreach (counts[p][k]) counts[p][k] = 0;
       end
-      active = -1;
       host_errors = 0;
     endfunction
 
@@ -138,6 +144,8 @@ package wk_contain_model_pkg;
         expect_value({name, "sequence active"}, o.seq_active[p], 0);
         expect_value({name, "step"}, o.step[p], contained[p] ? STEP_HELD : STEP_IDLE);
         if (contained[p]) expect_value({name, "reason"}, o.reason[p], reason[p]);
+        expect_value({name, "steps forced"}, o.forced[p], forced[p]);
+        expect_value({name, "sequence incomplete"}, o.incomplete[p], incomplete[p]);
         expect_value({name, "flushing"}, o.flushing[p], 0);
         expect_value({name, "blocked"}, o.blocked[p], contained[p] || !o.dl_active[p]);
         for (int k = 0; k < NUM_KINDS; k++) begin
@@ -148,7 +156,7 @@ package wk_contain_model_pkg;
     endfunction
 
     function automatic bit seq_active(int p);
-      return pending[p] || notify[p] || active == p;
+      return pending[p] || notify[p] || running[p];
     endfunction
 
     // header log dwords, byte 4k of the tlp in bits 31:24 of dword k
@@ -159,9 +167,13 @@ package wk_contain_model_pkg;
       if (!hdr[5]) dwords[3] = 0;
     endfunction
 
-    // containment or port reset queued for a port
+    // containment or port reset queued for a port, which clears the bound log of its last one
     function automatic void queue(int p);
-      if (!pending[p] && active != p) pending[p] = 1;
+      if (!pending[p] && !running[p]) begin
+        pending[p] = 1;
+        forced[p] = 0;
+        incomplete[p] = 0;
+      end
     endfunction
 
     function automatic void contain(int p, bit [4:0] why);

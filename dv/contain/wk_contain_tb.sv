@@ -11,6 +11,9 @@ module wk_contain_tb;
   localparam int STOP_CYCLES = 8;
   localparam int SETTLE = 6;
   localparam int SETTLE_CYCLES = 63;
+  localparam int OWN_BOUND = CONTAIN_FLUSH_BOUND + CONTAIN_REASM_BOUND + CONTAIN_TAGS_BOUND +
+      CONTAIN_ANSWER_BOUND + 4 * (CONTAIN_RAISE_BOUND + 2);
+  localparam int SEQUENCE_BOUND = NUM_ROOT_PORTS * OWN_BOUND;
 
   logic   clk;
   logic   rst_n;
@@ -134,6 +137,8 @@ module wk_contain_tb;
       "link_down_flush": test_link_down_flush();
       "hot_reset_flush": test_hot_reset_flush();
       "two_ports": test_two_ports();
+      "bound_steps": test_bound_steps();
+      "two_ports_stuck": test_two_ports_stuck();
       "credit_stall_contain": test_credit_stall_contain();
       "contain_during_flush": test_contain_during_flush();
       "discard_counts": test_discard_counts();

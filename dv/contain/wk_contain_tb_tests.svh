@@ -305,17 +305,18 @@
       logic [NUM_PORTS-1:0][NUM_ERR-1:0] events = '0;
       unit_delay_max = 15;
 
-      // both in one cycle: both stop at once, the lower port is served first
+      // both in one cycle: both stop at once and take the flush in turn
       events[a] = NUM_ERR'(1) << pick_containing();
       events[b] = NUM_ERR'(1) << pick_containing();
       inject_many(events, '0, '0);
       wait_cycles(STOP_CYCLES);
       check_value("first port contained", stat.contained[a], 1);
       check_value("second port contained", stat.contained[b], 1);
-      check_value("second port waits after step 1", stat.step[b], CONTAIN_STOP);
       check_value("second port sequence active", stat.seq_active[b], 1);
+      if (!(stat.step[b] inside {CONTAIN_STOP, CONTAIN_FLUSH}))
+        fail($sformatf("second port shows step %s after step 1", stat.step[b].name()));
 
-      // a third port below the waiting one joins during the first sequence
+      // a third port joins during the first sequence
       if (b - a > 1) begin
         int c = $urandom_range(a + 1, b - 1);
         wait (contain.reasm_valid);
@@ -324,6 +325,111 @@
       wait_quiet();
       check_state();
       for (int p = 0; p < NUM_ROOT_PORTS; p++) if (model.contained[p]) strobe_release(p);
+      wait_cycles(4);
+    end
+  endtask
+
+  // One unit never answers one port's step. The step ends at its bound, the port's
+  // sequence goes on, and the step is logged in FORCED, with INCOMPLETE unless the
+  // forced reassembly finished.
+  task automatic stall_round(int p, int step_index, int force_delay);
+    unit_delay_max = 10;
+    flush_stall_port  = (step_index == BOUND_FLUSH) ? p : -1;
+    reasm_stall_port  = (step_index == BOUND_REASM) ? p : -1;
+    tags_stall_port   = (step_index == BOUND_TAGS) ? p : -1;
+    answer_stall_port = (step_index == BOUND_ANSWER) ? p : -1;
+    reasm_force_delay = force_delay;
+    strobe_trigger(p);
+    model.forced[p][step_index] = 1;
+    model.incomplete[p] = !(step_index == BOUND_REASM && force_delay > 0);
+    expect_contained(p);
+    wait_quiet();
+    check_state();
+    flush_stall_port  = -1;
+    reasm_stall_port  = -1;
+    tags_stall_port   = -1;
+    answer_stall_port = -1;
+    strobe_release(p);
+    wait_cycles(4);
+  endtask
+
+  task automatic test_bound_steps();
+    for (int round = 0; round < 2; round++) begin
+      int p = $urandom_range(NUM_ROOT_PORTS - 1);
+      int forces = forces_seen;
+      stall_round(p, BOUND_FLUSH, 0);
+      stall_round(p, BOUND_REASM, 0);
+      stall_round(p, BOUND_REASM, 40);
+      stall_round(p, BOUND_TAGS, 0);
+      stall_round(p, BOUND_ANSWER, 0);
+      check_value("reassembly steps forced", forces_seen, forces + 2);
+
+      // the next sequence of the port clears the log
+      strobe_trigger(p);
+      wait_quiet();
+      check_state();
+      check_value("reassembly steps forced", forces_seen, forces + 2);
+      strobe_release(p);
+      wait_cycles(4);
+    end
+
+    // a port reset that meets a stuck unit logs it too, without containing the port
+    begin
+      int p = $urandom_range(NUM_ROOT_PORTS - 1);
+      answer_stall_port = p;
+      drop_link(p);
+      model.forced[p][BOUND_ANSWER] = 1;
+      model.incomplete[p] = 1;
+      wait_quiet();
+      check_state();
+      answer_stall_port = -1;
+      raise_link(p);
+      wait_cycles(4);
+    end
+  endtask
+
+  // The first port's own reassembly never answers. A second port contained a few cycles
+  // later flushes while the first waits, and both sequences end within their bounds.
+  task automatic test_two_ports_stuck();
+    for (int round = 0; round < 8; round++) begin
+      int a = $urandom_range(NUM_ROOT_PORTS - 1);
+      int b = (a + $urandom_range(1, NUM_ROOT_PORTS - 1)) % NUM_ROOT_PORTS;
+      int gap = $urandom_range(0, 6);
+      int force_delay = (round % 2) ? 40 : 0;
+      int forces = forces_seen;
+      longint b_flush = -1;
+      unit_delay_max = 12;
+      reasm_stall_port = a;
+      reasm_force_delay = force_delay;
+
+      inject(a, NUM_ERR'(1) << pick_containing());
+      model.forced[a][BOUND_REASM] = 1;
+      model.incomplete[a] = (force_delay == 0);
+      wait_cycles(gap);
+      strobe_trigger(b);
+      fork
+        begin
+          wait (contain.flush_valid && contain.flush_port == PORT_W'(b));
+          b_flush = cycle;
+        end
+        wait_quiet();
+      join
+      check_state();
+
+      // the second port flushed while the first was stuck in its reassembly step
+      if (b_flush < 0 || b_flush > reasm_end[a])
+        fail($sformatf("port %0d flushed at %0d, after port %0d's reassembly ended at %0d", b,
+                       b_flush, a, reasm_end[a]));
+      if (sequence_end[a] - sequence_start[a] > OWN_BOUND)
+        fail($sformatf("port %0d sequence took %0d cycles", a,
+                       sequence_end[a] - sequence_start[a]));
+      if (sequence_end[b] - sequence_start[b] > OWN_BOUND + CONTAIN_REASM_BOUND)
+        fail($sformatf("port %0d sequence took %0d cycles", b,
+                       sequence_end[b] - sequence_start[b]));
+      check_value("reassembly steps forced", forces_seen, forces + 1);
+      reasm_stall_port = -1;
+      strobe_release(a);
+      strobe_release(b);
       wait_cycles(4);
     end
   endtask

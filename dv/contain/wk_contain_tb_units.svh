@@ -4,6 +4,16 @@ int                        unit_discard_max = 3;
 int                        msi_delay_max = 20;
 bit                        units_report = 1;
 
+// a unit that never answers the step of one port: the inputs' flush, the reassembly of the
+// port's own output, the completion tracker or the port's table
+int                        flush_stall_port = -1;
+int                        reasm_stall_port = -1;
+int                        tags_stall_port = -1;
+int                        answer_stall_port = -1;
+// the stalled reassembly finishes within this many cycles of being forced, or never if 0
+int                        reasm_force_delay = 0;
+int                        force_wait[NUM_PORTS];
+
 logic [     NUM_PORTS-1:0] flush_done_q;
 logic [     NUM_PORTS-1:0] reasm_done_q;
 logic                      tags_done_q;
@@ -65,6 +75,7 @@ always @(posedge clk) begin
     foreach (answer_unit[i]) answer_unit[i].busy = 0;
     foreach (flush_unit[i]) flush_unit[i].busy = 0;
     foreach (reasm_unit[i]) reasm_unit[i].busy = 0;
+    foreach (force_wait[i]) force_wait[i] = -1;
     tags_unit.busy = 0;
     for (int s = 0; s < SRC_BACKGROUND; s++) discard_valid[s] <= 1'b0;
   end else begin
@@ -75,6 +86,7 @@ always @(posedge clk) begin
 
       flush_unit[i] = step_unit(flush_unit[i], contain.flush_valid, unit_delay_max,
                                 unit_discard_max, done, report);
+      if (i == flush_stall_port && contain.flush_port == PORT_W'(flush_stall_port)) done = 0;
       flush_done_q[i] <= done;
       kind = wk_discard_e'($urandom_range(2));
       if (units_report) begin
@@ -86,6 +98,12 @@ always @(posedge clk) begin
 
       reasm_unit[i] = step_unit(reasm_unit[i], contain.reasm_valid, unit_delay_max,
                                 unit_discard_max, done, report);
+      if (i == reasm_stall_port && contain.reasm_port == PORT_W'(reasm_stall_port)) begin
+        if (!contain.reasm_force || reasm_force_delay == 0) force_wait[i] = -1;
+        else if (force_wait[i] < 0) force_wait[i] = $urandom_range(1, reasm_force_delay);
+        else if (force_wait[i] > 0) force_wait[i]--;
+        if (force_wait[i] != 0) done = 0;
+      end
       reasm_done_q[i] <= done;
       kind = wk_discard_e'($urandom_range(2));
       if (units_report) begin
@@ -99,6 +117,7 @@ always @(posedge clk) begin
       automatic bit done;
       automatic bit report;
       tags_unit = step_unit(tags_unit, contain.tags_valid, unit_delay_max, 0, done, report);
+      if (contain.tags_port == PORT_W'(tags_stall_port)) done = 0;
       tags_done_q <= done;
     end
 
@@ -114,6 +133,7 @@ always @(posedge clk) begin
         done,
         report
       );
+      if (p == answer_stall_port) done = 0;
       answer_done_q[p] <= done;
     end
   end
@@ -136,7 +156,13 @@ always @(posedge clk) begin
   end
 end
 
-// sequence monitor
+// sequence monitor, one record per port because the steps of different ports overlap
+localparam int MON_FLUSH = 1;
+localparam int MON_REASM = 3;
+localparam int MON_TAGS = 5;
+localparam int MON_ANSWER = 7;
+localparam int MON_LOG = 9;
+
 int     sequences_seen;
 int     contained_seen;
 int     msi_seen;
@@ -145,30 +171,81 @@ int     devsta_seen        [NUM_ROOT_PORTS] [4];
 int     port_error_seen    [NUM_ROOT_PORTS];
 int     upset_seen         [NUM_ROOT_PORTS];
 int     host_error_seen;
+int     forces_seen;
 longint pending_since      [NUM_ROOT_PORTS];
+int     mon_stage          [NUM_ROOT_PORTS];
+longint ready_since        [NUM_ROOT_PORTS];
+int     overtaken          [NUM_ROOT_PORTS];
+longint flush_start        [NUM_ROOT_PORTS];
+longint sequence_start     [NUM_ROOT_PORTS];
+longint sequence_end       [NUM_ROOT_PORTS];
+longint reasm_end          [NUM_ROOT_PORTS];
+longint notify_cycle       [NUM_ROOT_PORTS];
+bit     notify_prev        [NUM_ROOT_PORTS];
 logic   flush_valid_q;
 logic   reasm_valid_q;
+logic   reasm_force_q;
 logic   tags_valid_q;
 logic   answer_valid_q;
 logic   msi_req_q;
-int     seq_port;
-int     seq_stage;
-longint seq_start_cycle;
-longint notify_cycle       [NUM_ROOT_PORTS];
-bit     notify_prev        [NUM_ROOT_PORTS];
-longint answer_end_cycle;
-longint answer_start_cycle;
+int     flush_port_q;
+int     reasm_port_q;
+int     tags_port_q;
+int     answer_port_q;
+int     msi_port_q;
+longint step_rise          [5];
+
+// a port takes a step: it was waiting for exactly that step, and no other waiting port has
+// been passed over by more than seven others
+task automatic take_step(int q, int stage, int index, string name);
+  if (q >= NUM_ROOT_PORTS || mon_stage[q] != stage - 1) begin
+    fail($sformatf("%s step of port %0d out of order (stage %0d)", name, q,
+                   q < NUM_ROOT_PORTS ? mon_stage[q] : -1));
+    return;
+  end
+  for (int r = 0; r < NUM_ROOT_PORTS; r++) begin
+    if (r != q && mon_stage[r] == stage - 1 && ready_since[r] >= 0 && cycle - ready_since[r] > 4)
+    begin
+      overtaken[r]++;
+      if (overtaken[r] >= NUM_ROOT_PORTS)
+        fail($sformatf("port %0d waiting for the %s step passed over %0d times", r, name,
+                       overtaken[r]));
+    end
+  end
+  mon_stage[q] = stage;
+  ready_since[q] = -1;
+  overtaken[q] = 0;
+  step_rise[index] = cycle;
+endtask
+
+task automatic end_step(int q, int stage, int bound, int index, string name);
+  if (q < NUM_ROOT_PORTS && mon_stage[q] == stage) begin
+    mon_stage[q] = stage + 1;
+    ready_since[q] = cycle;
+  end
+  if (cycle - step_rise[index] > bound)
+    fail($sformatf("%s step of port %0d held %0d cycles, past its bound of %0d", name, q,
+                   cycle - step_rise[index], bound));
+endtask
+
+task automatic end_sequence(int q);
+  mon_stage[q] = 0;
+  ready_since[q] = -1;
+  model.running[q] = 0;
+endtask
 
 always @(posedge clk) begin
   if (!rst_n) begin
     flush_valid_q  = 1'b0;
     reasm_valid_q  = 1'b0;
+    reasm_force_q  = 1'b0;
     tags_valid_q   = 1'b0;
     answer_valid_q = 1'b0;
     msi_req_q      = 1'b0;
-    seq_port       = -1;
-    seq_stage      = 0;
     foreach (notify_prev[p]) notify_prev[p] = 0;
+    foreach (mon_stage[p]) mon_stage[p] = 0;
+    foreach (ready_since[p]) ready_since[p] = -1;
+    foreach (overtaken[p]) overtaken[p] = 0;
   end else begin
     if (stat.host_error) host_error_seen++;
     for (int p = 0; p < NUM_ROOT_PORTS; p++) begin
@@ -177,66 +254,74 @@ always @(posedge clk) begin
       if (upset_seen_now[p][UPSET_CONTAIN]) upset_seen[p]++;
       if (upset_seen_now[p] & ~(NUM_UPSET_GROUPS'(1) << UPSET_CONTAIN))
         fail("upset of another group");
-      if (model.pending[p] && pending_since[p] < 0) pending_since[p] = cycle;
+      if (model.pending[p] && pending_since[p] < 0) begin
+        pending_since[p] = cycle;
+        sequence_start[p] = cycle;
+        if (mon_stage[p] == 0) ready_since[p] = cycle;
+      end
       if (!model.pending[p]) pending_since[p] = -1;
       if (model.notify[p] && !notify_prev[p]) notify_cycle[p] = cycle;
       notify_prev[p] = model.notify[p];
     end
 
-    // step 2 starts a sequence, lowest waiting port first
+    // step 2 starts a sequence
     if (contain.flush_valid && !flush_valid_q) begin
       automatic int q = contain.flush_port;
       // a containment that reached the port as its flush ended gets a flush of its own
       automatic
       bit
-      again = model.active == q && seq_stage == 6 && answer_end_cycle - notify_cycle[q] <= 2;
+      again = q < NUM_ROOT_PORTS && mon_stage[q] == MON_LOG - 1 &&
+          sequence_end[q] - notify_cycle[q] <= 2;
       sequences_seen++;
       if (again) begin
-        model.active = -1;
+        end_sequence(q);
         model.pending[q] = 1;
+        model.forced[q] = 0;
+        model.incomplete[q] = 0;
       end
-      if (model.active >= 0)
-        fail($sformatf("flush of port %0d during the sequence of port %0d", q, model.active));
       if (q >= NUM_ROOT_PORTS || !model.pending[q])
         fail($sformatf("flush of port %0d, which is not waiting", q));
-      for (int r = 0; r < q; r++) begin
-        if (model.pending[r] && pending_since[r] >= 0 && cycle - pending_since[r] > 4) begin
-          fail($sformatf("port %0d served before waiting port %0d", q, r));
-        end
+      else if (model.running[q]) fail($sformatf("flush of port %0d during its own sequence", q));
+      take_step(q, MON_FLUSH, 0, "flush");
+      if (q < NUM_ROOT_PORTS) begin
+        model.pending[q] = 0;
+        model.running[q] = 1;
+        flush_start[q] = cycle;
       end
-      model.pending[q] = 0;
-      model.active = q;
-      seq_port = q;
-      seq_stage = 1;
-      seq_start_cycle = cycle;
     end
+    if (!contain.flush_valid && flush_valid_q)
+      end_step(flush_port_q, MON_FLUSH, CONTAIN_FLUSH_BOUND, 0, "flush");
+
     // the reassembly step waits for grants issued before the stop to cross
     if (contain.reasm_valid && !reasm_valid_q) begin
-      if (seq_stage != 1 || contain.reasm_port != seq_port) fail("reassembly step out of order");
-      if (cycle - seq_start_cycle < SETTLE_CYCLES)
-        fail($sformatf("reassembly step %0d cycles in", cycle - seq_start_cycle));
-      seq_stage = 2;
+      automatic int q = contain.reasm_port;
+      take_step(q, MON_REASM, 1, "reassembly");
+      if (q < NUM_ROOT_PORTS && cycle - flush_start[q] < SETTLE_CYCLES)
+        fail($sformatf("reassembly step %0d cycles in", cycle - flush_start[q]));
     end
-    if (contain.tags_valid && !tags_valid_q) begin
-      if (seq_stage != 2 || contain.tags_port != seq_port) fail("tags step out of order");
-      seq_stage = 3;
+    if (contain.reasm_force && !reasm_force_q) forces_seen++;
+    if (contain.reasm_force && !contain.reasm_valid) fail("reassembly forced outside its step");
+    if (contain.reasm_force && !reasm_force_q && cycle - step_rise[1] != CONTAIN_REASM_FORCE)
+      fail($sformatf("reassembly forced %0d cycles into its step", cycle - step_rise[1]));
+    if (!contain.reasm_valid && reasm_valid_q) begin
+      end_step(reasm_port_q, MON_REASM, CONTAIN_REASM_BOUND, 1, "reassembly");
+      if (reasm_port_q < NUM_ROOT_PORTS) reasm_end[reasm_port_q] = cycle;
     end
-    if (!contain.tags_valid && tags_valid_q && seq_stage == 3) seq_stage = 4;
 
-    // and so, later, do the answers
-    if (contain.answer_valid && !answer_valid_q) begin
-      if (seq_stage != 4 || contain.answer_port != seq_port) fail("answer step out of order");
-      if (cycle - seq_start_cycle < SETTLE_CYCLES)
-        fail($sformatf("answer step %0d cycles after the flush began", cycle - seq_start_cycle));
-      seq_stage = 5;
-    end
-    if (!contain.answer_valid && answer_valid_q && seq_stage == 5) begin
-      seq_stage = 6;
-      answer_end_cycle = cycle;
-      if (!model.notify[seq_port]) begin
-        model.active = -1;
-        seq_port = -1;
-        seq_stage = 0;
+    if (contain.tags_valid && !tags_valid_q) take_step(contain.tags_port, MON_TAGS, 2, "tags");
+    if (!contain.tags_valid && tags_valid_q)
+      end_step(tags_port_q, MON_TAGS, CONTAIN_TAGS_BOUND, 2, "tags");
+
+    if (contain.answer_valid && !answer_valid_q)
+      take_step(contain.answer_port, MON_ANSWER, 3, "answer");
+    if (!contain.answer_valid && answer_valid_q) begin
+      automatic int q = answer_port_q;
+      end_step(q, MON_ANSWER, CONTAIN_ANSWER_BOUND, 3, "answer");
+      if (q < NUM_ROOT_PORTS) begin
+        sequence_end[q] = cycle;
+        if (cycle - sequence_start[q] > SEQUENCE_BOUND)
+          fail($sformatf("sequence of port %0d took %0d cycles", q, cycle - sequence_start[q]));
+        if (!model.notify[q]) end_sequence(q);
       end
     end
 
@@ -245,7 +330,7 @@ always @(posedge clk) begin
       if (stat.port_contained[p]) begin
         port_contained_seen[p]++;
         contained_seen++;
-        if (p != seq_port || seq_stage != 6 || !model.notify[p])
+        if (mon_stage[p] != MON_LOG - 1 || !model.notify[p])
           fail($sformatf("port %0d contained outside step 5", p));
         for (int k = 0; k < NUM_DISCARD_KINDS; k++) begin
           check_value($sformatf("port %0d discard counter %0d at step 5", p, k), stat.count[p][k],
@@ -255,14 +340,12 @@ always @(posedge clk) begin
     end
     if (stat.msi_req && !msi_req_q) begin
       msi_seen++;
-      if (seq_stage != 6 || stat.msi_port != seq_port) fail("msi request outside step 5");
-      if (!stat.port_contained[seq_port]) fail("msi request without PORT_CONTAINED");
+      take_step(stat.msi_port, MON_LOG, 4, "msi");
+      if (!stat.port_contained[stat.msi_port]) fail("msi request without PORT_CONTAINED");
     end
-    if (!stat.msi_req && msi_req_q) begin
-      model.notify[seq_port] = 0;
-      model.active = -1;
-      seq_port = -1;
-      seq_stage = 0;
+    if (!stat.msi_req && msi_req_q && msi_port_q < NUM_ROOT_PORTS) begin
+      model.notify[msi_port_q] = 0;
+      end_sequence(msi_port_q);
     end
 
     // step shown while a handshake runs
@@ -274,9 +357,15 @@ always @(posedge clk) begin
 
     flush_valid_q  = contain.flush_valid;
     reasm_valid_q  = contain.reasm_valid;
+    reasm_force_q  = contain.reasm_force;
     tags_valid_q   = contain.tags_valid;
     answer_valid_q = contain.answer_valid;
     msi_req_q      = stat.msi_req;
+    flush_port_q   = contain.flush_port;
+    reasm_port_q   = contain.reasm_port;
+    tags_port_q    = contain.tags_port;
+    answer_port_q  = contain.answer_port;
+    msi_port_q     = stat.msi_port;
   end
 end
 
@@ -418,8 +507,9 @@ task automatic wait_quiet();
     @(posedge clk);
     busy = contain.flush_valid || contain.reasm_valid || contain.tags_valid ||
           contain.answer_valid || stat.msi_req ||
-          stat.seq_active != '0 || model.active >= 0;
-    for (int p = 0; p < NUM_ROOT_PORTS; p++) busy |= model.pending[p] || model.notify[p];
+          stat.seq_active != '0;
+    for (int p = 0; p < NUM_ROOT_PORTS; p++)
+      busy |= model.pending[p] || model.notify[p] || model.running[p];
     if (++waited > 20000) begin
       fail("sequences did not end");
       break;
@@ -444,6 +534,8 @@ always @(posedge clk) begin
     observed.seq_active[p]      = stat.seq_active[p];
     observed.step[p]            = stat.step[p];
     observed.reason[p]          = stat.reason[p];
+    observed.forced[p]          = stat.forced[p];
+    observed.incomplete[p]      = stat.incomplete[p];
     observed.flushing[p]        = flushing[p];
     observed.blocked[p]         = contain.blocked[p];
     observed.dl_active[p]       = dl_active[p];

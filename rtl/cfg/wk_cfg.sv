@@ -120,6 +120,8 @@ module wk_cfg
         .seq_active      (contain.seq_active[p]),
         .step            (contain.step[p]),
         .reason          (contain.reason[p]),
+        .forced          (contain.forced[p]),
+        .incomplete      (contain.incomplete[p]),
         .devsta_set      (contain.devsta_set[p]),
         .msi_enabled     (msi_enabled[p]),
         .msi_addr        (msi_addr[p]),

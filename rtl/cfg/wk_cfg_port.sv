@@ -41,6 +41,8 @@ module wk_cfg_port
     input logic                                                  seq_active,
     input wk_contain_step_e                                      step,
     input logic             [         REASON_W-1:0]              reason,
+    input logic             [  NUM_BOUND_STEPS-1:0]              forced,
+    input logic                                                  incomplete,
     input logic             [         DEVSTA_W-1:0]              devsta_set,
 
     // msi capability
@@ -314,16 +316,18 @@ module wk_cfg_port
   logic [31:0] hdr_log_status;
 
   always_comb begin
-    contain_status       = '0;
-    contain_status[0]    = contained;
-    contain_status[1]    = seq_active;
-    contain_status[6:4]  = step;
-    contain_status[12:8] = reason;
-    contain_status[16]   = link_disable;
-    hdr_log_status       = '0;
-    hdr_log_status[4:0]  = log_first;
-    hdr_log_status[8]    = log_has_header;
-    hdr_log_status[31]   = log_valid;
+    contain_status        = '0;
+    contain_status[0]     = contained;
+    contain_status[1]     = seq_active;
+    contain_status[6:4]   = step;
+    contain_status[12:8]  = reason;
+    contain_status[16]    = link_disable;
+    contain_status[23:20] = forced;
+    contain_status[24]    = incomplete;
+    hdr_log_status        = '0;
+    hdr_log_status[4:0]   = log_first;
+    hdr_log_status[8]     = log_has_header;
+    hdr_log_status[31]    = log_valid;
   end
 
   always_comb begin

@@ -13,6 +13,7 @@ interface wk_contain_if;
 
   logic                      reasm_valid;
   logic [        PORT_W-1:0] reasm_port;
+  logic                      reasm_force;
   logic [     NUM_PORTS-1:0] reasm_done;
 
   logic                      tags_valid;
@@ -28,12 +29,12 @@ interface wk_contain_if;
 
   modport ctrl(
       output contained, blocked, held, flush_valid, flush_port, reasm_valid, reasm_port,
-      tags_valid, tags_port, answer_valid, answer_port,
+      reasm_force, tags_valid, tags_port, answer_valid, answer_port,
       input flush_done, reasm_done, tags_done, answer_done, discard_pulse
   );
   modport unit(
       input contained, blocked, held, flush_valid, flush_port, reasm_valid, reasm_port,
-      tags_valid, tags_port, answer_valid, answer_port,
+      reasm_force, tags_valid, tags_port, answer_valid, answer_port,
       output flush_done, reasm_done, tags_done, answer_done, discard_pulse
   );
 endinterface

@@ -30,6 +30,8 @@ interface wk_contain_stat_if;
   logic             [NUM_ROOT_PORTS-1:0]                                     seq_active;
   wk_contain_step_e [NUM_ROOT_PORTS-1:0]                                     step;
   logic             [NUM_ROOT_PORTS-1:0][         REASON_W-1:0]              reason;
+  logic             [NUM_ROOT_PORTS-1:0][  NUM_BOUND_STEPS-1:0]              forced;
+  logic             [NUM_ROOT_PORTS-1:0]                                     incomplete;
 
   // events for device status and the block interrupt, one-cycle pulses
   logic             [NUM_ROOT_PORTS-1:0][         DEVSTA_W-1:0]              devsta_set;
@@ -46,14 +48,14 @@ interface wk_contain_stat_if;
       input err_mask, err_severity, err_contain_en, report_en, root_en, hot_reset,
       err_status_clear, hdr_log_clear, release_port, trigger, count_clear, msi_done,
       output err_status, log_first, log_has_header, log_valid, log_header, count, contained,
-      seq_active, step, reason, devsta_set, port_error, port_contained, host_error, msi_req,
+      seq_active, step, reason, forced, incomplete, devsta_set, port_error, port_contained, host_error, msi_req,
       msi_port
   );
   modport cfg(
       output err_mask, err_severity, err_contain_en, report_en, root_en, hot_reset,
       err_status_clear, hdr_log_clear, release_port, trigger, count_clear, msi_done,
       input err_status, log_first, log_has_header, log_valid, log_header, count, contained,
-      seq_active, step, reason, devsta_set, port_error, port_contained, host_error, msi_req,
+      seq_active, step, reason, forced, incomplete, devsta_set, port_error, port_contained, host_error, msi_req,
       msi_port
   );
 endinterface

@@ -382,6 +382,24 @@ package wk_pkg;
     CONTAIN_ANSWER = 3'd7
   } wk_contain_step_e;
 
+  // bounds of the flush steps in cycles, from the valid rising and, before that, from the
+  // port taking the step
+  localparam int CONTAIN_BOUND_W = 13;
+  localparam int CONTAIN_RAISE_BOUND = 128;
+  localparam int CONTAIN_FLUSH_BOUND = 4096;
+  localparam int CONTAIN_REASM_FORCE = 512;
+  localparam int CONTAIN_REASM_BOUND = 576;
+  localparam int CONTAIN_TAGS_BOUND = 256;
+  localparam int CONTAIN_ANSWER_BOUND = 512;
+  localparam int CONTAIN_SETTLE = 64;
+
+  // bit of each flush step in CONTAIN_STATUS FORCED
+  localparam int NUM_BOUND_STEPS = 4;
+  localparam int BOUND_FLUSH = 0;
+  localparam int BOUND_REASM = 1;
+  localparam int BOUND_TAGS = 2;
+  localparam int BOUND_ANSWER = 3;
+
   /* verilator lint_on UNUSEDPARAM */
 
 endpackage

@@ -12,6 +12,7 @@ module wk_contain_view
   assign view.flush_port   = master.flush_port;
   assign view.reasm_valid  = master.reasm_valid;
   assign view.reasm_port   = master.reasm_port;
+  assign view.reasm_force  = master.reasm_force;
   assign view.tags_valid   = master.tags_valid;
   assign view.tags_port    = master.tags_port;
   assign view.answer_valid = master.answer_valid;
