@@ -35,7 +35,7 @@ Ports
      - Dropped TLPs, one source per unit instance
    * - ``contain``
      - ``wk_contain_if.ctrl``
-     - Port state and the four step handshakes
+     - Port state, the four step handshakes and ``reasm_force``
    * - ``stat``
      - ``wk_contain_stat_if.contain``
      - Error controls and write strobes from ``wk_cfg``, state in register
@@ -92,18 +92,25 @@ Containment and port reset
 
 A containment request or a TRIGGER write starts containment of a port that is
 not contained. The contained state is written at once (step 1), and the port
-joins the queue of ports waiting for a flush. A link down (``link_up``
-falling) or a hot reset (Secondary Bus Reset rising) of a port that is not
-contained also joins the queue, without the contained state.
+then waits for FLUSH. A link down (``link_up`` falling) or a hot reset
+(Secondary Bus Reset rising) of a port that is not contained also starts a
+sequence, without the contained state.
 
-One sequence runs at a time. When none runs, the lowest waiting port starts
-its flush. Each of steps 2 to 4 is a four-phase handshake, and step 4 has two
-(the completion tracker, then the port's forwarded-request table). The valid is raised
-only once every done bit of that step reads 0, it is held with the port number
+Each of FLUSH, REASM, TAGS, ANSWER and LOG is a stage that serves one port at a
+time, and a port passes through them in that order. Different ports can be in
+different stages at once, so a port waits only for a port that holds the same
+stage and never for a whole sequence of another port. Ports waiting for a
+stage are served in turn, starting after the port that held it last, so a
+waiting port is passed over by at most seven others. A port takes a free
+stage in the cycle after it becomes eligible.
+
+Each stage is a four-phase handshake, and step 4 has two (the completion
+tracker, then the port's forwarded-request table). The valid is raised only
+once every done bit of that stage reads 0, it is held with the port number
 until every done bit reads 1, and it then drops, so a unit sees its valid fall
 between two requests. The done inputs are registered, so the valid stays high
 for one more cycle after the last done bit rises, and the longest logic path
-of a step is one AND of nine registered bits.
+of a stage is one AND of nine registered bits.
 
 .. list-table:: Steps
    :header-rows: 1
@@ -116,9 +123,9 @@ of a step is one AND of nine registered bits.
      - ``flush_valid``, ``flush_port``
      - ``flush_done`` of all nine inputs is high
    * - REASM
-     - ``reasm_valid``, ``reasm_port``
+     - ``reasm_valid``, ``reasm_port``, ``reasm_force``
      - ``reasm_done`` of all nine outputs is high. The valid rises no earlier
-       than 64 cycles after the sequence started
+       than 64 cycles after the port's FLUSH valid rose
    * - TAGS
      - ``tags_valid``, ``tags_port``
      - ``tags_done`` is high
@@ -129,20 +136,75 @@ of a step is one AND of nine registered bits.
      - ``msi_req``, ``msi_port`` to ``wk_cfg``
      - ``msi_done``, for a containment only
 
-The REASM valid waits for a counter started with the sequence, because cells
-granted toward the port just before it was blocked are still crossing. Their
-units must be reassembled before output p drops its TLPs and its partner's
-ledger is cleared, or a unit completed after the clear would count credits
-against a ledger that has none, and their requests must be in the table
-before it is answered. The scheduler, store read, crossbar and reassembly
-take about 24 cycles, and the counter gives 64.
+The REASM valid waits for a counter started when the port's FLUSH valid rose,
+because cells granted toward the port just before it was blocked are still
+crossing. Their units must be reassembled before output p drops its TLPs and
+its partner's ledger is cleared, or a unit completed after the clear would
+count credits against a ledger that has none, and their requests must be in
+the table before it is answered. The scheduler, store read, crossbar and
+reassembly take about 24 cycles, and the counter gives 64.
 
-A port reset ends after ANSWER. A containment goes on to LOG, whose first cycle
-pulses ``port_contained`` (PORT_CONTAINED of INT_STATUS) and raises
-``msi_req``. The units report their discards before they raise done, the
-counters lag the units by three cycles, and the handshake takes longer than
-that after the last discard of a step, so the counters are final when LOG
-starts.
+Step bounds
+~~~~~~~~~~~
+
+Every stage except LOG has a bound, so a unit that never answers, such as an
+output whose link takes no packet, cannot hold its port or any port behind
+it. A stage counts cycles from its valid rising. A valid that is still high
+after the bound of its stage drops in the next cycle whatever its done bits
+read, and the port goes on to its next step. The valid of a stage rises
+within 128 cycles of the port taking the stage (64 of them for the REASM
+settle counter), and a stage whose valid has not risen by then ends as well.
+
+.. list-table:: Bounds
+   :header-rows: 1
+   :widths: 16 24 60
+
+   * - Stage
+     - Valid high at most
+     - Special rule
+   * - FLUSH
+     - 4,096 cycles
+     -
+   * - REASM
+     - 576 cycles
+     - ``reasm_force`` rises in cycle 512 of the valid and stays high with
+       it. A forced output must reach its end state within 60 cycles without
+       waiting for its link, its partner's credits or its egress
+   * - TAGS
+     - 256 cycles
+     -
+   * - ANSWER
+     - 512 cycles
+     -
+   * - LOG
+     - none
+     - Waits only for the AXI manager to take the MSI
+
+Every unit answers well inside these bounds in normal operation, so a stage
+that reaches its bound points at a fault of the unit. The event is logged per
+port in CONTAIN_STATUS. FORCED has one bit per stage (bit 20 FLUSH, bit 21
+REASM, bit 22 TAGS, bit 23 ANSWER), set when that stage of the port reached
+its bound (for REASM, when ``reasm_force`` rose). INCOMPLETE (bit 24) is set
+when a stage ended without every done bit high, so the units may not have
+finished the flush and some requests may be left unanswered. Both are read
+only and are cleared when the next sequence of the port starts. A unit that
+sees its valid fall before it raised done must return to idle and take the
+next request normally.
+
+Steps 2 to 4 of a port therefore end within 5,960 cycles of the port taking
+FLUSH when no other port holds a stage it needs (the four bounds, 128
+cycles before each valid and two for each change of stage), and within eight
+times that when all eight ports are contained at once.
+
+Port state
+~~~~~~~~~~
+
+A port reset ends after ANSWER. A containment goes on to LOG, whose valid
+pulses ``port_contained`` (PORT_CONTAINED of INT_STATUS) together with the
+first cycle of ``msi_req``. The units report their discards before they raise
+done, the counters lag the units by three cycles, and the handshake takes
+longer than that after the last discard of a step, so the counters are final
+when LOG starts.
 
 .. list-table:: CONTAIN_STATUS of each port
    :header-rows: 1
@@ -156,15 +218,15 @@ starts.
      - 0
      - 0
      - IDLE
-   * - Port reset waiting
+   * - Port reset waiting for FLUSH
      - 0
      - 1
      - IDLE
-   * - Contained, waiting for another port's sequence
+   * - Contained, waiting for FLUSH
      - 1
      - 1
      - STOP
-   * - Its sequence running
+   * - Holding a stage, or waiting for REASM, TAGS, ANSWER or LOG
      - as the cause
      - 1
      - FLUSH, REASM, TAGS, ANSWER or LOG
@@ -174,15 +236,15 @@ starts.
      - HELD
 
 REASON keeps the class of the last containment, or 1Fh for TRIGGER, until the
-next containment. ``flushing`` is high while a port waits or runs steps 2 to 4.
-The blocked state has two halves. ``blocked`` closes output p and the port's
-link, and is ``contained || !dl_active || flushing``. ``held`` closes input p,
-and is high while the port waits for its sequence and during FLUSH, so the
-answers that enter input p in step 4 can leave it while the port stays
-contained. The
-data link layer must stay in DL_Inactive while ``flushing`` is high, which is
-how the port leaves DL_Inactive only after its flush. ``blocked`` and ``held``
-of port 8 are always 0. ``wk_cfg`` forms ``link_disable`` from the contained state.
+next containment. ``flushing`` is high from the start of a sequence to the end
+of its ANSWER stage. The blocked state has two halves. ``blocked`` closes
+output p and the port's link, and is ``contained || !dl_active || flushing``.
+``held`` closes input p, and is high until the port's FLUSH stage has ended,
+so the answers that enter input p in step 4 can leave it while the port stays
+contained. The data link layer must stay in DL_Inactive while ``flushing`` is
+high, which is how the port leaves DL_Inactive only after its flush.
+``blocked`` and ``held`` of port 8 are always 0. ``wk_cfg`` forms
+``link_disable`` from the contained state.
 
 Meetings of events
 ------------------
@@ -198,18 +260,20 @@ Meetings of events
        takes the log and the REASON
    * - Errors of several ports in one cycle
      - Each port is recorded on its own. The contained ports all stop at
-       once and flush one at a time, lowest port first
+       once and take FLUSH in turn, lowest port first after a reset
    * - A new error of a port while its own sequence runs
      - Recorded. It starts nothing, because the port is contained
-   * - A containment of a port while another port's sequence runs
-     - The port stops at once, waits with STEP reading STOP, and is served
-       after the running sequence, before any higher waiting port
+   * - A containment of a port while other ports' sequences run
+     - The port stops at once and takes each stage as it comes free
+   * - Two ports at the same stage, the first one's unit never answering
+     - The stage ends at its bound for the first port, which is logged, and
+       the second port takes it in the next cycle
    * - A containment of a port whose port reset is waiting
      - One sequence runs, followed by LOG
    * - A containment of a port during its own port reset flush
      - The contained state is set at once. The flush in progress finishes
        once and LOG follows it. A containment that reaches the unit after
-       TAGS has ended runs a new sequence of its own
+       ANSWER has ended runs a new sequence of its own
    * - A link down or hot reset of a contained port, or of a port with a
        flush waiting or running
      - Nothing more
@@ -401,17 +465,23 @@ The testbench in ``dv/contain`` stands in for the nine inputs, the nine outputs
 and the completion tracker, each of which waits a random number of cycles,
 reports a random number of discards of the flushed port through its own
 discard source and then raises done. Some drop done with valid and others one
-cycle later. It also stands in for the MSI side of ``wk_cfg``. An error model
+cycle later. A test can make one of them never answer one port's step, and
+the stuck reassembly output can be told to finish once it is forced. The
+testbench also stands in for the MSI side of ``wk_cfg``. An error model
 written from the error chapter (``dv/contain/wk_contain_model_pkg.sv``)
 predicts the status, the logs, the Device Status and PORT_ERROR events, the
-contained state, REASON and the counters. A monitor follows every handshake,
-checks that a sequence starts only for a waiting port, lowest first, that the
-steps run in order for one port, that ANSWER waits 63 cycles after FLUSH
-starts, that the step shown matches the handshake,
-and that the counters equal the model at PORT_CONTAINED. The bound checker
-``wk_contain_chk`` asserts one step at a time, each valid rising with its done
-bits low and held until they are all high, the MSI request held until done,
-contained and flushing ports blocked, and the state after reset.
+contained state, REASON, FORCED, INCOMPLETE and the counters. A monitor keeps
+the stage of every port and checks that a port takes each stage in order and
+only when it waits for it, that no waiting port is passed over by more than
+seven others, that REASM rises at least 63 cycles after the port's FLUSH, that each valid stays within its bound and ``reasm_force`` rises in
+cycle 512 of REASM, that the step shown matches the handshake, and that the
+counters equal the model at PORT_CONTAINED. The bound checker
+``wk_contain_chk`` asserts each valid rising with its done bits low and, short
+of its bound, held until they are all high, no two stages of one port at
+once, every valid within its stage bound, every sequence within eight times
+the bound of steps 2 to 4, ``reasm_force`` only in cycle 512 and later of
+REASM, the MSI request held until done, contained and flushing ports blocked,
+and the state after reset.
 
 .. list-table::
    :header-rows: 1
@@ -441,9 +511,21 @@ contained and flushing ports blocked, and the state after reset.
      - As above for Secondary Bus Reset, one flush for a hot reset and its
        link down, nothing when the bit falls or for a contained port
    * - ``two_ports``
-     - Two ports contained in one cycle stop together and flush in port
-       order, and a port between them that joins later is served before the
-       higher one
+     - Two ports contained in one cycle stop together and take FLUSH in
+       turn, and a third port joins during their sequences
+   * - ``bound_steps``
+     - One unit never answers a port's FLUSH, REASM, TAGS or ANSWER stage,
+       the REASM output once finishing when forced. Each stage ends at its
+       bound and the port's sequence goes on, FORCED and INCOMPLETE are as
+       predicted, and the next sequence clears them. The same for a port
+       reset
+   * - ``two_ports_stuck``
+     - The first port's own reassembly output never answers (in half the
+       rounds it finishes when forced), and a second port is contained zero
+       to six cycles later. The second port takes FLUSH before the first
+       one's REASM ends, the first port's steps 2 to 4 end within 5,960
+       cycles and the second port's within that plus 576, and only the first
+       port logs REASM in FORCED
    * - ``credit_stall_contain``
      - A stall event from any input contains its port with REASON 19, and is
        only recorded once its containment is disabled

@@ -257,11 +257,23 @@ units that take part. STEP in CONTAIN_STATUS shows the step in progress
    port p are set its MSI is written through the AXI manager. SEQUENCE_ACTIVE
    clears and STEP reads ``CONTAIN_HELD``.
 
-The sequence ends within 4096 cycles of step 1, not counting the time it waits
-for the sequence of another port or for the AXI manager to take the MSI.
-Sequences of different ports never overlap. A port that is stopped while
-another port's sequence runs waits after step 1, and waiting ports are served
-lowest port number first.
+Steps 2 to 4 are carried out by four stages (FLUSH, REASM, TAGS and ANSWER),
+and step 5 by a fifth (LOG). Each stage serves one port at a time, and the
+sequences of different ports overlap, so a port waits only while another port
+holds the stage it needs next. Ports waiting for a stage are served in turn.
+Every stage except LOG has a bound in cycles (see `Containment unit
+<contain.rst>`_), after which it ends whatever its units answer, and the
+reassembly stage is forced before it ends. Steps 2 to 4 of a port therefore
+end within 5,960 cycles of its first stage when no other port is being
+flushed, and within 47,680 cycles in any case. Step 5 waits only for the AXI
+manager to take the MSI.
+
+A stage that reaches its bound is logged in CONTAIN_STATUS of the port:
+FORCED has one bit per stage, and INCOMPLETE tells that a unit had not
+finished when its stage ended, in which case some TLPs toward the port may
+not have been discarded and counted and some requests may be left to the
+requesters' own completion timeout. Both stay until the next sequence of the
+port starts. Neither is set in normal operation.
 
 The port then stays contained. Its errors are still recorded, but no second
 sequence starts, and TRIGGER is ignored. Requests that reach the port are

@@ -1600,7 +1600,10 @@ layout of the error registers is that of ``wk_err_e`` and is given in
      - 0
      - Bit 0 CONTAINED (RW1C, the write releases the port), bit 1
        SEQUENCE_ACTIVE, bits 6:4 STEP (``wk_contain_step_e``), bits 12:8
-       REASON (error class, 1Fh for TRIGGER), bit 16 LINK_DISABLED
+       REASON (error class, 1Fh for TRIGGER), bit 16 LINK_DISABLED, bits
+       23:20 FORCED (RO, a containment stage of the last sequence reached its
+       bound: bit 20 FLUSH, 21 REASM, 22 TAGS, 23 ANSWER), bit 24 INCOMPLETE
+       (RO, a stage of the last sequence ended before its units were done)
    * - 120h
      - HDR_LOG_STATUS
      - RO, RW1C

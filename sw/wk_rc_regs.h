@@ -217,6 +217,13 @@
 #define WK_CONTAIN_REASON_MASK     (0x1Fu << 8)
 #define WK_CONTAIN_REASON_TRIGGER  0x1Fu
 #define WK_CONTAIN_LINK_DISABLED   (1u << 16)
+#define WK_CONTAIN_FORCED_SHIFT    20
+#define WK_CONTAIN_FORCED_MASK     (0xFu << 20)
+#define WK_CONTAIN_FORCED_FLUSH    (1u << 20)
+#define WK_CONTAIN_FORCED_REASM    (1u << 21)
+#define WK_CONTAIN_FORCED_TAGS     (1u << 22)
+#define WK_CONTAIN_FORCED_ANSWER   (1u << 23)
+#define WK_CONTAIN_INCOMPLETE      (1u << 24)
 
 #define WK_CONTAIN_STEP_IDLE       0u
 #define WK_CONTAIN_STEP_STOP       1u
