@@ -182,10 +182,12 @@ module wk_dll_rx
   logic                out_good_q;
   logic                last_out;
 
-  assign last_out = packet_end && !in_sop_q && tlp_enable;
+  // A tlp already open toward the ingress is always closed, also when the link
+  // leaves DL_Active under it, so the closing beat is kept out of the link reset.
+  assign last_out = packet_end && !in_sop_q && (tlp_enable || out_open);
 
   always_ff @(posedge clk) begin
-    if (!rst_n || link_reset) begin
+    if (!rst_n) begin
       out_valid_q <= 1'b0;
       out_open_q  <= 1'b0;
     end else begin
@@ -203,7 +205,7 @@ module wk_dll_rx
       out_eop_q <= 1'b1;
       out_nbytes_q <= extra_end ? NBYTES_W'(int'(in_nbytes_q) - 4 - SHIFT_BYTES) :
           NBYTES_W'(int'(in_nbytes_q) + BEAT_BYTES - 4 - SHIFT_BYTES);
-      out_good_q <= accept;
+      out_good_q <= accept && tlp_enable;
     end else if (early) begin
       out_data_q   <= {rx_data[SHIFT_W-1:0], in_data_q[BEAT_W-1:SHIFT_W]};
       out_sop_q    <= first_q;
