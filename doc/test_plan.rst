@@ -212,6 +212,22 @@ as well. The last column names them.
      - Full, k-induction of depth 6
      - ``wk_voq_chk``: ``a_after_posted`` for every VOQ, and
        ``a_head_phase`` for the proof's assumption
+   * - ``contain_seq/bounds``
+     - ``wk_contain_seq`` with bounds of 3 to 5 cycles and a raise bound of
+       6, every done input, request, link, reset and release free
+     - Every valid is high for at most its stage bound, and every stage is
+       held for at most its raise bound plus its valid bound.
+       ``reasm_force`` only with ``reasm_valid``
+     - Full, k-induction of depth 20
+     - ``wk_contain_chk``: ``a_flush_bound``, ``a_reasm_bound``,
+       ``a_tags_bound``, ``a_answer_bound``, ``a_force_valid``
+   * - ``contain_seq/turns``
+     - As ``contain_seq/bounds``
+     - A port waiting for a stage sees at most seven grants of it to other
+       ports. With the stage bounds this gives the sequence bound, which
+       ``a_sequence_bound`` checks in simulation
+     - Bounded, 28 cycles
+     - ``wk_contain_chk``: ``a_sequence_bound``
    * - ``voq_free``
      - ``wk_voq_free`` at its full 512 cells, with its SECDED memory replaced
        by a model of the same read timing in which any read may be
@@ -836,7 +852,17 @@ Containment and scrubbing (contain)
      - Port reset runs steps 2 to 4 only
      - Exists
    * - ``two_ports``
-     - Two ports contained together are served one at a time
+     - Two ports contained together take each stage in turn
+     - Exists
+   * - ``bound_steps``
+     - A unit that never answers one stage of a port: the stage ends at its
+       bound, REASM is forced first, FORCED and INCOMPLETE are logged and
+       cleared by the next sequence
+     - Exists
+   * - ``two_ports_stuck``
+     - The first port's reassembly never answers, a second port contained a
+       few cycles later flushes meanwhile, both sequences end within their
+       bounds
      - Exists
    * - ``credit_stall_contain``
      - A stall event contains its port

@@ -1,6 +1,6 @@
 # proofs as unit or unit/task, each run by sby from the repository root
 FORMAL_PROOFS := fifo/depth4 fifo/depth2 tmr_reg peer_table sched_grant cpl_tracker voq_free order/np \
-  order/cpl
+  order/cpl contain_seq/bounds contain_seq/turns
 # proofs that fail or do not finish, each listed in the README known issues
 FORMAL_KNOWN_FAIL :=
 SBY ?= sby

@@ -248,12 +248,17 @@ module wk_contain_seq
   // one port per stage, served in turn after the last one
   function automatic logic [INDEX_W-1:0] next_after(logic [NUM_ROOT_PORTS-1:0] ports,
                                                     logic [INDEX_W-1:0] last);
-    logic [INDEX_W-1:0] found;
-    found = last;
-    for (int k = NUM_ROOT_PORTS; k >= 1; k--) begin
-      if (ports[INDEX_W'(int'(last)+k)]) found = INDEX_W'(int'(last) + k);
+    logic [2*NUM_ROOT_PORTS-1:0] doubled;
+    logic [  NUM_ROOT_PORTS-1:0] rotated;
+    logic [         INDEX_W-1:0] offset;
+
+    doubled = {ports, ports} >> ({1'b0, last} + 1'b1);
+    rotated = doubled[NUM_ROOT_PORTS-1:0];
+    offset  = '0;
+    for (int i = NUM_ROOT_PORTS - 1; i >= 0; i--) begin
+      if (rotated[i]) offset = INDEX_W'(i);
     end
-    return found;
+    return last + 1'b1 + offset;
   endfunction
 
   // The step ends at its bound whatever the units answer, so that a unit stuck
