@@ -637,8 +637,15 @@ Timing
 Each part was synthesized with Yosys and ABC against the ASAP7 RVT slow-corner
 libraries at 2,604 ps and timed with OpenSTA, with 100 ps of input delay, an
 ideal clock and no wire load. These are estimates before placement, and the
-sign-off flows have not been run. The figures for ``wk_contain_seq`` predate the
-ANSWER step, and ``wk_peer_table`` has not been synthesized on its own.
+sign-off flows have not been run. The per-module figures for
+``wk_contain_seq`` predate the overlapping stages and the step bounds, and
+``wk_peer_table`` has not been synthesized on its own.
+
+The whole unit with the overlapping stages was synthesized with
+``make synth SYNTH_TOP=wk_contain SYNTH_PARAMS="NUM_DISCARD_SRC 34"``: 28,087
+cells and 4,244 um2, worst setup slack +1,502 ps (a discard counter), +1,643
+ps on the sequencer's own paths (``msi_done`` to the FORCED log, 10 levels),
+and worst hold slack +61.7 ps, with no multicycle path.
 
 .. list-table::
    :header-rows: 1
