@@ -109,15 +109,47 @@ def mwm_switch(arrival):
 
 # scheduler variants replayed on the recorded arrivals, one cell per matched pair
 ITERATIONS = 4
+EARLIER = dict(draw="uniform", snapshot="net", merge="live", fill="offer", first="none",
+               later="none", fourth="stale", tie="previous", fraction=(1, 2), bits=10)
+WEIGHTED = dict(EARLIER, draw="weighted", first="random", later="merged", bits=3)
 VARIANTS = {
-    "planned": dict(draw="independent", snapshot="raw", merge="cycle", fill="wavefront"),
-    "uniform-draw": dict(draw="uniform", snapshot="raw", merge="cycle", fill="wavefront"),
-    "component": dict(draw="uniform", snapshot="raw", merge="component", fill="wavefront"),
-    "offer": dict(draw="uniform", snapshot="raw", merge="component", fill="offer"),
-    "net": dict(draw="uniform", snapshot="net", merge="component", fill="offer"),
-    "wk_sched": dict(draw="uniform", snapshot="net", merge="live", fill="offer"),
-    "independent": dict(draw="independent", snapshot="net", merge="live", fill="offer"),
-    "greedy-fill": dict(draw="uniform", snapshot="net", merge="live", fill="greedy"),
+    # uniform draws of the earlier scheduler, each adding one change
+    "planned": dict(EARLIER, draw="independent", snapshot="raw", merge="cycle", fill="wavefront"),
+    "uniform-draw": dict(EARLIER, snapshot="raw", merge="cycle", fill="wavefront"),
+    "component": dict(EARLIER, snapshot="raw", merge="component", fill="wavefront"),
+    "offer": dict(EARLIER, snapshot="raw", merge="component"),
+    "net": dict(EARLIER, merge="component"),
+    "uniform": EARLIER,
+    "independent": dict(EARLIER, draw="independent"),
+    "greedy-fill": dict(EARLIER, fill="greedy"),
+    # weighted draws, by what stage a subtracts
+    "weighted-grants": dict(WEIGHTED, first="none", later="none", bits=10),
+    "weighted-again": dict(WEIGHTED, first="again", later="again", bits=10),
+    "weighted-merged": dict(WEIGHTED, first="again", bits=10),
+    "weighted-merged-3": dict(WEIGHTED, first="again"),
+    "wk_sched": WEIGHTED,
+    "union-estimate": dict(WEIGHTED, first="union"),
+    "filled-later": dict(WEIGHTED, later="filled"),
+    "filled-late": dict(WEIGHTED, later="late"),
+    "fresh-fourth": dict(WEIGHTED, fourth="fresh"),
+    # saturation of the stage a weights
+    "bits-2": dict(WEIGHTED, bits=2),
+    "bits-10": dict(WEIGHTED, bits=10),
+    # retention fraction of iterations 1 to 3
+    "keep-quarter-first": dict(WEIGHTED, fraction=[(1, 4), (1, 2), (1, 2)]),
+    "keep-eighth-first": dict(WEIGHTED, fraction=[(1, 8), (1, 2), (1, 2)]),
+    "keep-none-first": dict(WEIGHTED, fraction=[(0, 1), (1, 2), (1, 2)]),
+    "keep-third": dict(WEIGHTED, fraction=(1, 3)),
+    "keep-two-thirds": dict(WEIGHTED, fraction=(2, 3)),
+    "keep-all": dict(WEIGHTED, fraction=(1, 1)),
+    # fill and merge
+    "weighted-greedy-fill": dict(WEIGHTED, fill="greedy"),
+    "weighted-wavefront": dict(WEIGHTED, fill="wavefront"),
+    "merge-ties-random": dict(WEIGHTED, tie="random"),
+    "degree-fill": dict(WEIGHTED, fill="degree"),
+    # bounds that cannot be built: no pipeline delay, and stage a seeing stage b's weights
+    "unpipelined": dict(WEIGHTED, snapshot="ideal", first="none", later="none", bits=10),
+    "oracle": dict(WEIGHTED, snapshot="oracle", first="none", later="none"),
 }
 
 
@@ -133,13 +165,52 @@ def draw_edges(order, in_marked, out_marked, form):
     return edges
 
 
-def retain(weight, orders, form):
-    """Random matching from four permutations, keeping the heaviest half in iterations 1 to 3."""
+def draw_weighted(weight, order, in_marked, out_marked):
+    """One request and grant round over the live edges between unmarked ports.
+
+    Ties go to the smaller (position of j in the order - i) mod 9 on both sides,
+    so a full tie draws exactly the order's matching.
+    """
+    position = [0] * PORTS
+    for q, j in enumerate(order):
+        position[j] = q
+
+    def distance(i, j):
+        return (position[j] - i) % PORTS
+
+    request = [None] * PORTS
+    for i in range(PORTS):
+        if in_marked[i]:
+            continue
+        choices = [(weight[i][j], -distance(i, j), j) for j in range(PORTS)
+                   if not out_marked[j] and weight[i][j] > 0]
+        if choices:
+            request[i] = max(choices)[2]
+    edges = [None] * PORTS
+    for j in range(PORTS):
+        choices = [(weight[i][j], -distance(i, j), i) for i in range(PORTS) if request[i] == j]
+        if choices:
+            edges[max(choices)[2]] = j
+    return edges
+
+
+def retain(weights, orders, form, fraction=(1, 2)):
+    """Random matching from four permutations and one weight matrix per iteration.
+
+    Iterations 1 to 3 keep the minimal heaviest set of at least the given
+    fraction of the drawn weight, iteration 4 keeps every live edge.
+    """
+    if isinstance(fraction[0], int):
+        fraction = [fraction] * (ITERATIONS - 1)
     match = [NONE] * PORTS
     in_marked = [False] * PORTS
     out_marked = [False] * PORTS
     for k in range(ITERATIONS):
-        edges = draw_edges(orders[k], in_marked, out_marked, form)
+        weight = weights[k]
+        if form == "weighted":
+            edges = draw_weighted(weight, orders[k], in_marked, out_marked)
+        else:
+            edges = draw_edges(orders[k], in_marked, out_marked, form)
         edge_weight = [weight[i][edges[i]] if edges[i] is not None else 0 for i in range(PORTS)]
         live = [edges[i] is not None and edge_weight[i] > 0 and not in_marked[i]
                 and not out_marked[edges[i]] for i in range(PORTS)]
@@ -149,9 +220,10 @@ def retain(weight, orders, form):
             if not live[a]:
                 continue
             if k < ITERATIONS - 1:
+                share, whole = fraction[k]
                 heavier = sum(edge_weight[b] for b in range(PORTS) if live[b] and b != a and (
                     edge_weight[b] > edge_weight[a] or (edge_weight[b] == edge_weight[a] and b < a)))
-                if 2 * heavier >= total:
+                if whole * heavier >= share * total:
                     continue
             keep.append(a)
         for a in keep:
@@ -194,7 +266,7 @@ def groups(prev, random, form):
     return [find(i) for i in range(PORTS)]
 
 
-def merge(prev, random, weight, form):
+def merge(prev, random, weight, form, tie="previous"):
     """Heavier half of every group, ties to the previous matching, zero weights dropped."""
     if form == "live":
         prev = [j if j != NONE and weight[i][j] > 0 else NONE for i, j in enumerate(prev)]
@@ -207,7 +279,8 @@ def merge(prev, random, weight, form):
         delta[label[i]] = delta.get(label[i], 0) + step
     result = [NONE] * PORTS
     for i in range(PORTS):
-        target = random[i] if delta[label[i]] < 0 else prev[i]
+        take = delta[label[i]] < 0 or (tie == "random" and delta[label[i]] == 0)
+        target = random[i] if take else prev[i]
         if target != NONE and weight[i][target] > 0:
             result[i] = target
     return result
@@ -230,10 +303,15 @@ def fill(match, weight, top, form):
         in_free[i] = False
         out_free[j] = False
 
-    if form == "greedy":
-        edges = [(-weight[i][j], rank(i, j), i, j) for i in range(PORTS) for j in range(PORTS)
-                 if weight[i][j] > 0]
-        for _, _, i, j in sorted(edges):
+    if form in ("greedy", "degree"):
+        def degree(i, j):
+            if form == "greedy":
+                return 0
+            return sum(weight[i][m] > 0 and out_free[m] for m in range(PORTS)) + sum(
+                weight[k][j] > 0 and in_free[k] for k in range(PORTS))
+        edges = [(-weight[i][j], degree(i, j), rank(i, j), i, j) for i in range(PORTS)
+                 for j in range(PORTS) if weight[i][j] > 0 and in_free[i] and out_free[j]]
+        for *_, i, j in sorted(edges):
             if in_free[i] and out_free[j]:
                 take(i, j)
         return result
@@ -258,11 +336,46 @@ def fill(match, weight, top, form):
     return result
 
 
+def stage_weights(queue, bits, taken):
+    """Stage A weights: saturated to the given bits, then one cell less on every taken edge."""
+    top = (1 << bits) - 1
+    return [[max(min(queue[i][j], top) - (taken[i] == j), 0) for j in range(PORTS)]
+            for i in range(PORTS)]
+
+
+def unpipelined_switch(arrival, settings, orders):
+    """The same algorithm with no pipeline delay, deciding each timeslot on its own queues."""
+    queue = [[0] * PORTS for _ in range(PORTS)]
+    slot_match = [NONE] * PORTS
+    total = np.zeros(len(arrival), dtype=np.int64)
+    matched = np.zeros(len(arrival), dtype=np.int64)
+    best = np.zeros(len(arrival), dtype=np.int64)
+    peak = 0
+    for slot in range(len(arrival)):
+        weight = [[min(queue[i][j], WEIGHT_MAX) for j in range(PORTS)] for i in range(PORTS)]
+        random_match = retain([weight] * ITERATIONS, orders[slot], settings["draw"],
+                              settings["fraction"])
+        merged = merge(slot_match, random_match, weight, settings["merge"])
+        slot_match = fill(merged, weight, slot % PORTS, settings["fill"])
+        matched[slot] = sum(weight[i][slot_match[i]] for i in range(PORTS) if slot_match[i] != NONE)
+        best[slot], _, _ = max_weight(np.array(weight))
+        for source in range(PORTS):
+            if slot_match[source] != NONE:
+                queue[source][slot_match[source]] -= 1
+            if arrival[slot, source] != NONE:
+                queue[source][arrival[slot, source]] += 1
+        total[slot] = sum(map(sum, queue))
+        peak = max(peak, max(map(sum, queue)))
+    return total, peak, matched.sum() / best.sum() if best.sum() else 1.0
+
+
 def scheduled_switch(arrival, variant, seed):
     """Occupancy and matched weights of a variant with the pipeline delays of wk_sched."""
     settings = VARIANTS[variant]
     random = np.random.default_rng(seed)
     orders = np.argsort(random.random((len(arrival), ITERATIONS, PORTS)), axis=2).tolist()
+    if settings["snapshot"] == "ideal":
+        return unpipelined_switch(arrival, settings, orders)
     queue = [[0] * PORTS for _ in range(PORTS)]
     slot_match = [NONE] * PORTS
     random_match = [NONE] * PORTS
@@ -270,6 +383,7 @@ def scheduled_switch(arrival, variant, seed):
     matched = np.zeros(len(arrival), dtype=np.int64)
     best = np.zeros(len(arrival), dtype=np.int64)
     peak = 0
+    nothing = [NONE] * PORTS
     for slot in range(len(arrival)):
         # grants of the matching made in the previous timeslot, then this slot's arrivals
         grant = slot_match
@@ -281,13 +395,35 @@ def scheduled_switch(arrival, variant, seed):
             if grant[source] != NONE and queue[source][grant[source]] > 0:
                 queue[source][grant[source]] -= 1
 
-        # stage a of the next matching, stage b of this one on weights net of every grant
-        if settings["snapshot"] == "net":
-            snapshot = queue
-        next_random = retain(snapshot, orders[slot], settings["draw"])
-        merged = merge(slot_match, random_match, queue, settings["merge"])
+        # stage b of this matching, on weights net of every grant
+        merged = merge(slot_match, random_match, queue, settings["merge"], settings["tie"])
         slot_match = fill(merged, queue, slot % PORTS, settings["fill"])
-        random_match = next_random
+
+        # stage a of the next matching
+        base = snapshot if settings["snapshot"] == "raw" else queue
+        # stage b weights of the next timeslot, seen by iteration 4 in b0
+        fresh = [[max(queue[i][j] - (slot_match[i] == j), 0) for j in range(PORTS)]
+                 for i in range(PORTS)]
+        if slot + 1 < len(arrival):
+            for source in range(PORTS):
+                if arrival[slot + 1, source] != NONE:
+                    fresh[source][arrival[slot + 1, source]] += 1
+        if settings["snapshot"] == "oracle":
+            base = fresh
+        union = [random_match[i] if random_match[i] != NONE else grant[i] for i in range(PORTS)]
+        choice = {"none": nothing, "again": grant, "merged": merged, "filled": slot_match,
+                  "random": random_match, "union": union}
+        first = stage_weights(base, settings["bits"], choice[settings["first"]])
+        if settings["later"] == "late":
+            later = [choice["merged"], choice["filled"], choice["filled"]]
+        else:
+            later = [choice[settings["later"]]] * (ITERATIONS - 1)
+        weights = [first] + [stage_weights(base, settings["bits"], taken) for taken in later]
+        if settings["fourth"] == "fresh":
+            # live by the fresh weights, ordered by the stale ones, new edges last
+            weights[-1] = [[0 if fresh[i][j] == 0 else weights[-1][i][j] or 0.5
+                            for j in range(PORTS)] for i in range(PORTS)]
+        random_match = retain(weights, orders[slot], settings["draw"], settings["fraction"])
 
         matched[slot] = sum(queue[i][slot_match[i]] for i in range(PORTS) if slot_match[i] != NONE)
         best[slot], _, _ = max_weight(np.array(queue))

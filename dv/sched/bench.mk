@@ -2,7 +2,8 @@ BENCHES += sched
 sched_TOP := wk_sched_tb
 sched_F := dv/sched/sched.f
 sched_TESTS := stale_regrant single_input single_edge zero_weights ties revalidate reservation random lfsr_reseed perm_uniform reset_mid \
-  two_cell_tlp two_cell_next two_cell_stays two_cell_weights two_cell_mix
+  two_cell_tlp two_cell_next two_cell_stays two_cell_weights two_cell_mix full_tie zero_input heavier_request \
+  emptied_edge saturation
 sched_SEED := 1
 sched_VFLAGS :=
 

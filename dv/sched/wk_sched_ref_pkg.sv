@@ -33,15 +33,79 @@ package wk_sched_ref_pkg;
     return is_partial_permutation(order);
   endfunction
 
-  // random matching over the unmarked ports, three retention iterations then
-  // one that keeps all live edges
-  function automatic void retain(input perms_t perm, input weights_t weight, output match_t match);
+  // weights of the draw saturate at 7, and each iteration takes one cell off
+  // the edges of the matching it subtracts
+  localparam int DRAW_MAX = 7;
+
+  function automatic int draw_weight(input weights_t weight, input match_t taken, input int i,
+                                     input int j);
+    int value;
+    value = weight[i][j] > DRAW_MAX ? DRAW_MAX : weight[i][j];
+    if (taken[i] == j && value > 0) value--;
+    return value;
+  endfunction
+
+  // input i prefers the output at its own position in the permutation, then
+  // the following positions
+  function automatic int distance(input int position[N], input int i, input int j);
+    return (position[j] - i + N) % N;
+  endfunction
+
+  // one request and grant round over the live edges between unmarked ports
+  function automatic void draw(input int order[N], input int value[N][N], input bit in_marked[N],
+                               input bit out_marked[N], output match_t edge_out);
+    int position[N];
+    int request [N];
+
+    for (int q = 0; q < N; q++) position[order[q]] = q;
+    for (int i = 0; i < N; i++) begin
+      request[i] = NONE;
+      if (in_marked[i]) continue;
+      for (int j = 0; j < N; j++) begin
+        if (out_marked[j] || value[i][j] == 0) continue;
+        if (request[i] == NONE || value[i][j] > value[i][request[i]] ||
+            (value[i][j] == value[i][request[i]] &&
+             distance(
+                position, i, j
+            ) < distance(
+                position, i, request[i]
+            ))) begin
+          request[i] = j;
+        end
+      end
+    end
+
+    clear_match(edge_out);
+    for (int j = 0; j < N; j++) begin
+      int winner;
+      winner = NONE;
+      for (int i = 0; i < N; i++) begin
+        if (request[i] != j) continue;
+        if (winner == NONE || value[i][j] > value[winner][j] ||
+            (value[i][j] == value[winner][j] &&
+             distance(
+                position, i, j
+            ) < distance(
+                position, winner, j
+            ))) begin
+          winner = i;
+        end
+      end
+      if (winner != NONE) edge_out[winner] = j;
+    end
+  endfunction
+
+  // Four weighted draws. Iteration 1 takes the edges of M(t-1) off, iterations
+  // 2 to 4 the merged S(t-1). Iterations 1 to 3 keep
+  // the minimal heaviest half of what they draw, iteration 4 keeps all.
+  function automatic void retain(input perms_t perm, input weights_t weight, input match_t estimate,
+                                 input match_t merged, output match_t match, output perms_t draws);
     bit in_marked[N];
     bit out_marked[N];
-    bit live[N];
     bit keep[N];
     int edge_out[N];
     int edge_weight[N];
+    int value[N][N];
 
     clear_match(match);
     for (int i = 0; i < N; i++) begin
@@ -50,30 +114,31 @@ package wk_sched_ref_pkg;
     end
 
     for (int k = 0; k < ITERATIONS; k++) begin
-      int free_out[$];
       int total;
 
-      for (int q = 0; q < N; q++) if (!out_marked[perm[k][q]]) free_out.push_back(perm[k][q]);
+      for (int i = 0; i < N; i++) begin
+        for (int j = 0; j < N; j++)
+        value[i][j] = draw_weight(weight, k == 0 ? estimate : merged, i, j);
+      end
+      draw(perm[k], value, in_marked, out_marked, edge_out);
+      draws[k] = edge_out;
       total = 0;
       for (int i = 0; i < N; i++) begin
-        edge_out[i] = NONE;
-        if (!in_marked[i]) edge_out[i] = free_out.pop_front();
-        edge_weight[i] = edge_out[i] == NONE ? 0 : weight[i][edge_out[i]];
-        live[i] = edge_weight[i] > 0;
-        if (live[i]) total += edge_weight[i];
+        edge_weight[i] = edge_out[i] == NONE ? 0 : value[i][edge_out[i]];
+        total += edge_weight[i];
       end
 
       for (int a = 0; a < N; a++) begin
         int heavier;
         keep[a] = 0;
-        if (!live[a]) continue;
+        if (edge_out[a] == NONE) continue;
         if (k == ITERATIONS - 1) begin
           keep[a] = 1;
           continue;
         end
         heavier = 0;
         for (int b = 0; b < N; b++) begin
-          if (!live[b] || b == a) continue;
+          if (edge_out[b] == NONE || b == a) continue;
           if (edge_weight[b] == edge_weight[a]) ref_equal_edges++;
           if (edge_weight[b] > edge_weight[a] || (edge_weight[b] == edge_weight[a] && b < a)) begin
             heavier += edge_weight[b];
@@ -114,7 +179,8 @@ package wk_sched_ref_pkg;
   // merge by components of the union, then one offer and accept round on the
   // heaviest requests and a fill along the wrapped diagonals
   function automatic void merge_fill(input match_t prev, input match_t random,
-                                     input weights_t weight, input int top, output match_t result);
+                                     input weights_t weight, input int top, output match_t merged,
+                                     output match_t result);
     int label[N];
     bit in_used[N];
     bit out_used[N];
@@ -165,6 +231,7 @@ package wk_sched_ref_pkg;
       end
     end
 
+    merged = result;
     for (int k = 0; k < N; k++) begin
       in_used[k]  = result[k] != NONE;
       out_used[k] = 0;

@@ -154,6 +154,19 @@ module wk_sched_tb;
   longint granted_cont;
   longint model_slots;
 
+  // stage a of the reference, this timeslot's and the one before
+  typedef struct {
+    bit       valid;
+    weights_t weight;
+    match_t   estimate;
+    match_t   merged;
+    perms_t   perm;
+    perms_t   draws;
+  } stage_t;
+
+  stage_t stage_now;
+  stage_t stage_before;
+
   // recording
   int record_file;
   longint occupancy_sum;
@@ -311,6 +324,7 @@ module wk_sched_tb;
     perms_t   perm;
     match_t   next_random_match;
     match_t   next_slot;
+    match_t   merged;
 
     weights_now(weight);
     for (int k = 0; k < ITERATIONS; k++) begin
@@ -329,8 +343,14 @@ module wk_sched_tb;
         if (model_grant[i] == j && model_two[i] && model_used[i][j] > 0) model_used[i][j]--;
       end
     end
-    retain(perm, model_used, next_random_match);
-    merge_fill(model_prev, model_random, model_used, slot % NUM_PORTS, next_slot);
+    merge_fill(model_prev, model_random, model_used, slot % NUM_PORTS, merged, next_slot);
+    stage_before = stage_now;
+    stage_now.valid = 1;
+    stage_now.weight = model_used;
+    stage_now.estimate = model_random;
+    stage_now.merged = merged;
+    stage_now.perm = perm;
+    retain(perm, model_used, model_random, merged, next_random_match, stage_now.draws);
     model_slot   = next_slot;
     model_prev   = next_slot;
     model_random = next_random_match;
@@ -340,6 +360,8 @@ module wk_sched_tb;
   function automatic void restart_model();
     slot = 0;
     model_live = 1;
+    stage_now.valid = 0;
+    stage_before.valid = 0;
     clear_match(model_prev);
     clear_match(model_random);
     clear_match(model_slot);
@@ -469,6 +491,118 @@ module wk_sched_tb;
       end
     end
   endfunction
+
+  // stage a draws against the reference, one iteration per cycle
+  longint draws_checked;
+  longint zero_rows_seen;
+  longint full_ties_seen;
+  longint emptied_seen;
+  longint heavier_checked;
+  int heavier_input;
+  int lighter_input;
+  int heavier_output;
+
+  function automatic bit full_tie(input stage_t stage);
+    int value;
+    value = draw_weight(stage.weight, stage.estimate, 0, 0);
+    if (value == 0) return 0;
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      for (int j = 0; j < NUM_PORTS; j++) begin
+        if (draw_weight(stage.weight, stage.estimate, i, j) != value) return 0;
+      end
+    end
+    return 1;
+  endfunction
+
+  function automatic void check_draw();
+    int iteration;
+    stage_t stage;
+    logic [NUM_PORTS-1:0][NUM_PORTS-1:0] edges;
+
+    // iteration 4 is drawn in phase 0 of the next timeslot
+    iteration = (int'(dut.phase) + ITERATIONS - 1) % ITERATIONS;
+    stage = iteration == ITERATIONS - 1 ? stage_before : stage_now;
+    if (!stage.valid) return;
+    edges = dut.u_iter.edges;
+    draws_checked++;
+
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      int seen;
+      bit zero_row;
+      seen = NONE;
+      for (int j = 0; j < NUM_PORTS; j++) if (edges[i][j]) seen = j;
+      if ($countones(edges[i]) > 1 || seen != stage.draws[iteration][i]) begin
+        error($sformatf(
+              "iteration %0d: input %0d drew %b, model %0d",
+              iteration + 1,
+              i,
+              edges[i],
+              stage.draws[iteration][i]
+              ));
+      end
+
+      zero_row = 1;
+      for (int j = 0; j < NUM_PORTS; j++) if (stage.weight[i][j] != 0) zero_row = 0;
+      if (zero_row) begin
+        zero_rows_seen++;
+        if (edges[i] != '0)
+          error($sformatf("iteration %0d drew input %0d of zero weights", iteration + 1, i));
+      end
+    end
+
+    if (iteration == 0 && full_tie(stage)) begin
+      full_ties_seen++;
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        if (!edges[i][stage.perm[0][i]]) begin
+          error($sformatf("full tie: input %0d did not draw output %0d", i, stage.perm[0][i]));
+        end
+      end
+    end
+
+    // one cell left that the merged S(t-1) takes
+    if (iteration > 0) begin
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        int j;
+        j = stage.merged[i];
+        if (j == NONE || draw_weight(
+                stage.weight, stage.merged, i, j
+            ) != 0 || stage.weight[i][j] == 0) begin
+          continue;
+        end
+        if (!dut.u_iter.in_marked[i] && !dut.u_iter.out_marked[j]) emptied_seen++;
+        if (edges[i][j]) begin
+          error($sformatf(
+                "iteration %0d drew edge (%0d,%0d) that S(t-1) empties", iteration + 1, i, j));
+        end
+      end
+    end
+
+    if (iteration == 0 && heavier_input != NONE) begin
+      heavier_checked++;
+      if (!edges[heavier_input][heavier_output] || edges[lighter_input][heavier_output]) begin
+        error($sformatf(
+              "output %0d granted %b, heavier request from input %0d",
+              heavier_output,
+              {
+                edges[8][heavier_output],
+                edges[7][heavier_output],
+                edges[6][heavier_output],
+                edges[5][heavier_output],
+                edges[4][heavier_output],
+                edges[3][heavier_output],
+                edges[2][heavier_output],
+                edges[1][heavier_output],
+                edges[0][heavier_output]
+              },
+              heavier_input
+              ));
+      end
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && model_live) check_draw();
+  end
 
   event cycle_done;
 
@@ -1038,6 +1172,122 @@ module wk_sched_tb;
     if (grants_since(0) == 0) error("no grants");
   endtask
 
+  // Every weight equal after a timeslot of zero weights, so that M(t-1) is
+  // empty and takes nothing off. Odd trials use weights of 7 and above, whose
+  // draw weights saturate to a tie. No grant is issued.
+  task automatic test_full_tie();
+    for (int j = 0; j < NUM_PORTS; j++) blocked_set[j] = 1'b1;
+    for (int trial = 0; trial < 60; trial++) begin
+      clear_traffic();
+      run_slots(3);
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        for (int j = 0; j < NUM_PORTS; j++) begin
+          count[i][j] = trial % 2 == 0 ? 1 + trial % 7 : 7 + uniform(1100);
+        end
+      end
+      run_slots(4);
+    end
+    $display("full ties drawn %0d", full_ties_seen);
+    if (full_ties_seen < 60)
+      error($sformatf("only %0d full ties reached iteration 1", full_ties_seen));
+  endtask
+
+  // one input at a time keeps only zero weights while the others carry traffic
+  task automatic test_zero_input();
+    traffic = TRAFFIC_UNIFORM;
+    load = 0.9;
+    for (int trial = 0; trial < 2 * NUM_PORTS; trial++) begin
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        for (int j = 0; j < NUM_PORTS; j++) zero_mask[i][j] = i == trial % NUM_PORTS;
+      end
+      run_slots(100);
+    end
+    $display("rows of zero weights seen %0d", zero_rows_seen);
+    if (zero_rows_seen < 1000) error($sformatf("only %0d rows of zero weights", zero_rows_seen));
+  endtask
+
+  // two inputs request one output with different weights and no grant is issued
+  task automatic test_heavier_request();
+    for (int j = 0; j < NUM_PORTS; j++) blocked_set[j] = 1'b1;
+    for (int trial = 0; trial < 100; trial++) begin
+      int target;
+      int first;
+      int second;
+      int light;
+      int heavy;
+      target = uniform(NUM_PORTS);
+      first  = uniform(NUM_PORTS);
+      second = (first + 1 + uniform(NUM_PORTS - 1)) % NUM_PORTS;
+      // two apart, because M(t-1) may have taken a cell off the heavier edge
+      light  = 2 + uniform(3);
+      heavy  = trial % 4 == 0 ? 7 + uniform(1200) : light + 2 + uniform(6 - light);
+      clear_traffic();
+      count[first][target]  = heavy;
+      count[second][target] = light;
+      run_slots(2);
+      heavier_input  = first;
+      lighter_input  = second;
+      heavier_output = target;
+      run_slots(8);
+      heavier_input = NONE;
+    end
+    $display("heavier requests checked %0d", heavier_checked);
+    if (heavier_checked < 700)
+      error($sformatf("only %0d heavier requests checked", heavier_checked));
+  endtask
+
+  // edges whose last cell the merged S(t-1) takes, at high and moderate load
+  task automatic test_emptied_edge();
+    traffic = TRAFFIC_UNIFORM;
+    load = 0.9;
+    run_slots(2000);
+    load = 0.6;
+    run_slots(2000);
+    $display("emptied edges between unmarked ports %0d", emptied_seen);
+    if (emptied_seen < 100)
+      error($sformatf("only %0d emptied edges reached the draw", emptied_seen));
+  endtask
+
+  // a permutation of voqs held above the 10-bit weight, a few light cells
+  // elsewhere, and every heavy voq granted in every timeslot
+  task automatic test_saturation();
+    for (int trial = 0; trial < 4; trial++) begin
+      int start_slot;
+      int served;
+      clear_traffic();
+      open_credits();
+      run_slots(3);
+      for (int i = 0; i < NUM_PORTS; i++) pending[i][(i+trial)%NUM_PORTS] = 1100 + uniform(10);
+      for (int n = 0; n < 5; n++) begin
+        int source;
+        int target;
+        source = uniform(NUM_PORTS);
+        target = uniform(NUM_PORTS);
+        pending[source][target] += 1;
+      end
+      run_slots(1);
+      start_slot = slot + 2;
+      run_slots(40);
+      served = 0;
+      foreach (grant_log[k]) begin
+        if (grant_log[k].slot >= start_slot &&
+            grant_log[k].target == (grant_log[k].input_port + trial) % NUM_PORTS) begin
+          served++;
+        end
+      end
+      if (served < NUM_PORTS * (slot - start_slot)) begin
+        error($sformatf(
+              "trial %0d: %0d heavy grants in %0d timeslots", trial, served, slot - start_slot));
+      end
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        if (weight_drive[i][(i+trial)%NUM_PORTS] != WEIGHT_W'(WEIGHT_MAX)) begin
+          error($sformatf(
+                "trial %0d: voq (%0d,%0d) left the saturation", trial, i, (i + trial) % NUM_PORTS));
+        end
+      end
+    end
+  endtask
+
   task automatic test_perf(input traffic_e kind);
     int slots;
     string path;
@@ -1076,6 +1326,14 @@ module wk_sched_tb;
     granted_cont = 0;
     granted_two = 0;
     model_slots = 0;
+    draws_checked = 0;
+    zero_rows_seen = 0;
+    full_ties_seen = 0;
+    emptied_seen = 0;
+    heavier_checked = 0;
+    heavier_input = NONE;
+    lighter_input = NONE;
+    heavier_output = NONE;
     occupancy_sum = 0;
     occupancy_peak = 0;
     load = 0.0;
@@ -1108,15 +1366,20 @@ module wk_sched_tb;
       "two_cell_stays": test_two_cell_stays();
       "two_cell_weights": test_two_cell_weights();
       "two_cell_mix": test_two_cell_mix();
+      "full_tie": test_full_tie();
+      "zero_input": test_zero_input();
+      "heavier_request": test_heavier_request();
+      "emptied_edge": test_emptied_edge();
+      "saturation": test_saturation();
       "perf_uniform": test_perf(TRAFFIC_UNIFORM);
       "perf_diagonal": test_perf(TRAFFIC_DIAGONAL);
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
     run_slots(2);
-    $display("%s: %0d timeslots checked against the model, %0d grants", test_name, model_slots,
-             grant_log.size());
-    if (model_slots == 0) error("the model checked nothing");
+    $display("%s: %0d timeslots and %0d draws checked against the model, %0d grants", test_name,
+             model_slots, draws_checked, grant_log.size());
+    if (model_slots == 0 || draws_checked == 0) error("the model checked nothing");
     if (errors == 0) begin
       $display("TEST PASSED");
       $finish;

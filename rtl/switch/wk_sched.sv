@@ -37,10 +37,10 @@ module wk_sched
 
   // weights net of the grant asserted in this cycle, valid in phase 0
   logic       [NUM_PORTS-1:0][  NUM_PORTS-1:0][WEIGHT_W-1:0] net_weight;
-  logic       [NUM_PORTS-1:0][  NUM_PORTS-1:0]               net_nonzero;
 
   // matchings, one-hot rows per input
   logic       [NUM_PORTS-1:0][  NUM_PORTS-1:0]               random_match;
+  logic       [NUM_PORTS-1:0][  NUM_PORTS-1:0]               random_real;
   logic       [NUM_PORTS-1:0][  NUM_PORTS-1:0]               merged_match;
   logic       [NUM_PORTS-1:0][  NUM_PORTS-1:0]               slot_match;
   logic       [NUM_PORTS-1:0][  NUM_PORTS-1:0]               grant_match;
@@ -119,7 +119,8 @@ module wk_sched
       .rst_n       (rst_n),
       .phase       (phase),
       .net_weight  (net_weight),
-      .net_nonzero (net_nonzero),
+      .random_real (random_real),
+      .merged_match(merged_match),
       .perm        (perm),
       .random_match(random_match)
   );
@@ -135,9 +136,9 @@ module wk_sched
       .random_match(random_match),
       .slot_match  (slot_match),
       .net_weight  (net_weight),
-      .net_nonzero (net_nonzero),
       .used_weight (used_weight),
       .used_nonzero(used_nonzero),
+      .random_real (random_real),
       .merged_match(merged_match)
   );
 

@@ -10,9 +10,9 @@ module wk_sched_merge
     input  logic [NUM_PORTS-1:0][NUM_PORTS-1:0]               random_match,
     input  logic [NUM_PORTS-1:0][NUM_PORTS-1:0]               slot_match,
     output logic [NUM_PORTS-1:0][NUM_PORTS-1:0][WEIGHT_W-1:0] net_weight,
-    output logic [NUM_PORTS-1:0][NUM_PORTS-1:0]               net_nonzero,
     output logic [NUM_PORTS-1:0][NUM_PORTS-1:0][WEIGHT_W-1:0] used_weight,
     output logic [NUM_PORTS-1:0][NUM_PORTS-1:0]               used_nonzero,
+    output logic [NUM_PORTS-1:0][NUM_PORTS-1:0]               random_real,
     output logic [NUM_PORTS-1:0][NUM_PORTS-1:0]               merged_match
 );
 
@@ -40,7 +40,7 @@ module wk_sched_merge
     return 2'd2;
   endfunction
 
-  matrix_t random_real;
+  matrix_t net_nonzero;
   matrix_t same_component;
   logic    [NUM_PORTS-1:0][DELTA_W-1:0] delta;
 
