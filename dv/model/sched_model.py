@@ -2,6 +2,7 @@
 """Scheduler timeslot records against maximum-weight matching."""
 
 import argparse
+import multiprocessing
 import pathlib
 import sys
 
@@ -466,6 +467,7 @@ def main():
                         help="scheduler variants to replay on the recorded arrivals")
     parser.add_argument("--variant-slots", type=int, help="replay only the first timeslots")
     parser.add_argument("--seed", type=int, default=1, help="seed of the variants' permutations")
+    parser.add_argument("--jobs", type=int, default=1, help="variants replayed at a time")
     args = parser.parse_args()
 
     broken = 0
@@ -511,11 +513,12 @@ def main():
         span = slice(0, args.variant_slots)
         if args.variants and span != slice(0, None):
             mean_reference = mwm_switch(arrival[span]).mean()
-        for variant in args.variants:
-            variant_occupancy, variant_peak, variant_weight = scheduled_switch(
-                arrival[span], variant, args.seed)
+        replays = [(arrival[span], variant, args.seed) for variant in args.variants]
+        with multiprocessing.Pool(args.jobs) as pool:
+            results = pool.starmap(scheduled_switch, replays)
+        for variant, (variant_occupancy, variant_peak, variant_weight) in zip(args.variants, results):
             variant_mean = variant_occupancy.mean()
-            print(f"  {variant:<14}{variant_peak:>12}{variant_mean:>11.2f}{mean_reference:>9.2f}"
+            print(f"  {variant:<20}{variant_peak:>6}{variant_mean:>11.2f}{mean_reference:>9.2f}"
                   f"{variant_mean / mean_reference:>8.3f}{variant_weight:>14.4f}  model")
 
     print(f"targets: peak input <= {INPUT_CELLS} cells, occupancy ratio <= {OCCUPANCY_RATIO}, "

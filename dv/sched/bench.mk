@@ -11,9 +11,11 @@ sched_VFLAGS :=
 SCHED_PERF_RUNS := uniform diagonal
 SCHED_PERF_SLOTS ?= 100000
 # scheduler variants of dv/model/sched_model.py replayed on the same arrivals,
-# for example SCHED_PERF_VARIANTS="planned wk_sched" SCHED_PERF_VARIANT_SLOTS=20000
+# for example SCHED_PERF_VARIANTS="uniform wk_sched" SCHED_PERF_VARIANT_SLOTS=20000, replayed
+# SCHED_PERF_JOBS at a time
 SCHED_PERF_VARIANTS ?=
 SCHED_PERF_VARIANT_SLOTS ?=
+SCHED_PERF_JOBS ?= 1
 # set to yes while the missed targets stand in the README known issues
 SCHED_PERF_KNOWN_FAIL ?= yes
 
@@ -39,7 +41,7 @@ sched-perf: $(BUILD)/sched/V$(sched_TOP)
 	@set +e; $(PYTHON) dv/model/sched_model.py \
 	  $(foreach run,$(SCHED_PERF_RUNS),$(BUILD)/sched/perf_$(run).txt) --slots $(SCHED_PERF_SLOTS) \
 	  $(if $(SCHED_PERF_VARIANT_SLOTS),--variant-slots $(SCHED_PERF_VARIANT_SLOTS)) \
-	  $(if $(SCHED_PERF_VARIANTS),--variants $(SCHED_PERF_VARIANTS)) \
+	  $(if $(SCHED_PERF_VARIANTS),--variants $(SCHED_PERF_VARIANTS) --jobs $(SCHED_PERF_JOBS)) \
 	  | tee $(BUILD)/sched/perf_model.log; status=$${PIPESTATUS[0]}; set -e; \
 	if [ $$status -eq 0 ]; then echo "PASS sched-perf"; \
 	elif [ $$status -eq 3 ] && [ "$(SCHED_PERF_KNOWN_FAIL)" = yes ]; then \
