@@ -51,8 +51,8 @@ Serious findings
      - Weights count cells not yet granted. Stage B and revalidation subtract
        every grant issued after their snapshot
      - sched bench, test ``stale_regrant`` (passes). ``make sched-perf``
-       occupancy runs (fail, listed in the known issues, because the occupancy
-       and matched weight targets are missed)
+       occupancy runs (occupancy met for both patterns, the uniform matched
+       weight target missed and listed in the known issues)
    * - Eight ports stream 16-byte TLPs. With one TLP per cell, each output
        moves one cell per four cycles while the link needs 2.34 cycles per TLP,
        so links run 58% busy, or 49% for three-DW reads
@@ -194,7 +194,7 @@ Minor findings
      - Minor
      - The keep test is the sign of one signed carry-save sum, about 1.8 ns
      - ``make synth SYNTH_TOP=wk_sched``, no failing setup path before
-       placement (+132 ps worst). A pre-placement estimate of each scheduler
+       placement (+636 ps worst). A pre-placement estimate of each scheduler
        module at the slow corner is given in the Crossbar scheduler chapter
        (Measured results)
    * - A prescaled time base can expire a request up to one tick late
@@ -367,11 +367,61 @@ initialization, and the scheduler's retention and fill).
        pair, weight select, compares, sum and marks into one cycle, twice in
        series in A3, which may not meet 384 MHz
      - Serious
-     - The uniform draw is used because it improves both scheduler figures in
-       the model (``make sched-perf`` variants ``uniform-draw`` against
-       ``planned``). Iterations 1 to 3 run in A1 to A3 and iteration 4 moves to
-       B0, so the scheduler stays two timeslots deep
+     - The draw over the unmarked ports is kept, now weighted (see the weighted
+       draw below), with its comparisons prepared in A0. Iterations 1 to 3 run
+       in A1 to A3 and iteration 4 in B0, so the scheduler stays two timeslots
+       deep
      - ``make synth SYNTH_TOP=wk_sched``: no failing setup path, worst slack
-       +132 ps before placement. ``make sched-perf`` (targets missed, known
-       issues)
+       +636 ps before placement, +715 ps on the A1 to A3 iteration
+       path. ``make sched-perf`` variants ``planned``, ``uniform-draw`` and
+       ``independent``
 
+Review of the weighted draw
+---------------------------
+
+One reviewer read the change from a uniform to a weighted draw in the
+scheduler's retention iterations.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 30 28
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Every VOQ holds one cell. Every input requests the output that comes
+       first in the permutation, that output grants one input, and M(t) ends
+       with four edges
+     - Serious
+     - Both sides break ties by d(i, j) = (position of j in the permutation -
+       i) mod 9, smallest first, so a full tie draws exactly the permutation's
+       matching
+     - Built. sched bench, test ``full_tie`` (passes), and every iteration's
+       draw compared with the reference model in every sched test (pass).
+       ``make sched-perf`` (see the Crossbar scheduler chapter)
+   * - The edges of a drawn matching share no row or column, so the
+       heavier-than bits of the retention test need comparisons across rows
+       and columns after the grant, in series with the request and grant
+       reductions, which breaks the budget of one draw and one sum in A1 to A3
+     - Serious
+     - Stage A saturates its weights at 7, which costs nothing in the model.
+       The request and grant select bits of difference codes prepared in A0,
+       and the retention test compares the 3-bit weights of the drawn edges,
+       which is no deeper than selecting prepared bits
+     - Built. ``make synth SYNTH_TOP=wk_sched``: A1 to A3 iteration path
+       +715 ps, no failing path before placement. ``make sched-perf``
+       variants ``bits-10`` and ``bits-2`` against ``wk_sched``. sched bench,
+       test ``saturation`` (passes)
+   * - Stage A of M(t) plus its merge takes six cycles against the four-cycle
+       period, so moving stage A's window later collides with the next
+       matching's A0
+     - Serious
+     - The window stays. Iterations 2 to 4 take one cell off the edges of the
+       merged S(t-1) that B1 registers, selecting between code bits prepared
+       in A0 for both outcomes. Iteration 1 takes one cell off M(t-1) rather
+       than off S(t-2) again, which measured better in the model
+     - Built. ``make sched-perf`` and its variants ``weighted-again``,
+       ``weighted-merged`` and ``wk_sched``. sched bench, test
+       ``emptied_edge`` (passes). The uniform weight target is still missed
+       (known issues)

@@ -5,11 +5,13 @@ Crossbar scheduler
 and nine outputs of the cell switch. It implements FSA-M as described in "A new
 approach for scheduling in cell-based routers" (Baklavas and Roumeliotis,
 section 3) with N = 9, I = 4 iterations and f = 1/2. The previous timeslot's
-matching is kept, a random matching is drawn over the unmarked ports in four
-iterations from four permutations and its heaviest edges are retained, the two
+matching is kept, a random matching is drawn from four permutations in four
+iterations over the unmarked ports and its heaviest edges are retained, the two
 matchings are merged cycle by cycle, and the rest is filled to a maximal
-matching over non-zero weights, heavier pairs first. Each matching takes two
-timeslots (stages A and B), and a new one starts every timeslot.
+matching over non-zero weights, heavier pairs first. Each iteration draws by
+weight and lets its permutation decide the ties (see Departures from FSA).
+Each matching takes two timeslots (stages A and B), and a new one starts every
+timeslot.
 
 The weight of VOQ (i, j) is its count of cells not yet granted, as driven by
 input i on ``wk_sched_if.weight[j]``. The input forces it to zero when the VOQ
@@ -48,27 +50,29 @@ Pipeline
 
 Stage A of matching n runs in timeslot n and stage B in timeslot n + 1. The
 grants of matching n are registered at the end of B3 and asserted in phase 0
-of timeslot n + 2. Every cycle holds at most one level of 10-bit comparisons
-and one carry-propagate sum of 16 bits or less, and meets 384 MHz at the ASAP7
-slow corner without a multicycle path (see Measured results).
+of timeslot n + 2. No cycle holds more than one draw and one carry-propagate
+sum of 16 bits or less, and every cycle meets 384 MHz at the ASAP7 slow corner
+without a multicycle path (see Measured results).
 
 ===== ===================================================== ==========================
 Cycle Logic                                                 Registers written
 ===== ===================================================== ==========================
-A0    weights net of the cells granted in this cycle (one   weight snapshot, non-zero
-      10-bit subtraction each), permutations decoded to     flags, one-hot
-      one-hot rows                                          permutations, marks cleared
-A1    iteration 1: draw over the unmarked ports (ranks by   marks, retained edges,
-      4-bit prefix counts, 4-bit compare), 9:1 weight       permutation shift
-      select, 36 10-bit comparisons, carry-save tree of
-      18 terms, one 15-bit add, sign
+A0    weights net of the cells granted in this cycle (one   draw weights, difference
+      10-bit subtraction each), saturated to 3 bits.        codes, tie bits of
+      Difference codes of every two draw weights in a row   iteration 1, permutations
+      and in a column (648 3-bit comparisons). Tie bits of  2 to 4, marks cleared
+      iteration 1 from its permutation
+A1    iteration 1: request and grant over the unmarked      marks, retained edges,
+      ports (two AND-reductions of prepared bits), 9:1      tie bits of the next
+      select of 3-bit weights, 36 3-bit comparisons,        iteration
+      carry-save tree of 18 terms, one 8-bit add, sign.
+      Tie bits of the next iteration
 A2    iteration 2, as A1                                    as A1
 A3    iteration 3, as A1                                    as A1
-B0    iteration 4 draw from the marks and the fourth        stage B weights, non-zero
-      permutation left by A3, giving M(t). Adjacency of     flags, component
-      the non-zero edges of S(t-1) and M(t), three boolean  membership, edge
-      squarings. Per-input edge difference (select, 3:2,    differences, copy of M(t)
-      12-bit add)
+B0    iteration 4 draw from the marks and tie bits left by  stage B weights, non-zero
+      A3, giving M(t). Adjacency of the non-zero edges of   flags, component
+      S(t-1) and M(t), three boolean squarings. Per-input   membership, edge
+      edge difference (select, 3:2, 12-bit add)             differences, copy of M(t)
 B1    per-input component sum (9 terms, carry-save, one     merged matching, offer
       15-bit add), sign, row select and zero-weight mask.   and accept orders
       Offer and accept orders of the fill (648 10-bit
@@ -81,9 +85,9 @@ B3    revalidation (9:1 need select, class select, 12-bit   grants, selections,
       14-bit add)
 ===== ===================================================== ==========================
 
-The marks, the retained edges, the snapshot and the permutation buffer are read
-by B0 of the previous matching in the same phase-0 cycle in which A0 reloads
-them, so one set of registers serves both stages.
+The marks, the retained edges, the draw weights, the codes and the tie bits
+are read by B0 of the previous matching in the same phase-0 cycle in which A0
+reloads them, so one set of registers serves both stages.
 
 Permutations
 ------------
@@ -96,44 +100,95 @@ bias of a draw is below 2^-9. The 12-bit value of stage s is the low window of
 LFSR s XORed with the bit-reversed high window of LFSR (s + 3) mod 8, so that
 the values of successive cycles are not shifted copies of each other. One
 permutation leaves the shuffle every cycle. The last four are held in a
-shift register and read together by A0. The LFSR guard reloads the seed of a
-register that reaches all zeros.
+shift register and read together by A0, which keeps the second to fourth in a
+register of its own. The LFSR guard reloads the seed of a register that
+reaches all zeros.
 
-Retention
----------
+Random matching
+---------------
 
-Iteration k pairs the unmarked inputs, in ascending order, with the unmarked
-outputs in the order in which they appear in permutation p_k. The r-th
-unmarked input takes the r-th unmarked output, which gives a matching drawn
-uniformly over the ports still unmarked, as step 1 of FSA asks. In iteration 1
-no port is marked and input a simply takes p_1(a). The pair of input a weighs
-e_a in the A0 snapshot and is live when e_a is non-zero. Edge b is heavier than
-edge a when e_b > e_a, or when the weights are equal and b < a. In iterations 1
-to 3 a live edge is kept when twice the weight of the heavier live edges is
-below the total weight of the live edges, which is the minimal heaviest set
-holding at least half of the live weight. The test is the sign of one sum per
-edge, in which every live heavier edge enters as +e_b and every other live
+Stage A works on draw weights of 3 bits. The A0 weight of edge (i, j) is
+saturated at 7, and each iteration then takes one cell off the edges of one
+matching, stopping at zero:
+
+=================== ======================================================
+Iteration           Cells taken off
+=================== ======================================================
+1 (A1)              the edges of M(t-1), the random matching that stage B
+                    merges in the same timeslot
+2 to 4 (A2, A3, B0) the edges of the merged S(t-1), which B1 registers at
+                    the end of phase 1
+=================== ======================================================
+
+Both are guesses of S(t-1), whose grants leave the VOQs after stage A has
+sampled them. An edge is live in an iteration when its draw weight is non-zero
+there. An edge whose last cell the merged S(t-1) takes is therefore not drawn
+in iterations 2 to 4.
+
+Each iteration draws its matching in one request and grant round over the live
+edges between unmarked ports. Every unmarked input requests its heaviest live
+edge to an unmarked output, and every output grants its heaviest request. Ties
+on both sides go to the smaller distance d(i, j) = (position of j in p_k - i)
+mod 9. Input i prefers output p_k(i), and output j prefers the input whose
+number is the position of j in p_k. A full tie therefore draws exactly the
+permutation's matching, input i taking p_k(i).
+
+A0 prepares the comparisons. For every two edges in one row or one column it
+registers a 4-bit code whose bit n is set when the first draw weight exceeds
+the second by more than n - 2. Because each side loses 0 or 1 cell, the code
+holds both "heavier" and "at least as heavy" for every combination of cells
+taken off, so the request and the grant are AND-reductions of code bits
+selected by the taken matching. The tie bits of iteration k are registered in
+the cycle before it from p_k.
+
+In iterations 1 to 3 a drawn edge is kept when twice the weight of the heavier
+drawn edges is below the total weight drawn, which is the minimal heaviest set
+holding at least half of it. Edge b is heavier than edge a when its draw weight
+is larger, or when the weights are equal and b < a. The test is the sign of one
+sum per edge, in which every heavier edge enters as +e_b and every other drawn
 edge, the edge itself included, as -e_b. The negative terms are added as ~e_b
-with a separate +1 term, so the whole sum is one carry-save tree and one 15-bit
-add. Kept edges join M(t) and mark both ends. Iteration 4 keeps every pair that
-is still live.
+with a separate +1 term, so the whole sum is one carry-save tree and one 8-bit
+add. The comparisons of the keep test are made after the draw on the 3-bit
+weights of the drawn edges, not prepared in A0. A 3-bit comparison is about as
+deep as selecting one of the 72 prepared bits that each pair of inputs would
+need, and A1 to A3 keep 715 ps of slack this way (see Measured results). Kept
+edges join M(t) and mark both ends. Iteration 4 keeps every edge it draws and is drawn in B0, where it
+takes the place of the completion of M(t) that a cycle merge would need.
 
-Each draw depends on the marks of the iteration before, so the rank, the pair,
-the weight select, the comparisons and the sum share one cycle. Iteration 4
-needs no keep test and is drawn in B0, where it takes the place of the
-completion of M(t) that a cycle merge would need.
+Departures from FSA
+-------------------
+
+Step 1 of FSA in the reference documents draws each iteration's matching
+uniformly at random over the unmarked ports. This scheduler draws it by weight
+and uses the permutation only to break ties, which are the common case at 0.9
+load. At nine ports and that load most VOQs hold zero to two cells, so a
+uniform draw mostly lands on empty or one-cell VOQs, and the light edges it
+keeps block heavier pairs through the merge. Section 3 of the reference
+documents calls FSA's random matching non-uniformly random, and the weighted
+draw is such a form. The
+previous matching is still kept, the random matching is still drawn from an
+LFSR-driven permutation over four retention iterations that keep its heaviest
+edges, the merge still keeps the heavier half of each cycle and the fill still
+makes the result maximal.
+
+Stage A also departs from the algorithm's single snapshot. It cannot see the
+arrivals of the timeslot in which stage B works, and it takes the guesses of
+S(t-1) above off its weights. Its weights saturate at 7. The figures of every
+form are given under Measured results.
 
 Stage weights
 -------------
 
 Both stages use the weights driven in their phase-0 cycle minus the cells of
 the grant asserted in that same cycle (two when ``grant_two`` is set), because
-an input applies a grant only from phase 1 on. The subtraction stops at zero. Stage B therefore counts every
-grant issued before its matching, so a cell is never granted twice and an
-emptied VOQ is not matched again. For example, input 0 with one cell in VOQ
-(0,0) and one in VOQ (0,1) is served in two consecutive timeslots. Stage A
-works on weights one timeslot older, net of the grants issued up to its A0
-cycle. The stage B weights are also the ones the matching is recorded with.
+an input applies a grant only from phase 1 on. The subtraction stops at zero.
+Stage B therefore counts every grant issued before its matching, so a cell is
+never granted twice and an emptied VOQ is not matched again. For example,
+input 0 with one cell in VOQ (0,0) and one in VOQ (0,1) is served in two
+consecutive timeslots. Stage A works on weights one timeslot older, net of the
+grants issued up to its A0 cycle, saturated and reduced by the guesses of
+S(t-1) as described under Random matching. The stage B weights are also the
+ones the matching is recorded with.
 
 Merge
 -----
@@ -224,9 +279,10 @@ Signal             Content
 Reset
 -----
 
-Reset clears the phase counter, every matching, the marks, the weight
-snapshot, the fill orders, the grants and the record, loads the LFSR seeds, sets the shuffle stages and the permutation
-buffer to the identity and the top diagonal to 0. No grant is asserted before
+Reset clears the phase counter, every matching, the marks, the draw weights,
+the difference codes, the tie bits, the stage B weights, the fill orders, the
+grants and the record, loads the LFSR seeds, sets the shuffle stages and the
+permutation buffer to the identity and the top diagonal to 0. No grant is asserted before
 the second timeslot after reset. Weights driven in the first cycle after
 reset can be granted in phase 0 of that second timeslot.
 
@@ -237,7 +293,8 @@ The testbench in ``dv/sched`` wraps the scheduler in a VOQ occupancy model and
 checks every timeslot against a reference model of the rules above, given the
 four permutations the scheduler read. It compares the matching, its matched
 weight, the stage B weights, the grants, the crossbar selections and the
-reservations. The bound checker ``wk_sched_chk`` asserts that every
+reservations in every timeslot, and the edges drawn by every iteration in its
+own cycle. The bound checker ``wk_sched_chk`` asserts that every
 registered matching is a partial permutation, that every merged pair lies in
 S(t-1) or M(t) and has a non-zero stage B weight, that S(t) holds every merged
 pair and no pair of zero weight and is maximal over the non-zero weights, that
@@ -279,6 +336,20 @@ two_cell_weights  two cells in one VOQ and one in another of the same input,
 two_cell_mix      eight one-cell TLPs in one VOQ needing one and two data
                   credits, four two-cell grants when three data credits are
                   available and eight one-cell grants when two are
+full_tie          every weight equal after a timeslot of zero weights, or every
+                  weight 7 or more, with no grant, iteration 1 draws input i to
+                  p_1(i) for all nine inputs, 60 trials
+zero_input        one input at a time with only zero weights under 0.9 load,
+                  never drawn by any iteration
+heavier_request   two inputs request one output with draw weights two or more
+                  apart, or one saturated, and the heavier is granted in
+                  iteration 1, 100 trials
+emptied_edge      under 0.9 and 0.6 load, no iteration 2 to 4 draws an edge
+                  whose one cell the merged S(t-1) takes, and such edges
+                  between unmarked ports must occur
+saturation        a permutation of VOQs above 1,023 cells with a few light cells
+                  elsewhere, every heavy VOQ granted in every timeslot while
+                  its weight stays at 1,023
 ================= ==============================================================
 
 ``make test-sched`` runs these tests. ``make sched-perf`` runs 100,000
@@ -308,8 +379,9 @@ The same script holds a model of the scheduler's algorithm with the pipeline
 delays of ``wk_sched`` (stage A on net weights one timeslot older than stage B,
 stage B on weights net of every grant) and one cell per matched pair. It
 replays named variants on the recorded arrivals next to the maximum-weight
-switch, for example ``make sched-perf SCHED_PERF_VARIANTS="planned wk_sched"``,
-with ``SCHED_PERF_VARIANT_SLOTS`` to shorten the replay. The variant
+switch, for example ``make sched-perf SCHED_PERF_VARIANTS="uniform wk_sched"``,
+with ``SCHED_PERF_VARIANT_SLOTS`` to shorten the replay and
+``SCHED_PERF_JOBS`` to replay several variants at a time. The variant
 ``wk_sched`` is the algorithm of this chapter. Its figures differ from the
 testbench's only through the permutations, which the model draws from its own
 seeded generator.
@@ -323,8 +395,9 @@ Measured with ``make sched-perf`` (seed 1, 100,000 timeslots per pattern).
 Pattern       Peak input        Mean      MWM mean  Ratio     Weight   Targets
               occupancy (cells) occupancy occupancy           ratio
 ============= ================= ========= ========= ========= ======== ===========
-uniform       21                78.27     45.27     1.729     0.718    missed
-diagonal      31                102.04    37.53     2.719     0.854    missed
+uniform       15                65.78     45.27     1.453     0.8785   weight
+                                                                       missed
+diagonal      18                49.64     37.53     1.323     0.9513   met
 ============= ================= ========= ========= ========= ======== ===========
 
 The runs with two-cell grants use the same seed and are measured by the
@@ -334,66 +407,85 @@ testbench alone.
 Pattern       Peak input        Mean      Two-cell grants
               occupancy (cells) occupancy
 ============= ================= ========= ===============
-uniform       8                 22.14     121,287
-diagonal      8                 12.28     129,800
+uniform       7                 21.45     119,421
+diagonal      4                 11.46     128,140
 ============= ================= ========= ===============
 
 The targets are a peak input occupancy of at most 512 cells, a mean occupancy
 of at most 1.5 times that of the maximum-weight-matching switch, and a weight
-ratio of at least 0.9. The first is met and the other two are missed for both
-patterns. Note that the test reports the miss as a known failure while
+ratio of at least 0.9. Every target is met except the weight ratio under
+uniform traffic. Note that the test reports the miss as a known failure while
 ``SCHED_PERF_KNOWN_FAIL`` is set to ``yes``.
 
-The variants below were replayed by the scheduler model on the arrivals of the
-same runs, each adding one change to the one above it, except the last two.
-``planned`` is the earlier form of this scheduler, in which iterations 2 to 4
-took the edges of an independent permutation that avoided marked ports, stage A
-used raw weights, the merge completed both matchings to permutations and the
-fill was a plain wavefront. ``independent`` is ``wk_sched`` with that
-mark-independent draw, and ``greedy-fill`` is ``wk_sched`` with an ideal fill
-that takes the free pairs in order of weight, which no single cycle can do.
+The variants below were replayed by the scheduler model on the first 20,000
+timeslots of the same arrivals, with ``make sched-perf SCHED_PERF_VARIANTS=...
+SCHED_PERF_VARIANT_SLOTS=20000``. Each row changes one thing against the row it
+names, and the maximum-weight-matching switch holds 45.23 cells (uniform) and
+37.21 cells (diagonal) over these timeslots.
 
-============= ================================== ============= =============
-Variant       Change                             Uniform       Diagonal
-                                                 ratio, weight ratio, weight
-============= ================================== ============= =============
-planned       earlier form                       1.888, 0.674  3.228, 0.796
-uniform-draw  draw over the unmarked ports       1.879, 0.684  2.954, 0.815
-component     merge by components of the union   1.852, 0.691  2.752, 0.851
-offer         offer and accept round in the fill 1.807, 0.702  2.747, 0.851
-net           stage A on net weights             1.794, 0.704  2.688, 0.854
-wk_sched      components over non-zero edges     1.735, 0.717  2.680, 0.854
-independent   mark-independent draw              1.749, 0.716  3.132, 0.844
-greedy-fill   ideal heaviest-first fill          1.736, 0.718  2.680, 0.854
-============= ================================== ============= =============
+===================== ================================== ============= =============
+Variant               Change                             Uniform       Diagonal
+                                                         ratio, weight ratio, weight
+===================== ================================== ============= =============
+planned               first form of this scheduler:      1.883, 0.674  3.073, 0.794
+                      independent uniform draws
+uniform               previous form: uniform draw over   1.724, 0.717  2.623, 0.854
+                      the unmarked ports
+weighted-grants       weighted draw, stage A net of the  1.591, 0.833  1.722, 0.928
+                      issued grants only
+weighted-again        S(t-2) taken off again in every    1.553, 0.842  1.225, 0.942
+                      iteration
+weighted-merged       merged S(t-1) taken off in         1.485, 0.863  1.262, 0.950
+                      iterations 2 to 4
+weighted-merged-3     the same on 3-bit weights          1.485, 0.863  1.258, 0.950
+wk_sched              M(t-1) instead of S(t-2) in        1.434, 0.877  1.317, 0.951
+                      iteration 1
+union-estimate        M(t-1), else S(t-2), in            1.446, 0.879  1.289, 0.952
+                      iteration 1
+filled-later          S(t-1) after the fill in           1.434, 0.879  1.313, 0.951
+                      iterations 2 to 4
+fresh-fourth          iteration 4 live by stage B's      1.432, 0.879  1.316, 0.951
+                      weights
+bits-2                2-bit weights in stage A           1.453, 0.872  1.228, 0.944
+bits-10               10-bit weights in stage A          1.434, 0.877  1.296, 0.951
+keep-quarter-first    iteration 1 keeps a quarter        1.453, 0.878  1.285, 0.954
+keep-all              iterations 1 to 3 keep every edge  1.468, 0.873  1.426, 0.940
+weighted-greedy-fill  ideal heaviest-first fill          1.442, 0.878  1.317, 0.951
+degree-fill           ideal fill, fewest alternatives    1.445, 0.879  1.317, 0.951
+                      first on equal weight
+merge-ties-random     merge ties keep M(t)               1.477, 0.878  1.425, 0.953
+unpipelined           wk_sched with no pipeline delay    1.385, 0.940  1.225, 0.976
+oracle                stage A sees stage B's weights     1.376, 0.940  1.222, 0.974
+===================== ================================== ============= =============
 
-The misses come from the short queues. At 0.9 load the maximum-weight switch
-holds about half a cell per VOQ, so the edges of S(t-1) have just lost the cell
-that was granted, and the random matching, drawn without regard to weight,
-holds mostly edges of one cell. The merge keeps the heavier half of each
-component, but the kept edges are then fixed, and the fill can only work on the
-ports they leave. The fill is no longer the limit, because the ideal
-heaviest-first fill measures the same as the single offer round.
-Under diagonal traffic the only heavy matchings are the two diagonals, and a
-component that switches between them leaves an input and an output that no
-remaining pair can join.
+The weighted draw removes most of the loss of the uniform draw. The remaining
+loss under uniform traffic is the timeslot of arrivals that stage A cannot
+see. With no pipeline delay, or with stage A given the weights that stage B
+will see, the weight ratio reaches 0.940, while no form that can be built in
+two timeslots exceeds 0.879. Neither the fill nor the retention fraction
+changes this. Iteration 1 takes off M(t-1) rather than S(t-2), because that
+gains 0.014 of weight ratio and 0.05 of occupancy ratio under uniform traffic,
+while the diagonal targets are met by both.
 
 Timing was measured before placement only, with ``make synth
 SYNTH_TOP=wk_sched`` (the ASAP7 slow corner, a 2,604 ps clock, an ideal clock
-and no wire load). The scheduler alone maps to 76,693 cells and 9,711 um2, and
-no setup path fails. The worst paths are listed below. The two paths through
-the draw of the uniform iterations leave little margin for layout, so the
-layout of the scheduler must be timed before this figure is relied on.
+and no wire load). The scheduler alone maps to 117,552 cells and 14,418 um2,
+and no setup path fails. Stage A (``wk_sched_iter``) takes 55,028 of the cells
+and 6,710 um2.
 
 =============================== ============ =====================================
 Path                            Worst slack  Logic
 =============================== ============ =====================================
-A1 to A3, marks to marks        132 ps       draw over the unmarked ports, weight
-                                             select, comparisons, carry-save sum,
-                                             sign
-B0, marks to edge differences   140 ps       iteration 4 draw, weight select, one
+B0, marks to edge differences   636 ps       iteration 4 draw, weight select, one
                                              12-bit add
-B2, merged matching to S(t)     1,254 ps     offer and accept round, wavefront
-B1, edge differences to merged  1,319 ps     component sum, sign, row select
-B3, weights and needs to grants 1,301 ps     revalidation
+A1 to A3, marks to marks        715 ps       draw, weight select and comparisons
+                                             of the drawn edges, carry-save sum,
+                                             sign
+B0, weights to components       819 ps       stage B weights, adjacency, three
+                                             squarings
+A0, weights to codes            1,089 ps     net weights, saturation, difference
+                                             codes
+B3, weights and needs to grants 1,134 ps     revalidation
+B2, merged matching to S(t)     1,233 ps     offer and accept round, wavefront
+B1, edge differences to merged  1,390 ps     component sum, sign, row select
 =============================== ============ =====================================

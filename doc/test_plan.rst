@@ -617,9 +617,28 @@ Scheduler (sched)
    * - ``reset_mid``
      - Reset in mid-run and a grant in the first timeslot after it
      - Exists
+   * - ``full_tie``
+     - With every draw weight equal, iteration 1 draws the permutation's
+       matching, input i to p_1(i)
+     - Exists
+   * - ``zero_input``
+     - An input whose weights are all zero is never drawn
+     - Exists
+   * - ``heavier_request``
+     - Of two requests for one output, the heavier is granted in the draw
+     - Exists
+   * - ``emptied_edge``
+     - Iterations 2 to 4 never draw an edge whose last cell the merged S(t-1)
+       takes
+     - Exists
+   * - ``saturation``
+     - Weights held at the 10-bit saturation are matched and granted every
+       timeslot
+     - Exists
    * - ``sched-perf`` (make target)
      - 100,000 timeslots each of uniform and diagonal traffic at 0.9 load,
-       against the targets of the interface specification
+       against the targets of the interface specification, and the model's
+       variants of the algorithm on the same arrivals
      - Exists
 
 Host bridge (host)
