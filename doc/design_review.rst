@@ -118,10 +118,17 @@ Serious findings
      - Serious
      - An uncorrectable flag per beat on the crossbar, discard at reassembly,
        nullify on the link once transmission has started, and
-       reinitialization of a contained input instead of a walk of its links
+       reinitialization of a contained input instead of a walk of its links.
+       Input 8, which is never contained, reinitializes itself once its
+       started TLPs have crossed, and the tracker ends the requests that were
+       queued in it
      - prim bench, test ``ecc_ram_errors`` (passes). dll bench, test
        ``replay_dbe`` (passes) and test ``egress_nullify`` (passes). voq bench,
-       test ``dbe_uerr`` (passes) and test ``reinit`` (passes). switch_out
+       test ``dbe_uerr`` (passes), tests ``dbe_bank0_beats`` and
+       ``dbe_bank1_beats`` (pass), test ``reinit`` (passes) and tests
+       ``host_reinit_link``, ``host_reinit_desc``, ``host_reinit_free`` and
+       ``two_cell_host_reinit`` (pass). tracker bench, test ``purge_queued``
+       (passes). switch_out
        bench, test ``pool_dbe`` (passes) and test ``discard`` (passes). top
        bench, test ``ecc_double`` (fails, listed in the known issues)
    * - A 512-byte write queued at input 2 reserves PH 1 toward port 5, then

@@ -38,8 +38,8 @@ Ports
      - Granted cells toward the crossbar, the second cell of a grant on lane 1
    * - ``depart``
      - ``wk_depart_if.voq``
-     - Departure check of host requests toward the completion tracker (input
-       8 only)
+     - Departure check of host requests, reinitialization (``purge``) and
+       ``empty`` toward the completion tracker (input 8 only)
    * - ``credit_ret``
      - ``wk_credit_ret_if.voq``
      - Credits of TLPs that left or were discarded, toward the ingress
@@ -413,6 +413,38 @@ then not returned to the free list. A double-bit error in a free-list word
 drops its four cells. Each raises ERR_UNCORR_INTERNAL. A root port's input is
 then normally reinitialized by containment, which recovers the lost cells.
 
+Input 8 has no containment and reinitializes itself after a double-bit error
+in a functional read of its free list, link or descriptor memory. A
+double-bit error in a bank word does not reinitialize it. The sequence is as
+follows.
+
+#. From the cycle after the error, the ordering engine is shown only head
+   units whose first cell has crossed, and no unit behind a head is offered as
+   a second cell. The selection of the next phase 2 therefore starts no new
+   TLP, and no grant after it does either. The input admits no new TLP, and
+   a TLP in progress is taken to its end.
+#. Units whose first cell has crossed are sent to their last cell, so no
+   output is left with part of a TLP. Cells whose address came from a
+   corrupted word are sent with ``uerr``.
+#. When no started head is left, the send pipeline is empty, the write path
+   has committed its last TLP and no flush is in progress, the input
+   reinitializes as a contained root-port input does, and ``depart.purge`` is
+   raised for that cycle.
+#. The completion tracker ends every request that was queued in input 8 with
+   an error. Every posted write and completion still held (each piece of a
+   split TLP counts as one) is reported on ``discard`` with port 8 and kind
+   DISCARD_UNCORR. The credits of everything held return to the host bridge,
+   which keeps its own ledger.
+
+A flush that arrives meanwhile is carried out first. The error itself raises
+ERR_UNCORR_INTERNAL as above, which sets HOST_ERROR.
+
+Input 8 also counts the host requests it holds, from the first beat of each to
+its start beat on lane 0 of ``cell_out`` or its discard, and raises
+``depart.empty`` while the count is zero. A request whose header beat carries
+``uerr`` leaves without a departure check, because its tag cannot be read.
+The tracker frees the index of such a request when ``empty`` is next raised.
+
 Ordering engine
 ---------------
 
@@ -690,6 +722,34 @@ TLP becomes more than five pieces.
        second cell granted, with the bank write queue assertion armed. 50
        grants or more take the unit behind the head
      - Passes
+   * - ``host_reinit_link``
+     - Every link word of input 8 corrupted under 80 queued TLPs and half
+       the grants taken. Input 8 reinitializes once, with no grant
+       outstanding and no TLP half across, every request then queued is left
+       to the tracker, every other TLP (or piece) is counted with port 8 and
+       DISCARD_UNCORR, ``empty`` is back, 512 cells are free, 495 cells of
+       new writes fit, and all credits return
+     - Passes (27 requests, 58 TLPs)
+   * - ``host_reinit_desc``
+     - ``host_reinit_link`` with the descriptor memory corrupted
+     - Passes (29 requests, 59 TLPs)
+   * - ``host_reinit_free``
+     - ``host_reinit_link`` with the free-list memory corrupted after 150
+       TLPs have spilled free cells into it
+     - Passes (2 requests, 1 TLP)
+   * - ``two_cell_host_reinit``
+     - ``host_reinit_link`` with 60% of the offered second cells granted
+     - Passes
+   * - ``dbe_bank0_beats``
+     - Two check bits flipped in every bank 0 word of both inputs under
+       mixed traffic with 60% of the offered second cells granted. Each beat
+       on either lane carries ``uerr`` exactly when it came from bank 0, every
+       read reports ERR_UNCORR_INTERNAL, and host requests with a flagged
+       header leave ``empty`` raised once the store drains
+     - Passes
+   * - ``dbe_bank1_beats``
+     - ``dbe_bank0_beats`` with bank 1
+     - Passes
 
 Limits
 ------
@@ -703,8 +763,9 @@ Limits
   link delivering beats no faster than Gen3 x4 allows, because the ingress
   cannot be held back. A stream that arrives at one beat per cycle for longer
   is not covered.
-* Cells of a unit whose link or descriptor read had a double-bit error are not
-  returned at input 8, which is never reinitialized.
+* The index of a host request whose header beat had a double-bit error at
+  input 8 stays out of allocation until input 8 next holds no host request.
+  The request itself ends at its timeout.
 * A host request that times out while still queued at input 8 is not removed
   by the store.
 * The registers per sub-queue make the store about 14,600 flip-flops per

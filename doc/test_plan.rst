@@ -580,6 +580,18 @@ VOQ and ordering engine (voq)
    * - ``random``
      - Random TLPs with bad ones, MPS changes and credit starvation
      - Exists
+   * - ``host_reinit_link``, ``host_reinit_desc``, ``host_reinit_free``,
+       ``two_cell_host_reinit``
+     - A double-bit error in a queue memory of input 8 reinitializes it once
+       the started TLPs have crossed. Queued requests are left to the
+       tracker, other TLPs are counted, no cell is leaked and every credit
+       returns
+     - Exists
+   * - ``dbe_bank0_beats``, ``dbe_bank1_beats``
+     - Every beat read from a bank word with a double-bit error carries
+       ``uerr`` on either lane and no other beat does, and input 8 stops
+       counting a request whose header was flagged
+     - Exists
 
 Cover points: a cell packed full, a packed cell sealed by a grant in the
 commit cycle, each relaxation passing, a claim held and released, a flush with
@@ -764,6 +776,15 @@ Completion tracker (tracker)
        through five more timeouts and an upset in one copy of its held bit,
        until its departure check kills it, and requests still in input 8 are
        released by the flush of their port
+     - Exists
+   * - ``purge_queued``
+     - A reinitialization of input 8 ends each request queued there with an
+       error within a pass, ends no request that left or never entered, and
+       frees the index of a request that timed out while queued
+     - Exists
+   * - ``empty_frees_queued``
+     - The index of a request that left input 8 without a departure check is
+       offered again once input 8 holds no request
      - Exists
 
 Configuration (cfg)

@@ -37,7 +37,8 @@ Ports
    * - ``depart``
      - ``wk_depart_if.tracker``
      - Departure check of a host request leaving input 8 (``check``,
-       ``tag``, ``live``)
+       ``tag``, ``live``), reinitialization of input 8 (``purge``) and input
+       8 holding no request (``empty``)
    * - ``blk``
      - ``wk_blk_cfg_if.unit``
      - ``prescale`` and ``cpl_timeout`` (CPL_PRESCALE and CPL_TIMEOUT)
@@ -79,6 +80,10 @@ the generation in bits 7:6 and the index in bits 5:0.
      - 1
      - Triplicated. Set when input 8 takes the request, cleared when it
        leaves input 8 or is flushed (see `Requests in input 8`_)
+   * - Purged
+     - 1
+     - Triplicated. Set when input 8 reinitializes while the request is
+       queued there, cleared at allocation
    * - Expiry stamp
      - 25
      - Triplicated. Tick count at which the request times out
@@ -198,8 +203,20 @@ most one request of each index is ever in input 8. If enter and an end event
 of one tag meet in a cycle, the request enters and the index is held.
 
 A request whose header beat has a double-bit error in input 8 is discarded
-without a departure check, because its tag cannot be read. Its index stays
-out of allocation until the next flush of the request's port or a reset.
+without a departure check, because its tag cannot be read. The request ends
+at its timeout. Its index stays out of allocation until input 8 raises
+``depart.empty``, which it does while it holds no host request, and every
+queued bit is cleared in each such cycle. An enter in the same cycle keeps its
+bit set.
+
+When input 8 reinitializes it raises ``depart.purge`` for one cycle. Every
+index whose request is queued and in use is then marked purged, and every
+queued bit is cleared, so an index held by a request that had already ended
+is offered again. ``purge`` also starts a pass of 64 visits. A visited tag
+that is in use and purged becomes an end candidate with ``end_timeout`` 0,
+unless it has also expired, and commits like a containment end. Every
+request that was queued ends within 68 cycles of ``purge`` when no end is held
+back. A request that input 8 takes after the purge cycle is not marked.
 
 Meetings
 ~~~~~~~~
@@ -375,7 +392,7 @@ injects upsets.
      - 25
      - UPSET_TIME_BASE
    * - ``u_sweep.u_ctrl``, ``u_sweep.u_visit``, ``u_sweep.u_candidate``
-     - 22, 40, 11
+     - 29, 41, 11
      - UPSET_TIME_BASE. Sweep position, pass counts and containment state,
        and the S1 and S2 registers
    * - ``u_store.g_tag[i].u_stamp``
@@ -384,8 +401,9 @@ injects upsets.
    * - ``u_store.g_tag[i].u_state``
      - 3
      - UPSET_TAG_STATE
-   * - ``u_store.g_tag[i].u_departed``, ``u_store.g_tag[i].u_queued``
-     - 1, 1
+   * - ``u_store.g_tag[i].u_departed``, ``u_store.g_tag[i].u_queued``,
+       ``u_store.g_tag[i].u_purged``
+     - 1, 1, 1
      - UPSET_TAG_STATE
    * - ``u_pick``
      - 9
@@ -408,8 +426,8 @@ see the header.
 Reset
 -----
 
-Reset frees every tag, clears every departed and queued bit, sets every
-generation to 0, clears the time base and stops the sweeper and any
+Reset frees every tag, clears every departed, queued and purged bit, sets
+every generation to 0, clears the time base and stops the sweeper and any
 containment pass.
 Lookups in flight get no result and candidates no end event. Completions of
 requests sent before the reset find free tags and do not match.

@@ -31,6 +31,8 @@ module wk_cpl_tracker_chk
     input logic             depart_check,
     input logic [TAG_W-1:0] depart_tag,
     input logic             depart_live,
+    input logic             depart_purge,
+    input logic             depart_empty,
 
     input logic              tags_valid,
     input logic [PORT_W-1:0] tags_port,
@@ -86,14 +88,23 @@ module wk_cpl_tracker_chk
     end
   end
 
-  // requests in input 8, which leave by the departure check or the flush of their port
+  // Requests in input 8, which leave by the departure check, the flush of
+  // their port or a reinitialization of input 8. Input 8 holding no request
+  // leaves no index queued.
+  logic [NUM_TAGS-1:0] purged;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       queued <= '0;
+      purged <= '0;
     end else begin
       for (int index = 0; index < NUM_TAGS; index++) begin
         if (tags_valid && tag_port[index] == tags_port) queued[index] <= 1'b0;
+        if (depart_purge || depart_empty) queued[index] <= 1'b0;
+        if (depart_purge && queued[index] && busy[index]) purged[index] <= 1'b1;
       end
+      if (end_valid) purged[end_index] <= 1'b0;
+      if (result_ends) purged[result_index] <= 1'b0;
       if (depart_check) queued[depart_index] <= 1'b0;
       if (enter_valid) queued[enter_index] <= 1'b1;
     end
@@ -179,6 +190,12 @@ module wk_cpl_tracker_chk
   a_grant_not_queued :
   assert property (@(posedge clk) disable iff (!rst_n) alloc_go |-> !queued[alloc_index])
   else $error("wk_cpl_tracker: tag %0d granted while its last request is in input 8", alloc_index);
+
+  // an end that is no timeout comes from containment or the reinitialization of input 8
+  a_end_reason :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      end_valid && !end_timeout |-> tags_valid || purged[end_index])
+  else $error("wk_cpl_tracker: tag %0h ended with no reason", end_tag);
 
   a_enter_in_use :
   assert property (@(posedge clk) disable iff (!rst_n) enter_valid |-> busy[enter_index])

@@ -20,6 +20,8 @@ bind wk_cpl_tracker wk_cpl_tracker_chk u_chk (
     .depart_check(depart.check),
     .depart_tag  (depart.tag),
     .depart_live (depart.live),
+    .depart_purge(depart.purge),
+    .depart_empty(depart.empty),
     .tags_valid  (contain.tags_valid),
     .tags_port   (contain.tags_port),
     .tags_done   (contain.tags_done),

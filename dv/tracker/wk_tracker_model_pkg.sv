@@ -36,6 +36,7 @@ package wk_tracker_model_pkg;
     bit     late_reported;
     bit     departed;
     bit     queued;
+    bit     purged;
   } tag_t;
 
   function automatic int byte_count_value(int byte_count);
@@ -55,6 +56,7 @@ package wk_tracker_model_pkg;
     int     unexpected;
     int     departures;
     int     kills;
+    int     purged_ends;
 
     function new();
       reset();
@@ -71,6 +73,7 @@ package wk_tracker_model_pkg;
       unexpected = 0;
       departures = 0;
       kills = 0;
+      purged_ends = 0;
     endfunction
 
     function int outstanding();
@@ -110,6 +113,7 @@ package wk_tracker_model_pkg;
       tags[index].timed = 1'b1;
       tags[index].late_reported = 1'b0;
       tags[index].departed = 1'b0;
+      tags[index].purged = 1'b0;
       return "";
     endfunction
 
@@ -124,6 +128,19 @@ package wk_tracker_model_pkg;
       foreach (tags[index]) begin
         if (tags[index].port == port) tags[index].queued = 1'b0;
       end
+    endfunction
+
+    // input 8 reinitialized: its queued requests are to be ended, and every index it held is freed
+    function void purge();
+      foreach (tags[index]) begin
+        if (tags[index].queued && tags[index].busy) tags[index].purged = 1'b1;
+        tags[index].queued = 1'b0;
+      end
+    endfunction
+
+    // input 8 holds no request, so no index is held for one
+    function void release_queued();
+      foreach (tags[index]) tags[index].queued = 1'b0;
     endfunction
 
     function bit held(int index);
@@ -227,6 +244,8 @@ package wk_tracker_model_pkg;
           );
         end
         timeouts++;
+      end else if (entry.purged) begin
+        purged_ends++;
       end else begin
         if (!tags_valid || tags_port != entry.port) begin
           return $sformatf("tag %0h ended by containment of port %0d", tag, entry.port);
@@ -234,6 +253,7 @@ package wk_tracker_model_pkg;
         contained++;
       end
       tags[index].busy = 1'b0;
+      tags[index].purged = 1'b0;
       tags[index].gen  = (gen + 1) % 4;
       return "";
     endfunction

@@ -92,6 +92,8 @@ module wk_tracker_tb;
   depart_req_t              depart_queue      [$];
   depart_req_t              enter_queue       [$];
   int                       end_ready_percent;
+  bit                       purge_request = 1'b0;
+  bit                       input8_empty = 1'b0;
   logic                     tags_valid;
   logic        [PORT_W-1:0] tags_port;
 
@@ -128,7 +130,13 @@ module wk_tracker_tb;
     tag_bus.alloc_valid  = 1'b0;
     tag_bus.lookup_valid = 1'b0;
     depart.check         = 1'b0;
+    depart.purge         = 1'b0;
+    depart.empty         = input8_empty;
     tag_bus.enter_valid  = 1'b0;
+    if (rst_n && purge_request) begin
+      depart.purge  = 1'b1;
+      purge_request = 1'b0;
+    end
     if (rst_n && enter_queue.size() > 0 && enter_queue[0].at <= cycle) begin
       depart_req_t request;
       request             = enter_queue.pop_front();
@@ -209,6 +217,10 @@ module wk_tracker_tb;
   int                                         tags_due_index   [$];
   longint                                     tags_due_grant   [$];
   logic   [                15:0]              prescale_q;
+  longint                                     purge_at;
+  longint                                     purge_stalls;
+  int                                         purge_due_index  [$];
+  longint                                     purge_due_grant  [$];
 
   task automatic monitor_reset();
     model.reset();
@@ -239,6 +251,34 @@ module wk_tracker_tb;
       if (upset.disagree !== want_upset) begin
         fail($sformatf("disagreement %b, expected %b", upset.disagree, want_upset));
       end
+
+      // input 8 reinitialized, and every request queued in it must end within a pass
+      if (depart.purge) begin
+        purge_at = cycle;
+        purge_stalls = model.stalls;
+        purge_due_index.delete();
+        purge_due_grant.delete();
+        for (int index = 0; index < NUM_TAGS; index++) begin
+          if (model.tags[index].busy && model.tags[index].queued) begin
+            purge_due_index.push_back(index);
+            purge_due_grant.push_back(model.tags[index].granted_at);
+          end
+        end
+        model.purge();
+      end
+      if (purge_due_index.size() != 0 &&
+          cycle - purge_at > TAGS_DONE_CYCLES + model.stalls - purge_stalls) begin
+        foreach (purge_due_index[due]) begin
+          automatic int index = purge_due_index[due];
+          if (model.tags[index].busy && model.tags[index].granted_at == purge_due_grant[due]) begin
+            fail($sformatf("tag %0d queued in input 8 still in use %0d cycles after the purge",
+                           index, cycle - purge_at));
+          end
+        end
+        purge_due_index.delete();
+      end
+
+      if (depart.empty) model.release_queued();
 
       if (depart.check) begin
         int index;
@@ -1005,6 +1045,79 @@ module wk_tracker_tb;
     end
     if (first_round % NUM_TAGS != 1) fail("first round did not take the next index");
     wait_end(66);
+  endtask
+
+  // Input 8 reinitialized. Every request queued in it ends at once with an
+  // error, a request that has left it or never entered it does not, and an
+  // index held by a request that timed out while queued is offered again.
+  task automatic test_purge_queued();
+    int tag;
+    int held_index;
+    int offered[int];
+    configure(0, 40);
+    grant_now(1'b0, 1'b0, 1, 64, 0, 10, tag);
+    held_index = tag % NUM_TAGS;
+    enter_now(tag);
+    wait_end(10);
+
+    configure(383, 50_000);
+    for (int k = 0; k < 20; k++) begin
+      grant_now(k % 3 == 0, k % 3 == 1, k % NUM_ROOT_PORTS, 64, 0, 20 + k, tag);
+      if (tag % NUM_TAGS == held_index) fail("index of a queued request offered");
+      if (k < 12) enter_now(tag);
+      if (k < 4) queue_depart(cycle, tag);
+    end
+    wait_queues();
+    wait_cycles(2);
+    end_ready_percent = 60;
+    purge_request = 1'b1;
+    wait_cycles(2 * TAGS_DONE_CYCLES);
+    end_ready_percent = 100;
+    for (int k = 0; k < 20; k++) begin
+      bit want_end;
+      want_end = k >= 4 && k < 12;
+      if (end_at_ctx.exists(20 + k) != want_end) begin
+        fail($sformatf("request %0d: ended %0b, expected %0b", k, end_at_ctx.exists(20 + k),
+                       want_end));
+      end else if (want_end && end_timeout_ctx[20 + k]) begin
+        fail($sformatf("request %0d ended as a timeout", k));
+      end
+    end
+    if (model.purged_ends != 8) fail($sformatf("%0d requests ended by the purge", model.purged_ends));
+
+    // twelve requests are still out, so the other 52 indices are offered, the held one among them
+    for (int k = 0; k < NUM_TAGS - 12; k++) begin
+      grant_now(1'b0, 1'b0, 2, 64, 0, 100 + k, tag);
+      offered[tag%NUM_TAGS] = 1;
+    end
+    if (!offered.exists(held_index)) fail("index held in input 8 not offered after the purge");
+    wait_cycles(4);
+    if (tag_bus.alloc_ready) fail("a tag offered while all 64 are in use");
+  endtask
+
+  // A request whose header was lost in input 8 leaves it without a departure
+  // check. Its index is held after its timeout until input 8 holds no request.
+  task automatic test_empty_frees_queued();
+    int lost;
+    int tag;
+    configure(0, 40);
+    grant_now(1'b0, 1'b0, 5, 64, 0, 30, lost);
+    enter_now(lost);
+    wait_end(30);
+    if (end_timeout_ctx[30] != 1'b1) fail("lost request not ended by its timeout");
+    for (int k = 0; k < 3; k++) begin
+      grant_now(1'b0, 1'b0, 5, 64, 0, 31 + k, tag);
+      if (tag % NUM_TAGS == lost % NUM_TAGS) fail("index of the lost request offered");
+      wait_end(31 + k);
+    end
+    input8_empty = 1'b1;
+    wait_cycles(3);
+    input8_empty = 1'b0;
+    grant_now(1'b0, 1'b0, 5, 64, 0, 40, tag);
+    if (tag % NUM_TAGS != lost % NUM_TAGS) begin
+      fail($sformatf("tag %0h offered, expected the freed index %0d", tag, lost % NUM_TAGS));
+    end
+    wait_end(40);
   endtask
 
   // every single upset must leave the outcome exactly as without it
@@ -1779,6 +1892,8 @@ module wk_tracker_tb;
       "depart_expiry_same_cycle": test_depart_expiry_same_cycle();
       "depart_then_timeout": test_depart_then_timeout();
       "queued_wrap": test_queued_wrap();
+      "purge_queued": test_purge_queued();
+      "empty_frees_queued": test_empty_frees_queued();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 

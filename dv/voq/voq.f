@@ -26,6 +26,7 @@ rtl/switch/wk_voq_send.sv
 rtl/switch/wk_voq_flush.sv
 rtl/switch/wk_voq.sv
 dv/chk/wk_voq_chk.sv
+dv/prim/wk_ram_1rw_upset.sv
 dv/chk/wk_voq_split_chk.sv
 dv/voq/wk_voq_model_pkg.sv
 dv/voq/wk_voq_harness.sv

@@ -232,6 +232,22 @@ module wk_voq_harness
     expect_discards++;
   endtask
 
+  // Input 8 reinitializes itself after an uncorrectable error in its queue
+  // memories. Every tlp still held is then gone: requests are ended by the
+  // tracker, and the others are counted as host discards.
+  int purges = 0;
+  int host_lost = 0;
+  int host_lost_expected = 0;
+  int ended_serials[$];
+
+  task automatic lose(voq_tlp t);
+    if (t.cls == CLS_NP) ended_serials.push_back(t.serial);
+    else begin
+      host_lost_expected++;
+      expect_discards++;
+    end
+  endtask
+
   initial begin
     tlp_in.valid = 0;
     tlp_in.data = '0;
@@ -327,6 +343,7 @@ module wk_voq_harness
 
   task automatic drive(voq_tlp t, int gap);
     int n = t.beats();
+    int purge_mark = 0;
     for (int k = 0; k < n; k++) begin
       logic [BEAT_W-1:0] beat;
       wk_tlp_meta_t meta;
@@ -358,6 +375,8 @@ module wk_voq_harness
         tlp_in.valid = 1'b0;
         return;
       end
+      if (k == 0) purge_mark = purges;
+      if (k == n - 1 && purges != purge_mark) fail($sformatf("serial %0d cut by a purge", t.serial));
       if (k == n - 1) settle(t);
       if (verbose && k == n - 1) begin
         $display("%0t sent serial %0d kind %s to %0d beats %0d", $time, t.serial, t.kind.name(),
@@ -390,7 +409,11 @@ module wk_voq_harness
   end
 
   always @(posedge clk) begin
-    if (rst_n && discard.valid) begin
+    if (rst_n && discard.valid && discard.port == PORT_W'(HOST_PORT) &&
+        discard.kind == wk_reg_pkg::DISCARD_UNCORR) begin
+      host_lost <= host_lost + 1;
+      if (INPUT != HOST_PORT) fail("root-port input reports a host discard");
+    end else if (rst_n && discard.valid) begin
       if (int'(discard.kind) >= NUM_CLASSES) fail("discard of an unexpected kind");
       else discarded[discard.port][discard.kind] <= discarded[discard.port][discard.kind] + 1;
       if (!contain.discard_pulse[INPUT]) fail("discard without its pulse");
@@ -558,6 +581,9 @@ module wk_voq_harness
   voq_tlp       cell_starts        [        $];
   int           cell_sop_count = 0;
   bit           expect_uerr = 0;
+  // banks whose every word read has an uncorrectable lane, checked beat by beat when set
+  bit           bank_uerr_check = 0;
+  bit           bank_uerr       [2] = '{0, 0};
 
   initial for (int j = 0; j < NUM_PORTS; j++) rx_busy[j] = 0;
 
@@ -721,6 +747,9 @@ module wk_voq_harness
       end
       for (int k = 0; k < b.nbytes; k++) rx_bytes[j].push_back(b.data[8*k+:8]);
       if (b.uerr) rx_uerr[j] = 1;
+      if (bank_uerr_check && b.uerr != bank_uerr[index/2]) begin
+        fail($sformatf("beat %0d toward %0d: uerr %0b from bank %0d", index, j, b.uerr, index / 2));
+      end
       if (b.sop) begin
         voq_tlp found;
         bit request;
@@ -849,6 +878,22 @@ module wk_voq_harness
     end
   end
 
+  // every tlp held when input 8 reinitializes is gone, and none may be halfway across
+  always @(posedge clk) begin
+    if (rst_n && depart.purge) begin
+      purges++;
+      if (INPUT != HOST_PORT) fail("purge from a root-port input");
+      if (grants.size() != 0) fail("purge with a grant outstanding");
+      for (int j = 0; j < NUM_PORTS; j++) begin
+        if (rx_busy[j]) fail($sformatf("purge cut a tlp toward %0d", j));
+        foreach (pending[j][k]) lose(pending[j][k]);
+        pending[j].delete();
+        posted_count[j] = 0;
+      end
+      if (verbose) $display("%0t purge, %0d requests ended", $time, ended_serials.size());
+    end
+  end
+
   // a reset of the unit empties the store, so the model forgets it too
   task automatic model_reset();
     for (int j = 0; j < NUM_PORTS; j++) begin
@@ -890,6 +935,7 @@ module wk_voq_harness
     while (pending_total() != 0 && cycle - start < limit) @(posedge clk);
     if (pending_total() != 0) fail($sformatf("%0d tlps never left the store", pending_total()));
     repeat (40) @(posedge clk);
+    if (INPUT == HOST_PORT && depart.empty !== 1'b1) fail("input 8 still counts a request");
   endtask
 
   // credits returned to the ingress match what committed tlps were charged

@@ -5,6 +5,14 @@ module wk_voq_tb;
   localparam int PORT = 3;
   localparam int WATCHDOG = 400000;
 
+  // queue memories of input 8 that the reinitialization tests corrupt
+  localparam int HOST_LINK = 0;
+  localparam int HOST_DESC = 1;
+  localparam int HOST_FREE = 2;
+
+  // first check bit of the first 72-bit lane of a word
+  localparam int BANK_CHECK_BIT = 64;
+
   logic  clk = 0;
   logic  rst_n = 0;
   string test;
@@ -28,6 +36,12 @@ module wk_voq_tb;
   `include "wk_voq_chk_bind.svh"
 
   `include "wk_voq_split_chk_bind.svh"
+
+  // bit flips in any memory, wherever its tiling placed the word
+  bind wk_ram_1rw wk_ram_1rw_upset #(
+      .WORDS(WORDS),
+      .WIDTH(WIDTH)
+  ) u_upset ();
 
   // watchdog
   initial begin
@@ -604,6 +618,40 @@ module wk_voq_tb;
     h.check_returns();
   endtask
 
+  // Flushes of other ports and reinitializations of this input, some with a
+  // grant in the flush cycle, while small, split and packed tlps and two-cell
+  // grants are in flight. The checker sees every cell handed out and returned.
+  task automatic t_flush_stress();
+    h.pair_percent = 60;
+    for (int round = 0; round < 16; round++) begin
+      int p;
+      h.grant_enable = 0;
+      for (int j = 0; j < NUM_PORTS; j++) h.mps[j] = wk_mps_e'($urandom % 3);
+      for (int n = 0; n < 60; n++) begin
+        voq_tlp t;
+        int s = h.next_serial();
+        case ($urandom % 4)
+          0: t = make_mwr(s, addr_of(s) + 4 * ($urandom % 64), 1 + $urandom % 128);
+          1: t = make_cpl(s, 1 + $urandom % 3, 7'($urandom), 12);
+          2: t = make_mrd(s, addr_of(s), 1 + $urandom % 8);
+          default: t = make_mwr(s, addr_of(s), 1 + $urandom % 3);
+        endcase
+        t.dest = $urandom % NUM_PORTS;
+        h.send(t);
+      end
+      h.grant_enable  = 1;
+      h.grant_percent = 30 + $urandom % 71;
+      repeat ($urandom % 120) @(posedge clk);
+      p = (round % 3 == 2) ? PORT : $urandom % NUM_PORTS;
+      h.flush_at_grant = h.pending_total() > 20 && ($urandom % 2 == 0);
+      h.flush(p);
+      h.flush_at_grant = 0;
+      h.grant_percent  = 100;
+      h.wait_drained();
+    end
+    h.check_discards();
+  endtask
+
   // rejected tlps give their cells back
   task automatic t_reject();
     for (int round = 0; round < 6; round++) begin
@@ -662,6 +710,49 @@ module wk_voq_tb;
     for (int n = 0; n < 40; n++) h.send(random_tlp($urandom % NUM_PORTS, 16));
     h.wait_drained();
     h.check_returns();
+  endtask
+
+  // Every word of one bank of both inputs read with an uncorrectable lane.
+  // Each beat on the crossbar carries uerr exactly when its bank word had
+  // the error, on both lanes, and each read reports the error. Two check
+  // bits are flipped, so the data still names its tlp.
+  task automatic t_dbe_beats(int bank);
+    h.grant_enable  = 0;
+    hh.grant_enable = 0;
+    for (int n = 0; n < 40; n++) begin
+      h.send(random_tlp($urandom % NUM_PORTS, 40));
+      hh.send(host_tlp(n));
+    end
+    repeat (10) @(posedge clk);
+    for (int w = 0; w < VOQ_CELLS; w++) begin
+      for (int b = 0; b < 2; b++) begin
+        if (bank == 0) begin
+          h.dut.g_bank[0].u_bank.u_ram.u_upset.flip(w, BANK_CHECK_BIT + b);
+          hh.dut.g_bank[0].u_bank.u_ram.u_upset.flip(w, BANK_CHECK_BIT + b);
+        end else begin
+          h.dut.g_bank[1].u_bank.u_ram.u_upset.flip(w, BANK_CHECK_BIT + b);
+          hh.dut.g_bank[1].u_bank.u_ram.u_upset.flip(w, BANK_CHECK_BIT + b);
+        end
+      end
+    end
+    h.expect_uerr = 1;
+    hh.expect_uerr = 1;
+    h.bank_uerr_check = 1;
+    hh.bank_uerr_check = 1;
+    h.bank_uerr[bank] = 1;
+    hh.bank_uerr[bank] = 1;
+    h.grant_enable = 1;
+    hh.grant_enable = 1;
+    h.wait_drained();
+    hh.wait_drained();
+    if (h.uerr_tlps == 0 || hh.uerr_tlps == 0) h.fail("no tlp flagged");
+    if (h.dbe_events == 0 || hh.dbe_events == 0) h.fail("no uncorrectable error reported");
+    h.bank_uerr_check = 0;
+    hh.bank_uerr_check = 0;
+    h.expect_uerr = 0;
+    hh.expect_uerr = 0;
+    h.check_returns();
+    hh.check_returns();
   endtask
 
   // pieces follow the mps in force when a tlp is written, and a later change leaves them
@@ -748,6 +839,89 @@ module wk_voq_tb;
       hh.fail($sformatf("%0d of %0d host requests killed", hh.kills, hh.departures));
     end
     hh.check_returns();
+  endtask
+
+  // Two flipped bits in one lane of every word of a queue memory of input 8,
+  // so its next read of any word that was not written again is uncorrectable.
+  task automatic corrupt_host(int memory);
+    for (int w = 0; w < VOQ_CELLS; w++) begin
+      for (int b = 0; b < 2; b++) begin
+        case (memory)
+          HOST_LINK: hh.dut.u_head.u_link.u_ram.u_upset.flip(w, b);
+          HOST_DESC: hh.dut.u_head.u_desc.u_ram.u_upset.flip(w, b);
+          default: if (w < VOQ_CELLS / 4) hh.dut.u_free.u_ram.u_ram.u_upset.flip(w, b);
+        endcase
+      end
+    end
+  endtask
+
+  function automatic voq_tlp host_tlp(int n);
+    voq_tlp t;
+    int s = hh.next_serial();
+    case (n % 5)
+      0: t = make_mrd(s, addr_of(s), 1 + $urandom % 32);
+      1: t = make_cfg(s, 1'($urandom % 2), 8'(1 + $urandom % 8));
+      2: t = make_mwr(s, addr_of(s), 16 + $urandom % 100);
+      3: t = make_cpl(s, 16 + $urandom % 48, 7'($urandom), 256);
+      default: t = make_mwr(s, addr_of(s), 1 + $urandom % 4);
+    endcase
+    t.dest = (n % 7 == 0) ? 2 : $urandom % NUM_ROOT_PORTS;
+    return t;
+  endfunction
+
+  // An uncorrectable error in the link, descriptor or free-list memory of
+  // input 8 reinitializes it once the tlps that had started have crossed.
+  // Every request still queued is left to the tracker, every other tlp is
+  // counted, all credits come back and the whole store is free again.
+  task automatic t_host_reinit(int memory);
+    int start;
+    hh.expect_uerr = 1;
+    if (memory == HOST_FREE) begin
+      // spill free cells into the memory first
+      for (int n = 0; n < 150; n++) hh.send(host_tlp(n));
+      hh.wait_drained();
+      corrupt_host(memory);
+    end
+    hh.grant_enable = 0;
+    for (int n = 0; n < 80; n++) hh.send(host_tlp(n));
+    if (memory != HOST_FREE) corrupt_host(memory);
+    hh.grant_enable  = 1;
+    hh.grant_percent = 50;
+    start = hh.cycle;
+    while (hh.purges == 0 && hh.cycle - start < 20000) @(posedge clk);
+    if (hh.purges == 0) hh.fail("input 8 never reinitialized");
+    hh.grant_percent = 100;
+    for (int n = 0; n < 40; n++) hh.send(host_tlp(n), 1);
+    hh.wait_drained();
+    $display("%0d requests left to the tracker, %0d tlps counted, %0d errors reported",
+             hh.ended_serials.size(), hh.host_lost, hh.dbe_events);
+    if (hh.purges != 1) hh.fail($sformatf("%0d reinitializations", hh.purges));
+    if (hh.dbe_events == 0) hh.fail("no uncorrectable error reported");
+    if (hh.ended_serials.size() == 0) hh.fail("no request was queued at the reinitialization");
+    if (hh.host_lost_expected == 0) hh.fail("no tlp was lost at the reinitialization");
+    if (hh.host_lost != hh.host_lost_expected) begin
+      hh.fail($sformatf("%0d host discards counted, %0d expected", hh.host_lost,
+                        hh.host_lost_expected));
+    end
+    if (hh.dut.free_cells != (VOQ_CELL_W + 1)'(VOQ_CELLS)) begin
+      hh.fail($sformatf("%0d cells free when idle", hh.dut.free_cells));
+    end
+
+    // with no cell lost, 495 cells of long writes fit again
+    hh.grant_enable = 0;
+    for (int j = 0; j < NUM_PORTS; j++) hh.mps[j] = MPS_512;
+    for (int n = 0; n < 55; n++) begin
+      voq_tlp t;
+      int s = hh.next_serial();
+      t = make_mwr(s, addr_of(s), 128);
+      t.dest = n % NUM_ROOT_PORTS;
+      hh.send(t);
+    end
+    hh.grant_enable = 1;
+    hh.wait_drained();
+    if (hh.purges != 1) hh.fail("input 8 reinitialized again");
+    hh.check_returns();
+    hh.check_discards();
   endtask
 
   // a voq with a deep queue of one-cell units sends a cell every timeslot
@@ -1128,10 +1302,32 @@ module wk_voq_tb;
         t_reinit();
       end
       "reject_release": t_reject();
+      "flush_stress": t_flush_stress();
       "dbe_uerr": t_dbe();
+      "dbe_bank0_beats": begin
+        two_cell_on();
+        h.pair_percent  = 60;
+        hh.pair_percent = 60;
+        t_dbe_beats(0);
+      end
+      "dbe_bank1_beats": begin
+        two_cell_on();
+        h.pair_percent  = 60;
+        hh.pair_percent = 60;
+        t_dbe_beats(1);
+      end
       "mps_change": t_mps_change();
       "host_admit_rate": t_host();
       "depart_kill": t_depart_kill();
+      "host_reinit_link": t_host_reinit(HOST_LINK);
+      "host_reinit_desc": t_host_reinit(HOST_DESC);
+      "host_reinit_free": t_host_reinit(HOST_FREE);
+      "two_cell_host_reinit": begin
+        two_cell_on();
+        hh.pair_percent = 60;
+        t_host_reinit(HOST_LINK);
+        two_cell_done();
+      end
       "random": t_random();
       "throughput": t_throughput();
       "scrub": t_scrub();

@@ -8,6 +8,12 @@ interface wk_depart_if;
   // the tag is still held by this request, so the request may cross
   logic             live;
 
-  modport voq(output check, tag, input live);
-  modport tracker(input check, tag, output live);
+  // input 8 has reinitialized, so every request queued in it is gone
+  logic             purge;
+
+  // input 8 holds no request, counted from its first beat to its departure
+  logic             empty;
+
+  modport voq(output check, tag, purge, empty, input live);
+  modport tracker(input check, tag, purge, empty, output live);
 endinterface

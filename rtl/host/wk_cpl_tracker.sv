@@ -20,6 +20,7 @@ module wk_cpl_tracker
   wk_tag_state_t    [NUM_TAGS-1:0]             state;
   logic             [NUM_TAGS-1:0]             departed;
   logic             [NUM_TAGS-1:0]             queued;
+  logic             [NUM_TAGS-1:0]             purged;
   logic             [NUM_TAGS-1:0]             flushed;
   logic             [NUM_TAGS-1:0][TICK_W-1:0] stamp;
   wk_tag_req_t      [NUM_TAGS-1:0]             req;
@@ -62,9 +63,12 @@ module wk_cpl_tracker
       .leave_we      (depart.check),
       .leave_index   (depart_index),
       .flushed       (flushed),
+      .purge         (depart.purge),
+      .empty         (depart.empty),
       .state         (state),
       .departed      (departed),
       .queued        (queued),
+      .purged        (purged),
       .stamp         (stamp),
       .req           (req),
       .progress      (progress),
@@ -228,6 +232,8 @@ module wk_cpl_tracker
       .tags_valid       (contain.tags_valid),
       .tags_port        (contain.tags_port),
       .tags_done        (contain.tags_done),
+      .purge            (depart.purge),
+      .purged           (purged),
       .state            (state),
       .stamp            (stamp),
       .req              (req),

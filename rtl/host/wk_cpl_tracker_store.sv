@@ -31,10 +31,16 @@ module wk_cpl_tracker_store
     input wk_tag_index_t                leave_index,
     input logic          [NUM_TAGS-1:0] flushed,
 
+    // input 8 reinitialized, so its queued requests are to be ended, or it
+    // holds no request, so no index is still queued
+    input logic purge,
+    input logic empty,
+
     // voted contents
     output wk_tag_state_t    [NUM_TAGS-1:0]             state,
     output logic             [NUM_TAGS-1:0]             departed,
     output logic             [NUM_TAGS-1:0]             queued,
+    output logic             [NUM_TAGS-1:0]             purged,
     output logic             [NUM_TAGS-1:0][TICK_W-1:0] stamp,
     output wk_tag_req_t      [NUM_TAGS-1:0]             req,
     output wk_tag_progress_t [NUM_TAGS-1:0]             progress,
@@ -46,6 +52,7 @@ module wk_cpl_tracker_store
   logic [NUM_TAGS-1:0] state_mismatch;
   logic [NUM_TAGS-1:0] departed_mismatch;
   logic [NUM_TAGS-1:0] queued_mismatch;
+  logic [NUM_TAGS-1:0] purged_mismatch;
   logic [NUM_TAGS-1:0] stamp_mismatch;
 
   for (genvar tag = 0; tag < NUM_TAGS; tag++) begin : g_tag
@@ -55,11 +62,12 @@ module wk_cpl_tracker_store
     logic          leave_hit;
     wk_tag_state_t state_next;
 
-    assign alloc_hit  = alloc_we && alloc_index == wk_tag_index_t'(tag);
-    assign state_hit  = state_we && state_index == wk_tag_index_t'(tag);
+    assign alloc_hit = alloc_we && alloc_index == wk_tag_index_t'(tag);
+    assign state_hit = state_we && state_index == wk_tag_index_t'(tag);
     assign state_next = alloc_hit ? '{valid: 1'b1, gen: state[tag].gen} : state_d;
-    assign enter_hit  = enter_we && enter_index == wk_tag_index_t'(tag);
-    assign leave_hit  = (leave_we && leave_index == wk_tag_index_t'(tag)) || flushed[tag];
+    assign enter_hit = enter_we && enter_index == wk_tag_index_t'(tag);
+    assign leave_hit  = (leave_we && leave_index == wk_tag_index_t'(tag)) || flushed[tag] || purge ||
+        empty;
 
     // valid and generation
     wk_tmr_reg #(
@@ -98,6 +106,19 @@ module wk_cpl_tracker_store
         .disagree(queued_mismatch[tag])
     );
 
+    // A request that was queued when input 8 reinitialized is ended by the
+    // sweeper. The mark stays until the index is granted again.
+    wk_tmr_reg #(
+        .WIDTH(1)
+    ) u_purged (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .we      (alloc_hit || (purge && queued[tag] && state[tag].valid)),
+        .d       (!alloc_hit),
+        .q       (purged[tag]),
+        .disagree(purged_mismatch[tag])
+    );
+
     // expiry stamp in ticks
     wk_tmr_reg #(
         .WIDTH(TICK_W)
@@ -121,7 +142,7 @@ module wk_cpl_tracker_store
     end
   end
 
-  assign state_disagree = |{state_mismatch, departed_mismatch, queued_mismatch};
+  assign state_disagree = |{state_mismatch, departed_mismatch, queued_mismatch, purged_mismatch};
   assign stamp_disagree = |stamp_mismatch;
 
 endmodule

@@ -13,6 +13,10 @@ module wk_cpl_tracker_sweep
     input  logic [PORT_W-1:0] tags_port,
     output logic              tags_done,
 
+    // requests of input 8 ended by its reinitialization
+    input logic                purge,
+    input logic [NUM_TAGS-1:0] purged,
+
     // voted tag store
     input wk_tag_state_t [NUM_TAGS-1:0]             state,
     input logic          [NUM_TAGS-1:0][TICK_W-1:0] stamp,
@@ -36,6 +40,7 @@ module wk_cpl_tracker_sweep
     wk_tag_index_t    index;
     logic [PASS_W-1:0] tick_left;
     logic [PASS_W-1:0] contain_left;
+    logic [PASS_W-1:0] purge_left;
     wk_contain_pass_e contain_pass;
   } sweep_ctrl_t;
 
@@ -43,6 +48,7 @@ module wk_cpl_tracker_sweep
     logic              valid;
     wk_tag_index_t     index;
     logic              contain;
+    logic              purged;
     logic [TICK_W-1:0] stamp;
     wk_tag_state_t     state;
     logic [PORT_W-1:0] port;
@@ -74,8 +80,9 @@ module wk_cpl_tracker_sweep
   logic                          contain_busy;
 
   // a pass starts in the tick cycle itself, and its first visit sees the new time in S1
-  assign advance  = !candidate.valid || candidate_done;
-  assign visit_go = advance && (tick || ctrl.tick_left != '0 || ctrl.contain_left != '0);
+  assign advance = !candidate.valid || candidate_done;
+  assign visit_go = advance &&
+      (tick || ctrl.tick_left != '0 || ctrl.contain_left != '0 || ctrl.purge_left != '0);
 
   // visit position and passes
   always_comb begin
@@ -88,6 +95,10 @@ module wk_cpl_tracker_sweep
     if (visit_go && ctrl.contain_left != '0) begin
       ctrl_next.contain_left = ctrl.contain_left - PASS_W'(1);
     end
+
+    // the marks are written at the end of the purge cycle, so its own visit does not count
+    if (purge) ctrl_next.purge_left = PASS_VISITS;
+    else if (visit_go && ctrl.purge_left != '0) ctrl_next.purge_left = ctrl.purge_left - PASS_W'(1);
 
     unique case (ctrl.contain_pass)
       CONTAIN_PASS_RUN: begin
@@ -120,6 +131,7 @@ module wk_cpl_tracker_sweep
       visit_next.valid   = visit_go;
       visit_next.index   = ctrl.index;
       visit_next.contain = ctrl.contain_left != '0;
+      visit_next.purged  = purged[ctrl.index];
       visit_next.stamp   = stamp[ctrl.index];
       visit_next.state   = state[ctrl.index];
       visit_next.port    = req[ctrl.index].port;
@@ -128,9 +140,10 @@ module wk_cpl_tracker_sweep
   end
 
   // expiry and port tests, S1
-  assign elapsed  = now - visit.stamp;
-  assign expired  = visit.state.valid && !elapsed[TICK_W-1];
-  assign port_hit = visit.contain && visit.state.valid && visit.port == tags_port;
+  assign elapsed = now - visit.stamp;
+  assign expired = visit.state.valid && !elapsed[TICK_W-1];
+  assign port_hit = (visit.contain && visit.state.valid && visit.port == tags_port) ||
+      (visit.purged && visit.state.valid);
 
   always_comb begin
     candidate_next = candidate;

@@ -127,6 +127,16 @@ module wk_voq
   logic                                                           send_free;
   logic        [    VOQ_CELL_W-1:0]                               send_free_cell;
 
+  // reinitialization of input 8 after an error in its queue memories
+  logic                                                           send_idle;
+  logic                                                           write_quiet;
+  logic                                                           np_start;
+  logic                                                           purge_hold;
+  logic                                                           purge_go;
+  logic        [   NUM_CLASSES-1:0][  ACC_HDR_W-1:0]              purge_hdr;
+  logic        [   NUM_CLASSES-1:0][ ACC_DATA_W-1:0]              purge_data;
+  logic        [       TOTAL_W-1:0]                               host_lost_q;
+
   // flush
   logic                                                           flush_take;
   logic        [          SQ_W-1:0]                               flush_sq;
@@ -206,6 +216,8 @@ module wk_voq
       .free_cells    (free_cells),
       .mps           (mps),
       .rcb_128       (rcb_128),
+      .hold          (purge_hold),
+      .quiet         (write_quiet),
       .pool_pop      (pool_pop),
       .pool_ok       (pool_ok),
       .pool_cell     (pool_cell),
@@ -336,6 +348,7 @@ module wk_voq
       .cells          (ord.cells),
       .next_valid     (next_valid),
       .next_unit      (next_unit),
+      .hold           (purge_hold),
       .sel_cls        (ord.sel_cls),
       .summary        (ord.head),
       .next_summary   (ord.next),
@@ -495,6 +508,7 @@ module wk_voq
       .grant_last   (lane_last),
       .grant_split  (lane_split),
       .grant_corrupt(lane_corrupt),
+      .grant_np     (grant_sq % SQ_W'(NUM_CLASSES) == SQ_W'(CLS_NP)),
       .second_cell  (second_cell),
       .second_dbe   (second_dbe),
       .read_req     (send_read),
@@ -503,6 +517,8 @@ module wk_voq
       .read_dbe     (bank_dbe),
       .free_valid   (send_free),
       .free_cell    (send_free_cell),
+      .idle         (send_idle),
+      .np_start     (np_start),
       .cell_out     (cell_out),
       .depart       (depart)
   );
@@ -516,6 +532,7 @@ module wk_voq
       .rst_n       (rst_n),
       .flush_valid (contain.flush_valid),
       .flush_port  (contain.flush_port),
+      .purge       (purge_go),
       .phase       (sched.phase),
       .head_valid  (head_valid),
       .head_unit   (head_unit),
@@ -551,7 +568,107 @@ module wk_voq
 
   assign contain.flush_done[INPUT] = flush_done && contain.flush_valid;
   assign contain.discard_pulse[INPUT] = discard.valid;
-  assign discard_idle = discard_q == '0;
+  assign discard_idle = discard_q == '0 && host_lost_q == '0;
+
+  // Input 8 has no containment. An uncorrectable error in its free list,
+  // link or descriptor memory stops it from starting tlps across the
+  // crossbar, lets the tlps that have started finish, and then reinitializes
+  // it. The tracker ends the requests that were queued.
+  if (INPUT == HOST_PORT) begin : g_purge
+    logic                                           fault_q;
+    logic                                           armed_q;
+    logic         [NUM_CLASSES-1:0][ ACC_HDR_W-1:0] held_hdr_q;
+    logic         [NUM_CLASSES-1:0][ACC_DATA_W-1:0] held_data_q;
+    // verilator lint_off UNUSEDSIGNAL
+    // only the charged data credits of the need are kept
+    wk_tlp_need_t                                   entering;
+    // verilator lint_on UNUSEDSIGNAL
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || reinit) begin
+        fault_q <= 1'b0;
+        armed_q <= 1'b0;
+      end else begin
+        if (free_dbe || link_dbe || desc_dbe) fault_q <= 1'b1;
+        if (fault_q && sched.phase == 2'd2) armed_q <= 1'b1;
+      end
+    end
+
+    // the first selection with the hold in force is made in phase 2, so no
+    // tlp starts from the grant after it
+    assign purge_hold = fault_q;
+    assign purge_go   = armed_q && !(|(head_valid & head_started)) && send_idle && write_quiet;
+
+    // credits charged for the tlps that entered and have not been given back
+    assign entering   = tlp_need(tlp_in.data);
+
+    always_comb begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        purge_hdr[c]  = held_hdr_q[c];
+        purge_data[c] = held_data_q[c];
+        if (tlp_in.valid && tlp_in.ready && tlp_in.sop && tlp_in.meta.cls == wk_class_e'(c)) begin
+          purge_hdr[c]  = purge_hdr[c] + 1'b1;
+          purge_data[c] = purge_data[c] + ACC_DATA_W'(entering.charged);
+        end
+        if (done_ret_q && done_cls_q == wk_class_e'(c)) begin
+          purge_hdr[c]  = purge_hdr[c] - ACC_HDR_W'(done_hdr_q);
+          purge_data[c] = purge_data[c] - ACC_DATA_W'(done_data_q);
+        end
+        if (drop_valid && drop_cls == wk_class_e'(c)) begin
+          purge_hdr[c]  = purge_hdr[c] - 1'b1;
+          purge_data[c] = purge_data[c] - ACC_DATA_W'(drop_data);
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || reinit) begin
+        held_hdr_q  <= '0;
+        held_data_q <= '0;
+      end else begin
+        held_hdr_q  <= purge_hdr;
+        held_data_q <= purge_data;
+      end
+    end
+
+    assign depart.purge = reinit;
+
+    // Host requests held from their first beat to their departure check or
+    // discard. A request whose header was corrupted leaves without a check,
+    // so the tracker frees the indices still marked queued whenever the
+    // count is zero.
+    logic [TAG_INDEX_W:0] requests_q;
+    logic [TAG_INDEX_W:0] requests_next;
+
+    always_comb begin
+      requests_next = requests_q;
+      if (tlp_in.valid && tlp_in.ready && tlp_in.sop && tlp_in.meta.cls == CLS_NP) begin
+        requests_next = requests_next + 1'b1;
+      end
+      if (np_start) requests_next = requests_next - 1'b1;
+      if (drop_valid && drop_cls == CLS_NP) requests_next = requests_next - 1'b1;
+      if (done_valid && done_kind == TAKE_DISCARD && done_cls == CLS_NP) begin
+        requests_next = requests_next - (TAG_INDEX_W + 1)'(done_tlps);
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || reinit) requests_q <= '0;
+      else requests_q <= requests_next;
+    end
+
+    assign depart.empty = requests_q == '0;
+  end else begin : g_no_purge
+    logic unused_idle;
+
+    assign unused_idle  = send_idle || np_start || write_quiet;
+    assign depart.empty = 1'b1;
+    assign purge_hold   = 1'b0;
+    assign purge_go     = 1'b0;
+    assign purge_hdr    = '0;
+    assign purge_data   = '0;
+    assign depart.purge = 1'b0;
+  end
 
   // Bank 0 serves the crossbar in phases 1 and 2 and bank 1 in phases 3 and 0.
   // Writes take the other cycles, and the flush reads only when no write waits.
@@ -692,6 +809,12 @@ module wk_voq
       end
     end
 
+    if (!report && host_lost_q != '0) begin
+      report = 1'b1;
+      report_port = PORT_W'(HOST_PORT);
+      report_kind = DISCARD_UNCORR;
+    end
+
     if (done_valid && done_kind == TAKE_DISCARD && walk_port < PORT_W'(NUM_ROOT_PORTS)) begin
       discard_next[walk_port][take_sq%SQ_W'(NUM_CLASSES)] += TOTAL_W'(done_tlps);
     end
@@ -712,6 +835,14 @@ module wk_voq
     end else begin
       discard_q <= discard_next;
     end
+  end
+
+  // Posted writes and completions lost when input 8 reinitializes are
+  // counted, each piece of a split tlp as one, and its requests end at the tracker.
+  always_ff @(posedge clk) begin
+    if (!rst_n) host_lost_q <= '0;
+    else if (INPUT == HOST_PORT && reinit) host_lost_q <= stored_q[CLS_P] + stored_q[CLS_CPL];
+    else if (report && report_port == PORT_W'(HOST_PORT)) host_lost_q <= host_lost_q - 1'b1;
   end
 
   always_ff @(posedge clk) begin
@@ -759,10 +890,18 @@ module wk_voq
       acc_hdr_next[drop_cls] += 1'b1;
       acc_data_next[drop_cls] += ACC_DATA_W'(drop_data);
     end
+    if (reinit) begin
+      for (int k = 0; k < NUM_CLASSES; k++) begin
+        acc_hdr_next[k] += purge_hdr[k];
+        acc_data_next[k] += purge_data[k];
+      end
+    end
   end
 
+  // A root port's ingress resets its own ledger when the input reinitializes,
+  // while the host bridge keeps its ledger and gets everything back.
   always_ff @(posedge clk) begin
-    if (!rst_n || reinit) begin
+    if (!rst_n || (reinit && INPUT != HOST_PORT)) begin
       acc_hdr_q        <= '0;
       acc_data_q       <= '0;
       ret_ptr_q        <= '0;

@@ -9,6 +9,7 @@ module wk_voq_flush
     input logic               rst_n,
     input logic               flush_valid,
     input logic [ PORT_W-1:0] flush_port,
+    input logic               purge,
     input logic [PHASE_W-1:0] phase,
 
     // head units
@@ -71,6 +72,7 @@ module wk_voq_flush
 
   wk_flush_state_e                              state_q;
   logic            [    PORT_W-1:0]             port_q;
+  logic                                         self_q;
   wk_class_e                                    cls_q;
   logic            [           1:0]             have_q;
   logic            [           1:0]             wrote_q;
@@ -162,6 +164,7 @@ module wk_voq_flush
     if (!rst_n) begin
       state_q <= FLUSH_IDLE;
       port_q  <= '0;
+      self_q  <= 1'b0;
       cls_q   <= CLS_P;
       have_q  <= '0;
       wrote_q <= '0;
@@ -169,10 +172,15 @@ module wk_voq_flush
     end else begin
       unique case (state_q)
         FLUSH_IDLE: begin
+          self_q <= 1'b0;
           if (flush_valid) begin
             port_q  <= flush_port;
             cls_q   <= CLS_P;
             state_q <= (flush_port == PORT_W'(INPUT)) ? FLUSH_REINIT : FLUSH_WALK;
+          end else if (purge) begin
+            port_q  <= PORT_W'(INPUT);
+            self_q  <= 1'b1;
+            state_q <= FLUSH_REINIT;
           end
         end
         FLUSH_REINIT: state_q <= FLUSH_DRAIN;
@@ -198,7 +206,7 @@ module wk_voq_flush
         FLUSH_MOVE: if (ready) state_q <= FLUSH_APPEND;
         FLUSH_APPEND: if (move_ready) state_q <= FLUSH_WALK;
         FLUSH_CLEAR: state_q <= FLUSH_DRAIN;
-        FLUSH_DRAIN: if (discard_idle) state_q <= FLUSH_DONE;
+        FLUSH_DRAIN: if (discard_idle) state_q <= self_q ? FLUSH_IDLE : FLUSH_DONE;
         FLUSH_DONE: if (!flush_valid || flush_port != port_q) state_q <= FLUSH_IDLE;
         default: state_q <= FLUSH_IDLE;
       endcase

@@ -51,7 +51,8 @@ module wk_voq_head
     output logic     [NUM_SQ-1:0] next_valid,
     output wk_unit_t [NUM_SQ-1:0] next_unit,
 
-    // ordering engine
+    // ordering engine, shown only the tlps already crossing while hold is set
+    input  logic                                                  hold,
     input  wk_class_e [NUM_PORTS-1:0]                             sel_cls,
     output wk_head_t  [   NUM_SQ-1:0]                             summary,
     output wk_head_t  [   NUM_SQ-1:0]                             next_summary,
@@ -226,7 +227,7 @@ module wk_voq_head
         (next_unit[s].cells != CELLS_W'(1) || units_q[s] <= UNITS_W'(3));
 
     assign next_summary[s] = '{
-            valid: offer,
+            valid: offer && !hold,
             cont: 1'b0,
             pair: next_unit[s].cells > CELLS_W'(1),
             stamp: next_unit[s].tag.stamp,
@@ -243,7 +244,7 @@ module wk_voq_head
   // summary for head selection
   for (genvar s = 0; s < NUM_SQ; s++) begin : g_summary
     assign summary[s] = '{
-            valid: valid_q[s],
+            valid: valid_q[s] && (started_q[s] || !hold),
             cont: started_q[s],
             pair: left_q[s] > CELLS_W'(1),
             stamp: unit_q[s].tag.stamp,

@@ -24,6 +24,7 @@ module wk_voq_send
     input logic    [           1:0]                      grant_last,
     input wk_mps_e [           1:0]                      grant_split,
     input logic    [           1:0]                      grant_corrupt,
+    input logic                                          grant_np,
 
     // address of a second cell of the same unit, two cycles after the grant
     input logic [VOQ_CELL_W-1:0] second_cell,
@@ -38,6 +39,10 @@ module wk_voq_send
     // cells sent, back to the free pool
     output logic                  free_valid,
     output logic [VOQ_CELL_W-1:0] free_cell,
+    output logic                  idle,
+
+    // a tlp of a non-posted sub-queue starts on lane 0
+    output logic np_start,
 
     wk_cell_if.src   cell_out,
     wk_depart_if.voq depart
@@ -51,6 +56,7 @@ module wk_voq_send
     logic [CELL_BEATS-1:0][3:0] beat_bytes;
     wk_mps_e                    split;
     logic                       corrupt;
+    logic                       np;
   } wk_send_t;
 
   wk_send_t [           1:0]                 read_q;
@@ -76,6 +82,7 @@ module wk_voq_send
       granted[lane].valid   = grant && (lane == 0 || grant_two);
       granted[lane].split   = grant_split[lane];
       granted[lane].corrupt = grant_corrupt[lane];
+      granted[lane].np      = grant_np && lane == 0;
       if (grant_single[lane] || grant_last[lane]) begin
         granted[lane].beat_valid = grant_valid[lane];
         granted[lane].beat_sop   = grant_sop[lane];
@@ -157,6 +164,9 @@ module wk_voq_send
     if (phase == 2'd0) second_free_q <= cell_q[1];
   end
 
+  assign idle = !read_q[0].valid && !read_q[1].valid && !out_q[0].valid && !out_q[1].valid &&
+      !second_free_valid_q;
+
   always_comb begin
     free_valid = 1'b0;
     free_cell  = cell_q[0];
@@ -218,6 +228,9 @@ module wk_voq_send
       end
     endcase
   end
+
+  assign np_start = out_q[0].valid && out_q[0].np && out_q[0].beat_valid[phase] &&
+      out_q[0].beat_sop[phase];
 
   // departure check of host requests at input 8, a corrupted header is left to the uerr discard
   logic kill;

@@ -14,6 +14,11 @@ module wk_voq_write
     input wk_mps_e      [NUM_PORTS-1:0] mps,
     input logic         [NUM_PORTS-1:0] rcb_128,
 
+    // the host input takes no new tlp while held, and is quiet once the tlp
+    // in progress has committed
+    input  logic hold,
+    output logic quiet,
+
     // free pool
     output logic                  pool_pop,
     input  logic                  pool_ok,
@@ -157,7 +162,8 @@ module wk_voq_write
     end
 
     assign admit = rst_n && init_done && !reinit && !hold_q &&
-        (inside_q || free_cells >= (VOQ_CELL_W + 1)'(HOST_MARGIN));
+        (inside_q || (free_cells >= (VOQ_CELL_W + 1)'(HOST_MARGIN) && !hold));
+    assign quiet = !inside_q && !in_piece && !cont_q && !issuing_q && !commit_q.valid;
     assign split_valid = tlp_in.valid && admit;
     assign tlp_in.ready = admit && split_ready;
     assign split_beat = '{
@@ -178,7 +184,8 @@ module wk_voq_write
 
     logic unused_free_cells;
     logic unused_skid;
-    assign unused_free_cells = ^free_cells;
+    assign unused_free_cells = ^free_cells || hold;
+    assign quiet = 1'b0;
     assign unused_skid = ^skid_count || tlp_in.nullify;
 
     assign skid_in = '{
