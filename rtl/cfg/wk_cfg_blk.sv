@@ -313,7 +313,7 @@ module wk_cfg_blk
   );
 
   wk_reg_counter #(
-      .INC_W(1)
+      .INC_W(HOST_DISCARD_W)
   ) u_host_uncorr (
       .clk  (clk),
       .rst_n(rst_n),

@@ -12,7 +12,7 @@ interface wk_blk_stat_if;
   logic [    HOST_DISCARD_W-1:0] host_discard;
   logic                          host_timeout;
   logic                          host_write_error;
-  logic                          host_uncorr;
+  logic [    HOST_DISCARD_W-1:0] host_uncorr;
 
   // peer table entries aged out in the cycle, and one of them for the log
   logic [       PEER_AGED_W-1:0] peer_aged;

@@ -41,7 +41,7 @@ package wk_reg_pkg;
   localparam int SCHED_WEIGHT_SUM_W = WEIGHT_W + PORT_W;
   localparam int SCHED_CLAIM_W = 5;
 
-  // host discards in one cycle, the bridge and every root port output
+  // host discards or uncorrectable losses in one cycle, from the bridge, input 8 and the outputs
   localparam int HOST_DISCARD_W = 4;
 
   // peer table entries aged out in one cycle, one per root port

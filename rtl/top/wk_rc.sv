@@ -575,18 +575,36 @@ module wk_rc
     end
   end
 
-  // requests dropped by the bridge, and killed requests dropped at the root port outputs
+  // Requests dropped by the bridge, and killed requests dropped at the root
+  // port outputs. Tlps of the host port lost to a double-bit error are
+  // counted apart: those of input 8 dropped at any output, those of output
+  // 8's pool, and those lost when input 8 reinitializes.
   logic [HOST_DISCARD_W-1:0] host_discards;
+  logic [HOST_DISCARD_W-1:0] host_uncorr;
   logic [NUM_ROOT_PORTS-1:0] killed;
+  logic [     NUM_PORTS-1:0] host_lost;
 
-  for (genvar j = 0; j < NUM_ROOT_PORTS; j++) begin : g_killed
-    assign killed[j] = discard[2*NUM_ROOT_PORTS+NUM_PORTS+j].valid &&
-        discard[2*NUM_ROOT_PORTS+NUM_PORTS+j].port == PORT_W'(HOST_PORT);
+  for (genvar j = 0; j < NUM_PORTS; j++) begin : g_host_lost
+    localparam int S = 2 * NUM_ROOT_PORTS + NUM_PORTS + j;
+
+    if (j < NUM_ROOT_PORTS) begin : g_killed
+      assign killed[j] = discard[S].valid && discard[S].port == PORT_W'(HOST_PORT) &&
+          discard[S].kind != DISCARD_UNCORR;
+    end
+
+    assign host_lost[j] = discard[S].valid && discard[S].port == PORT_W'(HOST_PORT) &&
+        discard[S].kind == DISCARD_UNCORR;
   end
 
   always_comb begin
     host_discards = HOST_DISCARD_W'(host_contain.discard_pulse[HOST_PORT]);
     for (int j = 0; j < NUM_ROOT_PORTS; j++) host_discards += HOST_DISCARD_W'(killed[j]);
+
+    host_uncorr = HOST_DISCARD_W'(host_err.event_pulse[ERR_UNCORR_INTERNAL]) +
+        HOST_DISCARD_W'(discard[2*NUM_ROOT_PORTS+HOST_PORT].valid &&
+                        discard[2*NUM_ROOT_PORTS+HOST_PORT].port == PORT_W'(HOST_PORT) &&
+                        discard[2*NUM_ROOT_PORTS+HOST_PORT].kind == DISCARD_UNCORR);
+    for (int j = 0; j < NUM_PORTS; j++) host_uncorr += HOST_DISCARD_W'(host_lost[j]);
   end
 
   assign blk_stat.timeslot = sched[0].phase == PHASE_W'(CELL_BEATS - 1);
@@ -597,7 +615,7 @@ module wk_rc
   assign blk_stat.host_discard = host_discards;
   assign blk_stat.host_timeout = tag.end_valid && tag.end_ready && tag.end_timeout;
   assign blk_stat.host_write_error = m_axi_bvalid && m_axi_bready && m_axi_bresp != 2'b00;
-  assign blk_stat.host_uncorr = port_err[HOST_PORT].event_pulse[ERR_UNCORR_INTERNAL];
+  assign blk_stat.host_uncorr = host_uncorr;
 
   // aged peer requests, the lowest port of the cycle for the log
   always_comb begin
