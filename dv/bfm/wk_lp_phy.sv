@@ -182,6 +182,7 @@ module wk_lp_phy
       tx_open = 1'b0;
       tx_bytes.delete();
       tx_stalled <= 1'b0;
+      port_state.egress_open = 1'b0;
     end else begin
       int budget;
       budget = tx_budget + rate_milli();
@@ -235,6 +236,7 @@ module wk_lp_phy
         end
       end
 
+      port_state.egress_open = tx_open && tx_open_type == PKT_TLP;
       tx_stalled <= tx_valid && !tx_ready;
       tx_data_held <= tx_data;
       tx_sop_held <= tx_sop;

@@ -27,6 +27,9 @@ package wk_lp_pkg;
     packet_t from_block[$];
     bit tx_busy;
 
+    // a tlp from the block is part way across the link
+    bit egress_open;
+
     // no new packet is taken from the block while set, a packet already begun still ends
     bit hold_tx;
 

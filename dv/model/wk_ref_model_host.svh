@@ -77,6 +77,7 @@ function void add_host_request(wk_host_req req, wk_tlp tlp, longint unsigned fir
   req.beat_value.push_back('0);
   req.beat_known.push_back('0);
   if (unsettled(req.port)) req.blocked = 1'b1;
+  if (port_blocked[req.port]) entry.uncounted = 1'b1;
 endfunction
 
 function void host_reads(wk_host_req req);
@@ -162,6 +163,29 @@ function void take_cpu_log();
   while (cpu_log.size() != 0) decode(cpu_log.pop_front());
 endfunction
 
+// a tlp already sized for the previous mps that is above the new one is dropped whole at the
+// egress and counted there, unless it left before the change took effect
+function void drop_above_mps(int port);
+  int mps = port_mps(port);
+  for (int src = 0; src < NUM_PORTS; src++)
+  foreach (pairs[src][port][k]) begin
+    wk_exp entry = pairs[src][port][k];
+    longint unsigned piece;
+    if (entry.done || entry.dropped) continue;
+    if (entry.kind == KIND_MWR)
+      piece = 4 * (entry.end_dw - entry.next_dw) > longint'(mps_previous[port]) ?
+          longint'(mps_previous[port]) : 4 * (entry.end_dw - entry.next_dw);
+    else if (entry.kind == KIND_CPL && !entry.zero_length && entry.status == CPL_SC)
+      piece = cpl_piece_end(
+          entry.next_byte, entry.data_end, mps_previous[port], port_rcb(port)
+      ) - (entry.next_byte & ~longint'(3));
+    else continue;
+    if (piece <= longint'(mps)) continue;
+    may_drop_until(entry, cycle + 64'(SETTLE_CYCLES));
+    entry.count_port = port;
+  end
+endfunction
+
 // configuration writes take effect at their b response
 function void apply_local_write(wk_host_req req);
   wk_reg_space target;
@@ -179,6 +203,7 @@ function void apply_local_write(wk_host_req req);
     if (target.value['h068/4][7:5] != old_value[7:5]) begin
       mps_unsettled[port] = 1'b1;
       mps_previous[port]  = 128 << (old_value[7:5] > 3'd2 ? 2 : int'(old_value[7:5]));
+      if (port_mps(port) < mps_previous[port]) drop_above_mps(port);
     end
   end
   if (req.offset == 'h044 && (req.value[1:0] == 2'b01 || req.value[1:0] == 2'b10) && req.be[0])
@@ -250,8 +275,11 @@ function void end_host_requests(wk_host_req req);
   foreach (req.requests[k]) begin
     wk_exp entry = req.requests[k];
     if (entry.done || entry.kind == KIND_MWR) continue;
-    if (req.blocked) entry.may_drop = 1'b1;
-    else entry.host_discard = 1'b1;
+    if (req.blocked) may_drop_until(entry, cycle + 64'(DEPARTURE_LATENCY));
+    else begin
+      entry.host_discard = 1'b1;
+      entry.t_settle = cycle + 64'(DEPARTURE_LATENCY);
+    end
   end
 endfunction
 
@@ -318,6 +346,14 @@ endfunction
 
 function void check_port_cfg(wk_host_req req);
   bit success = all_ended(req) && !req.failed;
+
+  // a completion that came after the timeout could have ended the tag lost to the timeout, and
+  // was then an unexpected completion
+  if (success && req.t_ended >= req.t_tag + cpl_timeout_cycles() && (req.write ?
+          req.txn.resp[0] == 2'b10 : req.txn.data[0][8*(int'(req.txn.addr[3:0])&12)+:32] == '1)) begin
+    success = 1'b0;
+    raise(req.port, ERR_UNEXPECTED_CPL);
+  end
   if (!success) check_failure_time(req, req.txn.t_resp);
   if (req.write) check_resp(req, success ? 2'b00 : 2'b10);
   else begin
@@ -434,6 +470,7 @@ function void host_completion(int port, wk_tlp tlp);
   entry.host = req;
   entry.relaxed = req.cfg && req.write;
   req.completions.push_back(entry);
+  req.t_ended = cycle;
   if (tlp.status() != CPL_SC || tlp.ep()) begin
     if (tlp.ep()) raise(port, ERR_POISONED);
     req.ended[k] = 1'b1;
@@ -508,7 +545,7 @@ function void take_mem_reads();
     cpl.data_end = start + 64'(count == 0 ? 1 : count);
     cpl.bc_left = count == 0 ? 1 : count;
     cpl.status = CPL_SC;
-    if (request.may_drop) cpl.may_drop = 1'b1;
+    if (request.may_drop) may_drop_until(cpl, request.t_settle);
   end
 endfunction
 

@@ -404,8 +404,13 @@ function void egress(int port, wk_tlp tlp);
     default: begin
       retire(found, tlp.seen);
       if (found.host != null && found.host.checked) begin
-        if (strict_discard)
-          error($sformatf("port %0d: %s left after its burst was answered", port, tlp.sprint()));
+        if (strict_discard && tlp.seen > found.host.txn.t_resp + 64'(DEPARTURE_LATENCY))
+          error($sformatf(
+                "port %0d: %s left %0d cycles after its burst was answered",
+                port,
+                tlp.sprint(),
+                tlp.seen - found.host.txn.t_resp
+                ));
         found.host_discard = 1'b0;
       end
       if (found.host != null) begin
@@ -460,8 +465,17 @@ function void port_down(int port);
   port_blocked[port] = 1'b1;
   port_blocked_ever[port] = 1'b1;
   for (int other = 0; other < NUM_PORTS; other++) begin
-    foreach (pairs[port][other][k]) pairs[port][other][k].may_drop = 1'b1;
-    foreach (pairs[other][port][k]) pairs[other][port][k].may_drop = 1'b1;
+    foreach (pairs[port][other][k])
+    may_drop_until(pairs[port][other][k], cycle + 64'(SETTLE_CYCLES));
+    foreach (pairs[other][port][k])
+    may_drop_until(pairs[other][port][k], cycle + 64'(SETTLE_CYCLES));
+  end
+
+  // a host request still in the bridge's output register when its port is blocked is dropped
+  // there without a count, so one that entered just before is counted or not
+  foreach (pairs[HOST_PORT][port][k]) begin
+    wk_exp entry = pairs[HOST_PORT][port][k];
+    if (entry.any_tag && entry.t_in + 64'(HOST_ENTRY_CYCLES) > cycle) entry.ambiguous = 1'b1;
   end
   foreach (host_reqs[i]) if (host_reqs[i].port == port) host_reqs[i].blocked = 1'b1;
   intx_wires[port] = 4'h0;
@@ -471,7 +485,7 @@ function void lost_in_link(int port, wk_tlp tlp);
   for (int other = 0; other < NUM_PORTS; other++)
   foreach (pairs[port][other][k])
   if (pairs[port][other][k].tlp == tlp) begin
-    pairs[port][other][k].may_drop  = 1'b1;
+    may_drop_until(pairs[port][other][k], cycle + 64'(SETTLE_CYCLES));
     pairs[port][other][k].ambiguous = 1'b1;
   end
 endfunction

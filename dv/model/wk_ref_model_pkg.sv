@@ -14,6 +14,17 @@ package wk_ref_model_pkg;
     localparam int SWEEP_MARGIN = 97;
     localparam int CONTAIN_SEQUENCE_CYCLES = 4096;
 
+    // a tlp that may have been dropped by a reset, containment or an mps change is given this
+    // long to turn up before a wait for idle stops waiting for it
+    localparam int SETTLE_CYCLES = CONTAIN_SEQUENCE_CYCLES + BLOCKED_ANSWER_CYCLES;
+
+    // a host request that crossed before its tag ended reaches the link within this many cycles
+    // of its cpu response
+    localparam int DEPARTURE_LATENCY = 256;
+
+    // cycles from a cpu handshake until its request has entered the host input
+    localparam int HOST_ENTRY_CYCLES = 16;
+
     // configuration shadow: bus 0 device d is space[d], the block registers are blk
     wk_reg_space space[NUM_PORTS];
     wk_reg_space blk;
@@ -129,6 +140,18 @@ package wk_ref_model_pkg;
       return port_blocked[port] || cycle < settled_after[port];
     endfunction
 
+    function void may_drop_until(wk_exp entry, longint unsigned settle);
+      entry.may_drop = 1'b1;
+      if (entry.t_settle == NEVER || settle > entry.t_settle) entry.t_settle = settle;
+    endfunction
+
+    // an undelivered entry whose drop is still possible holds a wait for idle until it settles
+    function bit in_flight(wk_exp entry);
+      if (entry.done || entry.dropped) return 1'b0;
+      if (entry.may_drop || entry.host_discard) return cycle < entry.t_settle;
+      return 1'b1;
+    endfunction
+
     // errors the tests expect in ERR_STATUS
     function void raise(int port, wk_err_e err);
       errors_seen[port][err] = 1'b1;
@@ -172,8 +195,8 @@ package wk_ref_model_pkg;
           for (int i = 0; i < valid; i++) entry.bytes.push_back(tlp.data(lead + i));
         end
       end
-      if (dst < NUM_ROOT_PORTS && unsettled(dst)) entry.may_drop = 1'b1;
-      if (src < NUM_ROOT_PORTS && unsettled(src)) entry.may_drop = 1'b1;
+      if ((dst < NUM_ROOT_PORTS && unsettled(dst)) || (src < NUM_ROOT_PORTS && unsettled(src)))
+        may_drop_until(entry, cycle + 64'(SETTLE_CYCLES));
       pairs[src][dst].push_back(entry);
       return entry;
     endfunction
@@ -330,7 +353,7 @@ package wk_ref_model_pkg;
       for (int d = 0; d < NUM_PORTS; d++) begin
         int shown = 0;
         foreach (pairs[s][d][k]) begin
-          if (pairs[s][d][k].done || shown >= limit) continue;
+          if (!in_flight(pairs[s][d][k]) || shown >= limit) continue;
           $display("pending since %0d: %s", pairs[s][d][k].t_in, pairs[s][d][k].sprint());
           shown++;
         end
@@ -347,9 +370,26 @@ package wk_ref_model_pkg;
       int count = 0;
       for (int s = 0; s < NUM_PORTS; s++)
       for (int d = 0; d < NUM_PORTS; d++)
-      foreach (pairs[s][d][k]) if (!pairs[s][d][k].done && !pairs[s][d][k].dropped) count++;
+      foreach (pairs[s][d][k]) if (in_flight(pairs[s][d][k])) count++;
       foreach (host_reqs[i]) if (!host_reqs[i].checked) count++;
       return count;
+    endfunction
+
+    function int host_pieces_left(wk_exp entry);
+      longint unsigned next = entry.next_byte;
+      int pieces = 0;
+      if (entry.dst >= NUM_ROOT_PORTS) return 1;
+      while (next < entry.data_end) begin
+        next = cpl_piece_end(next, entry.data_end, port_mps(entry.dst), port_rcb(entry.dst));
+        pieces++;
+      end
+      return pieces == 0 ? 1 : pieces;
+    endfunction
+
+    function bit axi_data_before(wk_axi_txn txn, longint unsigned when);
+      if (txn.beat_cycle.size() <= txn.len) return 1'b0;
+      foreach (txn.beat_cycle[i]) if (txn.beat_cycle[i] >= when) return 1'b0;
+      return 1'b1;
     endfunction
 
     // undelivered entries by the port whose reset or containment dropped them
@@ -372,10 +412,22 @@ package wk_ref_model_pkg;
           if (entry.host.timed_out) host_discards_min++;
           continue;
         end
-        if (!entry.may_drop) continue;
-        port = (d < NUM_ROOT_PORTS && s != d && port_blocked_ever[d]) ? d : s;
+        if (!entry.may_drop || entry.uncounted) continue;
+        if (entry.count_port >= 0) port = entry.count_port;
+        else port = (d < NUM_ROOT_PORTS && s != d && port_blocked_ever[d]) ? d : s;
         if (port >= NUM_ROOT_PORTS) port = d;
         if (port >= NUM_ROOT_PORTS) continue;
+
+        // completions that the host port forms from one axi read are as many tlps as the read
+        // has pieces left, and a read whose data was still arriving when the port was blocked
+        // may have formed only some of them
+        if (entry.axi != null) begin
+          int pieces = host_pieces_left(entry);
+          if (entry.ambiguous || !axi_data_before(entry.axi, blocked_since[port]))
+            dropped_maybe[port][int'(entry.cls)] += pieces;
+          else dropped_certain[port][int'(entry.cls)] += pieces;
+          continue;
+        end
         if (entry.ambiguous) dropped_maybe[port][int'(entry.cls)]++;
         else dropped_certain[port][int'(entry.cls)]++;
         if (entry.may_count_twice) dropped_maybe[port][int'(entry.cls)]++;

@@ -69,6 +69,15 @@ package wk_ref_pkg;
     bit host_discard;
     longint unsigned t_out;
 
+    // an entry that may have been dropped stops holding a wait for idle at t_settle, and is
+    // counted at count_port when that is set
+    longint unsigned t_settle = NEVER;
+    int count_port = -1;
+
+    // a host request toward a blocked port is never presented to the host input, so its drop is
+    // not counted
+    bit uncounted;
+
     function string sprint();
       string what;
       if (tlp != null) what = tlp.sprint();
@@ -112,6 +121,7 @@ package wk_ref_pkg;
     logic [127:0] beat_value[$];
     logic [15:0] beat_known[$];
     bit ended[$];
+    longint unsigned t_ended;
     bit failed;
     bit timed_out;
     bit blocked;
