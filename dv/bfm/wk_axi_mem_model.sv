@@ -45,7 +45,9 @@ module wk_axi_mem_model
   wk_axi_txn b_q[$];
   longint unsigned b_ready[$];
   wk_axi_txn ar_q[$];
-  int r_beat;
+  longint unsigned ar_due[$];
+  wk_axi_txn r_txn;
+  int r_last_id;
 
   // write beats, which AXI lets arrive before their address
   logic [AXI_DATA_W-1:0] w_data_q[$];
@@ -80,7 +82,24 @@ module wk_axi_mem_model
     b_q.delete();
     b_ready.delete();
     ar_q.delete();
-    r_beat = 0;
+    ar_due.delete();
+    r_txn = null;
+    r_last_id = -1;
+  endfunction
+
+  // the burst that takes the next R beat: the oldest in order mode, otherwise a random one of
+  // the oldest ready burst of each ID
+  function automatic int pick_read(wk_mem_ctl m);
+    int choices[$];
+    bit seen[int];
+    foreach (ar_q[i]) begin
+      if (!m.reorder && i > 0) break;
+      if (seen.exists(ar_q[i].id)) continue;
+      seen[ar_q[i].id] = 1'b1;
+      if (ar_due[i] <= cycle) choices.push_back(i);
+    end
+    if (choices.size() == 0) return -1;
+    return choices[$urandom_range(choices.size()-1)];
   endfunction
 
   always @(posedge clk) begin
@@ -185,6 +204,8 @@ module wk_axi_mem_model
       // read address
       if (arvalid && arready) begin
         automatic wk_axi_txn txn = new();
+        automatic int jitter = m.reorder ? $urandom_range(m.r_jitter) : 0;
+        bit ids[int];
         txn.write = 1'b0;
         txn.id = int'(arid);
         txn.addr = araddr;
@@ -194,18 +215,32 @@ module wk_axi_mem_model
         txn.t_addr = cycle;
         txn.addr_done = 1'b1;
         check_request(txn);
+        ids.delete();
+        foreach (ar_q[i]) ids[ar_q[i].id] = 1'b1;
+        if (ids.size() != 0 && !ids.exists(txn.id)) m.ar_overlapped++;
+        ids[txn.id] = 1'b1;
+        if (ids.size() > m.ar_ids_max) m.ar_ids_max = ids.size();
+        if (m.first_ar == 0) m.first_ar = cycle;
+        if (!m.reads_started.exists(txn.id)) m.reads_started[txn.id] = 0;
+        m.reads_started[txn.id]++;
         ar_q.push_back(txn);
+        ar_due.push_back(cycle + longint'(m.r_delay + jitter));
         mem_read_log.push_back(txn);
       end
 
-      // read data, bursts in order
+      // read data, beats of one burst in order and bursts of one ID in AR order
       if (rvalid && rready) begin
-        automatic wk_axi_txn txn = ar_q[0];
+        automatic wk_axi_txn txn = r_txn;
         txn.beat_cycle.push_back(cycle);
-        r_beat++;
-        if (r_beat > txn.len) begin
-          void'(ar_q.pop_front());
-          r_beat = 0;
+        m.r_beats++;
+        m.last_r = cycle;
+        if (txn.beat_cycle.size() > txn.len) begin
+          foreach (ar_q[i])
+          if (ar_q[i] == txn) begin
+            ar_q.delete(i);
+            ar_due.delete(i);
+            break;
+          end
           txn.t_resp = cycle;
           txn.done = 1'b1;
           txn.responses++;
@@ -213,23 +248,28 @@ module wk_axi_mem_model
         end
       end
       if (!rvalid || rready) begin
+        automatic int chosen = -1;
         rvalid <= 1'b0;
-        if (ar_q.size() != 0 && ar_q[0].t_addr + longint'(m.r_delay) <= cycle && $urandom_range(
-                99
-            ) < m.r_valid_pct) begin
-          automatic wk_axi_txn txn = ar_q[0];
-          automatic longint unsigned base = txn.addr + 16 * longint'(r_beat);
+        if (ar_q.size() != 0 && !m.hold_r && $urandom_range(99) < m.r_valid_pct)
+          chosen = pick_read(m);
+        if (chosen >= 0) begin
+          automatic wk_axi_txn txn = ar_q[chosen];
+          automatic int beat_index = txn.beat_cycle.size();
+          automatic longint unsigned base = txn.addr + 16 * longint'(beat_index);
           logic [AXI_DATA_W-1:0] beat;
           automatic logic [1:0] resp = m.resp_at(base);
           for (int k = 0; k < 16; k++) beat[8*k+:8] = m.peek(base + longint'(k));
           if (resp != 2'b00) beat = '1;
+          if (r_last_id >= 0 && r_last_id != txn.id) m.r_id_switches++;
+          r_last_id = txn.id;
           txn.data.push_back(beat);
           txn.resp.push_back(resp);
+          r_txn = txn;
           rvalid <= 1'b1;
           rid <= ID_W'(txn.id);
           rdata <= beat;
           rresp <= resp;
-          rlast <= r_beat == txn.len;
+          rlast <= beat_index == txn.len;
         end
       end
 

@@ -516,8 +516,24 @@ package wk_axi_pkg;
     int r_valid_pct = 100;
     bit hold_ar;
     bit hold_aw;
+    bit hold_r;
     int b_delay = 2;
     int r_delay = 4;
+
+    // reorder mode: each burst waits r_delay plus up to r_jitter cycles after its AR, and every
+    // R beat goes to a burst drawn from the oldest ready burst of each ID, so bursts of
+    // different IDs return out of order with their beats interleaved
+    bit reorder;
+    int r_jitter;
+
+    // R and AR activity, for load figures
+    longint unsigned r_beats;
+    longint unsigned first_ar;
+    longint unsigned last_r;
+    int reads_started[int];
+    int ar_ids_max;
+    int ar_overlapped;
+    int r_id_switches;
 
     // error responses by address range
     longint unsigned error_low[$];
