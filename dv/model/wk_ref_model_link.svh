@@ -465,6 +465,19 @@ function void port_down(int port);
   end
   foreach (host_reqs[i]) if (host_reqs[i].port == port) host_reqs[i].blocked = 1'b1;
   intx_wires[port] = 4'h0;
+  if (stale_axi_reads)
+    foreach (pairs[HOST_PORT][port][k]) begin
+      wk_exp entry = pairs[HOST_PORT][port][k];
+      if (entry.done || entry.dropped || entry.axi == null || entry.axi.done) continue;
+      if (entry.axi.beat_cycle.size() != 0) begin
+        entry.ambiguous = 1'b1;
+        continue;
+      end
+      entry.stale = 1'b1;
+      entry.dropped = 1'b1;
+      stale_reads[port]++;
+      stale_beats[port] += entry.axi.len + 1;
+    end
 endfunction
 
 function void lost_in_link(int port, wk_tlp tlp);

@@ -52,6 +52,11 @@ package wk_ref_model_pkg;
     bit strict_discard;
     int response_slack;
 
+    // dma reads outstanding on AXI at a containment or port reset end as stale responses
+    bit stale_axi_reads;
+    int stale_reads[NUM_ROOT_PORTS];
+    int stale_beats[NUM_ROOT_PORTS];
+
     // configuration fields
     function logic [31:0] port_reg(int port, int offset);
       return space[port+1].read(offset);
@@ -291,6 +296,8 @@ package wk_ref_model_pkg;
         intx_wires[p] = 4'h0;
         msg_dropped[p] = 0;
         table_answers[p] = 0;
+        stale_reads[p] = 0;
+        stale_beats[p] = 0;
         for (int c = 0; c < DISCARD_CLASSES; c++) begin
           dropped_certain[p][c] = 0;
           dropped_maybe[p][c]   = 0;
@@ -308,6 +315,7 @@ package wk_ref_model_pkg;
     function new();
       timeout_bound_check = 1'b0;
       strict_discard = 1'b0;
+      stale_axi_reads = 1'b0;
       response_slack = 64;
       reset_model();
     endfunction
@@ -366,7 +374,7 @@ package wk_ref_model_pkg;
       foreach (pairs[s][d][k]) begin
         wk_exp entry = pairs[s][d][k];
         int port;
-        if (entry.done) continue;
+        if (entry.done || entry.stale) continue;
         if (entry.host_discard) begin
           host_discards_max++;
           if (entry.host.timed_out) host_discards_min++;

@@ -67,6 +67,10 @@ package wk_ref_pkg;
     // drop and its table answer are counted
     bit may_count_twice;
     bit host_discard;
+
+    // completions of a dma read whose axi burst was outstanding with no beat back when its port
+    // was contained or reset: the bridge consumes and counts its beats and builds nothing
+    bit stale;
     longint unsigned t_out;
 
     function string sprint();
