@@ -9,6 +9,8 @@ module wk_ram_1rw_upset
   int   flip_bit;
   int   flip_hits;
   event flip_event;
+  logic peek_value;
+  event peek_event;
 
   // Flips one stored bit of the logical word, wherever the tiling placed it.
   task automatic flip(input int word, input int bit_index);
@@ -22,11 +24,31 @@ module wk_ram_1rw_upset
     end
   endtask
 
+  // reads one stored bit, to see whether a correction was written back
+  task automatic peek(input int word, input int bit_index, output logic value);
+    flip_word = word;
+    flip_bit  = bit_index;
+    flip_hits = 0;
+    ->peek_event;
+    #0;
+    if (flip_hits != 1) begin
+      $error("wk_ram_1rw_upset: bit %0d of word %0d read from %0d cells", bit_index, word, flip_hits);
+    end
+    value = peek_value;
+  endtask
+
   if (WORDS * WIDTH <= FLOP_RAM_MAX_BITS) begin : g_flop_hook
 
     always @(flip_event) begin
       if (flip_word < WORDS && flip_bit < WIDTH) begin
         g_flop.mem[flip_word][flip_bit] = ~g_flop.mem[flip_word][flip_bit];
+        flip_hits++;
+      end
+    end
+
+    always @(peek_event) begin
+      if (flip_word < WORDS && flip_bit < WIDTH) begin
+        peek_value = g_flop.mem[flip_word][flip_bit];
         flip_hits++;
       end
     end
@@ -56,6 +78,16 @@ module wk_ram_1rw_upset
               g_macro.g_group[group].g_row[row].g_column[column].u_macro.g_cell.u_cell
                   .mem[flip_word-FIRST_WORD][flip_bit-FIRST_BIT] =
                   ~g_macro.g_group[group].g_row[row].g_column[column].u_macro.g_cell.u_cell
+                  .mem[flip_word-FIRST_WORD][flip_bit-FIRST_BIT];
+              flip_hits++;
+            end
+          end
+
+          always @(peek_event) begin
+            if (flip_word >= FIRST_WORD && flip_word < FIRST_WORD + MACRO_D && flip_word < WORDS
+                && flip_bit >= FIRST_BIT && flip_bit < FIRST_BIT + MACRO_W
+                && flip_bit < GROUP_END[group]) begin
+              peek_value = g_macro.g_group[group].g_row[row].g_column[column].u_macro.g_cell.u_cell
                   .mem[flip_word-FIRST_WORD][flip_bit-FIRST_BIT];
               flip_hits++;
             end

@@ -1,5 +1,6 @@
 module wk_ram_upset_site
   import wk_tb_pkg::*;
+  import wk_scrub_mon_pkg::*;
 #(
     parameter int WORDS = 512,
     parameter int WIDTH = 72
@@ -17,6 +18,14 @@ module wk_ram_upset_site
       @(negedge clk);
       u_upset.flip(upset_word, upset_bit);
       upset_hits++;
+    end
+  end
+
+  always @(peek_kick) begin
+    if (peek_target == site) begin
+      @(negedge clk);
+      u_upset.peek(peek_word, peek_bit, peek_value);
+      peek_hits++;
     end
   end
 
