@@ -8,7 +8,8 @@ top_TESTS := reset_first_access smoke enumerate cpu_mem cpu_cfg dma peer reset_m
   contain_cpl_race peer_table_full contain_host_read ordering packed_relaxation mps_change \
   mps_split_credits continuation_credits claim_starvation credit_stall host_read_stall \
   host_r_stall host_arbitration host_quota cpu_read_buffer fixed_wrap intx_msg seq_wrap_replay \
-  nak_scrub_replay upset_tmr ecc_single ecc_double random_all scrub_pass peer_age
+  nak_scrub_replay upset_tmr ecc_single ecc_double random_all scrub_pass peer_age \
+  dma_read_interleave dma_stale_link_down dma_stale_contain
 # ci runs every top test that has passed
 top_CI_TESTS := reset_first_access smoke enumerate cpu_cfg peer intx_msg link_faults \
   continuation_credits ordering mps_split_credits cpu_mem timeout_race packed_relaxation \

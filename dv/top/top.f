@@ -27,6 +27,7 @@ dv/chk/wk_tmr_reg_chk.sv
 dv/chk/wk_voq_chk.sv
 dv/chk/wk_voq_split_chk.sv
 dv/model/wk_tb_pkg.sv
+dv/top/wk_scrub_mon_pkg.sv
 dv/model/wk_ref_cfg_pkg.sv
 dv/model/wk_ref_pkg.sv
 dv/bfm/wk_lp_pkg.sv
@@ -34,10 +35,12 @@ dv/bfm/wk_axi_pkg.sv
 dv/model/wk_ref_model_pkg.sv
 dv/top/wk_rc_util_pkg.sv
 dv/top/wk_rc_corner_pkg.sv
+dv/top/wk_rc_host_stress_pkg.sv
 dv/top/wk_rc_test_pkg.sv
 dv/prim/wk_ram_1rw_upset.sv
 dv/top/wk_ram_upset_site.sv
 dv/top/wk_tmr_upset_site.sv
+dv/top/wk_scrub_visit_mon.sv
 dv/bfm/wk_lp_phy.sv
 dv/bfm/wk_lp_dll.sv
 dv/bfm/wk_lp_endpoint.sv

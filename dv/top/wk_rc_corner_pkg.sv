@@ -5,6 +5,7 @@ package wk_rc_corner_pkg;
   import wk_axi_pkg::*;
   import wk_ref_model_pkg::*;
   import wk_rc_util_pkg::*;
+  import wk_scrub_mon_pkg::*;
 
   // entries of each root port's forwarded-request table
   localparam int PEER_TABLE_ENTRIES = 32;
@@ -595,57 +596,337 @@ package wk_rc_corner_pkg;
       if (lp[1].tlps_received < count) error("the writes did not all reach port 1");
     endtask
 
-    // every replay word corrupted in one bit while naks keep the replay running until the
-    // scrubber, one word per 1024 cycles, has been over the whole buffer, so that scrub
-    // write-backs land inside replays
-    static task test_nak_scrub_replay();
-      int port = 2;
-      int sites[$];
-      logic [31:0] corrected;
-      logic [31:0] uncorrectable;
-      setup(0);
-      begin
-        string words[$];
-        words.push_back($sformatf("[%0d]", port));
-        words.push_back("replay");
-        find_sites(SITE_RAM, words, sites);
+    // scrub requests come once per interval of this many cycles
+    localparam int SCRUB_INTERVAL = 1024;
+    localparam int SCRUB_TARGET = 1 << 20;
+
+    static function bit path_has(string path, string word);
+      for (int c = 0; c + word.len() <= path.len(); c++)
+      if (path.substr(c, c + word.len() - 1) == word) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    // the kind of a secded ram (wk_mem_e) from its instance path, or -1
+    static function int mem_kind(string path);
+      if (path_has(path, "dmabuf")) return int'(MEM_DMABUF);
+      if (path_has(path, "rdbuf")) return int'(MEM_RDBUF);
+      if (path_has(path, "replay")) return int'(MEM_REPLAY);
+      if (path_has(path, "reasm")) begin
+        if (path_has(path, "bank0") || path_has(path, "bank[0]")) return int'(MEM_POOL_BANK0);
+        if (path_has(path, "bank1") || path_has(path, "bank[1]")) return int'(MEM_POOL_BANK1);
+        return -1;
       end
-      if (sites.size() == 0) begin
-        error($sformatf("found no replay buffer of port %0d", port));
+      if (path_has(path, "voq")) begin
+        if (path_has(path, "free")) return int'(MEM_VOQ_FREE);
+        if (path_has(path, "link")) return int'(MEM_VOQ_LINK);
+        if (path_has(path, "desc")) return int'(MEM_VOQ_DESC);
+        if (path_has(path, "bank0") || path_has(path, "bank[0]")) return int'(MEM_VOQ_BANK0);
+        if (path_has(path, "bank1") || path_has(path, "bank[1]")) return int'(MEM_VOQ_BANK1);
+      end
+      return -1;
+    endfunction
+
+    static function string kind_name(int kind);
+      wk_mem_e value = wk_mem_e'(kind);
+      return value.name();
+    endfunction
+
+    // every secded ram of the block as an upset site, with its scrub port
+    static function void block_rams(ref int sites[$]);
+      string words[$];
+      words.push_back("dut");
+      find_sites(SITE_RAM, words, sites);
+      foreach (sites[i])
+      if (scrub_mem_of(upset_site_path[sites[i]]) < 0 || mem_kind(upset_site_path[sites[i]]) < 0)
+        error($sformatf("ram %s has no scrub port or known kind", upset_site_path[sites[i]]));
+    endfunction
+
+    static function int ram_of(int kind, int port);
+      int sites[$];
+      string words[$];
+      words.push_back("dut");
+      find_sites(SITE_RAM, words, sites);
+      foreach (sites[i])
+      if (mem_kind(upset_site_path[sites[i]]) == kind && site_port(upset_site_path[sites[i]]) == port)
+        return sites[i];
+      return -1;
+    endfunction
+
+    // after a scrub answer the ram's pointed word waits a whole interval
+    static task wait_scrub_ack(int ram);
+      longint unsigned acks = scrub_acks[ram];
+      longint unsigned start = cycle;
+      while (scrub_acks[ram] == acks && cycle - start < 4 * SCRUB_INTERVAL) @(tick);
+      if (scrub_acks[ram] == acks)
+        error($sformatf("%s: no scrub answer in %0d cycles", scrub_mem_path[ram], cycle - start));
+    endtask
+
+    static task wait_scrub_visit(int ram, int word, longint unsigned after, int limit,
+                                 output bit seen);
+      longint unsigned start = cycle;
+      while (scrub_word_last[scrub_mem_base[ram]+word] <= after && cycle - start < limit) @(tick);
+      seen = scrub_word_last[scrub_mem_base[ram]+word] > after;
+    endtask
+
+    // a second bit in the same 72-bit lane
+    static function int partner_bit(int bit_index, int width);
+      if ((bit_index + 1) % 72 == 0 || bit_index + 1 >= width) return bit_index - 1;
+      return bit_index + 1;
+    endfunction
+
+    static function logic [31:0] ecc_last_value(int kind, int port, int word, bit uncorrectable,
+                                                bit by_scrub);
+      return 32'h8000_0000 | (by_scrub ? 32'h0020_0000 : 32'h0) |
+          (uncorrectable ? 32'h0010_0000 : 32'h0) | (32'(port) << 16) | (32'(kind) << 12) |
+          32'(word);
+    endfunction
+
+    // One upset in the word the ram's scrubber takes next: a single-bit one is counted,
+    // logged and written back, a double-bit one counted, logged and left in place. The test
+    // puts a double-bit word back afterwards, so that the next pass finds nothing.
+    static task scrub_upset(int site, int index, bit double_bit);
+      string path = upset_site_path[site];
+      int ram = scrub_mem_of(path);
+      int width = upset_site_width[site];
+      int kind = mem_kind(path);
+      int port = site_port(path);
+      int bit_index = (index * 11 + 3) % width;
+      int second = partner_bit(bit_index, width);
+      int word;
+      logic stored;
+      logic restored;
+      logic [31:0] count_before;
+      logic [31:0] after;
+      logic [31:0] last;
+      logic [31:0] status;
+      logic [31:0] expected;
+      longint unsigned hit;
+      bit seen;
+      if (ram < 0 || kind < 0) return;
+
+      cpu.reg_read(double_bit ? 'h02C : 'h028, count_before);
+      cpu.reg_write('h030, 32'h8000_0000);
+      cpu.reg_write('h080, 32'hFFFF_FFFF);
+      if (port < NUM_ROOT_PORTS) cpu.port_write(port, 'h108, 32'(1) << ERR_CORR_INTERNAL);
+
+      wait_scrub_ack(ram);
+      word = scrub_pointer[ram];
+      peek_site(site, word, bit_index, stored);
+      upset(site, word, bit_index);
+      if (double_bit) upset(site, word, second);
+      hit = cycle;
+      wait_scrub_visit(ram, word, hit, 4 * SCRUB_INTERVAL, seen);
+      if (!seen) begin
+        error($sformatf("%s word %0d: not scrubbed within %0d cycles", path, word, cycle - hit));
         return;
       end
-      ref_model.raise(port, ERR_CORR_INTERNAL);
-      cpu.reg_read('h028, corrected);
-      lp[port].corrupt_rx = 1_000_000;
-      for (int i = 0; i < 12; i++) ep[3].mem_write(bar0(port, 'h100 * i), pattern(64, i));
-      repeat (400) @(tick);
-      for (int word = 0; word < upset_site_words[sites[0]]; word++)
-        upset(sites[0], word, (word * 7) % upset_site_width[sites[0]]);
-      for (int round = 0; round < (upset_site_words[sites[0]] * 1024 + 8192) / 150; round++) begin
-        lp[port].nak_storm = 1;
-        repeat (150) @(tick);
+      repeat (8) @(tick);
+
+      if (!double_bit) begin
+        peek_site(site, word, bit_index, restored);
+        if (restored !== stored)
+          error($sformatf("%s word %0d: bit %0d not written back by the scrubber", path, word,
+                          bit_index));
+      end else if (write_word_last[scrub_mem_base[ram]+word] < hit) begin
+        upset(site, word, bit_index);
+        upset(site, word, second);
       end
-      lp[port].corrupt_rx = 0;
-      wait_idle(50000);
-      cpu.reg_read('h02C, uncorrectable);
-      if (uncorrectable != 0)
-        error($sformatf("ECC_UNCORRECTABLE %0d after single-bit upsets", uncorrectable));
-      begin
-        logic [31:0] now;
-        cpu.reg_read('h028, now);
-        if (now - corrected < upset_site_words[sites[0]])
-          error($sformatf(
-                "ECC_CORRECTED rose by %0d for %0d corrupted words",
-                now - corrected,
-                upset_site_words[sites[0]]
-                ));
+
+      cpu.reg_read(double_bit ? 'h02C : 'h028, after);
+      if (after - count_before != 1)
+        error($sformatf("%s word %0d: %s went from %0d to %0d", path, word,
+                        double_bit ? "ECC_UNCORRECTABLE" : "ECC_CORRECTED", count_before, after));
+      cpu.reg_read('h030, last);
+      expected = ecc_last_value(kind, port, word, double_bit, 1'b1);
+      if ((last & 32'h803F_F1FF) != expected)
+        error($sformatf("%s word %0d: ECC_LAST %h, expected %h", path, word, last, expected));
+      cpu.reg_read('h080, status);
+      if (double_bit && !status[17])
+        error($sformatf("%s: INT_STATUS %h without SCRUB_UNCORRECTABLE", path, status));
+      if (double_bit && port == HOST_PORT && !status[16])
+        error($sformatf("%s: INT_STATUS %h without HOST_ERROR", path, status));
+      if (port < NUM_ROOT_PORTS && !double_bit) begin
+        ref_model.raise(port, ERR_CORR_INTERNAL);
+        cpu.port_read(port, 'h108, status);
+        if (!status[ERR_CORR_INTERNAL])
+          error($sformatf("%s: port %0d ERR_STATUS %h without ERR_CORR_INTERNAL", path, port,
+                          status));
       end
     endtask
 
-    // tmr registers: one copy of each upset in turn, each logged once and outvoted
+    // words written since a cycle and not read since their write, which tlps still occupy
+    static function void held_words(int ram, longint unsigned since, ref int words[$]);
+      words.delete();
+      for (int w = 0; w < scrub_mem_words[ram]; w++) begin
+        int index = scrub_mem_base[ram] + w;
+        if (write_word_last[index] > since && read_word_last[index] < write_word_last[index])
+          words.push_back(w);
+      end
+    endfunction
+
+    // every held word of a ram upset in one bit, or two of one lane
+    static task upset_words(int site, int words[$], bit double_bit);
+      int width = upset_site_width[site];
+      foreach (words[i]) begin
+        int bit_index = (words[i] * 7 + i) % width;
+        upset(site, words[i], bit_index);
+        if (double_bit) upset(site, words[i], partner_bit(bit_index, width));
+      end
+    endtask
+
+    // words that kept a double-bit upset because nothing wrote them again are put back
+    static task restore_words(int site, int words[$], longint unsigned hit);
+      int ram = scrub_mem_of(upset_site_path[site]);
+      int width = upset_site_width[site];
+      foreach (words[i]) begin
+        int bit_index = (words[i] * 7 + i) % width;
+        if (write_word_last[scrub_mem_base[ram]+words[i]] > hit) continue;
+        upset(site, words[i], bit_index);
+        upset(site, words[i], partner_bit(bit_index, width));
+      end
+    endtask
+
+    // Writes from src toward dst, held while the partner of dst takes no packet: the pool of
+    // output dst fills and the rest waits in input src. Returns the cycle the writes started.
+    static task hold_writes(int src, int dst, int count, int seed, output longint unsigned mark);
+      int received = lp[dst].tlps_received;
+      lp[dst].hold_tx = 1'b1;
+      mark = cycle;
+      for (int i = 0; i < count; i++)
+      ep[src].mem_write(bar0(dst, 'h2000 + 'h100 * (i % 48)), pattern(256, seed * 64 + i));
+      for (int waited = 0; waited < 4000 && ep[src].issue_q.size() != 0; waited++) @(tick);
+      repeat (1500) @(tick);
+      if (lp[dst].tlps_received != received)
+        error($sformatf("port %0d took packets while held", dst));
+    endtask
+
+    // the discard counters of a port after a double-bit error: the tlps discarded for it are
+    // counted in DISCARD_UNCORRECTABLE or DISCARD_REPLAY instead of their class
+    static task check_uncorrectable_discards(int port, string what);
+      logic [31:0] value;
+      int low = 0;
+      int high = 0;
+      int total = 0;
+      int uncorrectable;
+      ref_model.count_discards();
+      for (int c = 0; c < 3; c++) begin
+        low += ref_model.dropped_certain[port][c];
+        high += ref_model.dropped_certain[port][c] + ref_model.dropped_maybe[port][c];
+        read_port_reg(port, 'h134 + 4 * c, value);
+        total += int'(value);
+        if (int'(value) > ref_model.dropped_certain[port][c] + ref_model.dropped_maybe[port][c])
+          error($sformatf("%s: port %0d discard counter %0d is %0d, at most %0d expected", what,
+                          port, c, value,
+                          ref_model.dropped_certain[port][c] + ref_model.dropped_maybe[port][c]));
+      end
+      read_port_reg(port, 'h144, value);
+      uncorrectable = int'(value);
+      total += uncorrectable;
+      read_port_reg(port, 'h140, value);
+      total += int'(value);
+      if (uncorrectable == 0) error($sformatf("%s: DISCARD_UNCORRECTABLE of port %0d is 0", what, port));
+      if (total < low || total > high + uncorrectable)
+        error($sformatf("%s: port %0d discards %0d in all, expected %0d to %0d", what, port, total,
+                        low, high));
+    endtask
+
+    // A Nak arriving while the scrubber corrects the word being replayed. The replay buffer's
+    // next free word is brought just ahead of its scrub pointer, tlps written there are held
+    // unaccepted while naks keep them replaying, and every word they occupy gets a single-bit
+    // upset, so the scrubber corrects each of them between replay reads. The partner checks
+    // that every replay repeats the first transmission bit for bit.
+    static task test_nak_scrub_replay();
+      int port = 2;
+      int site;
+      int ram;
+      int words[$];
+      logic stored[$];
+      int bits[$];
+      logic [31:0] corrected;
+      logic [31:0] value;
+      longint unsigned mark;
+      longint unsigned hit;
+      setup(0);
+      site = ram_of(int'(MEM_REPLAY), port);
+      if (site < 0) begin
+        error($sformatf("found no replay buffer of port %0d", port));
+        return;
+      end
+      ram = scrub_mem_of(upset_site_path[site]);
+      ref_model.raise(port, ERR_CORR_INTERNAL);
+
+      // next free word a few words ahead of the scrub pointer
+      for (int i = 0; i < 400; i++) begin
+        int ahead = (write_last_addr[ram] + 1 - scrub_pointer[ram] + 2 * scrub_mem_words[ram])
+            % scrub_mem_words[ram];
+        int received = lp[port].tlps_received;
+        if (write_last_addr[ram] >= 0 && ahead >= 1 && ahead <= 3) break;
+        ep[3].mem_write(bar0(port, 'h3000 + 'h40 * (i % 64)), pattern(64, 500 + i));
+        while (lp[port].tlps_received == received) @(tick);
+      end
+      repeat (50) @(tick);
+
+      // tlps held in the replay buffer
+      cpu.reg_read('h028, corrected);
+      lp[port].corrupt_rx = 1_000_000;
+      mark = cycle;
+      for (int i = 0; i < 6; i++) ep[3].mem_write(bar0(port, 'h100 * i), pattern(64, i));
+      while (ep[3].issue_q.size() != 0) @(tick);
+      repeat (400) @(tick);
+      for (int w = 0; w < scrub_mem_words[ram]; w++)
+      if (write_word_last[scrub_mem_base[ram]+w] > mark) words.push_back(w);
+      if (words.size() == 0) begin
+        error("no replay buffer word was written for the held tlps");
+        return;
+      end
+      foreach (words[i]) begin
+        logic value_bit;
+        bits.push_back((words[i] * 7 + i) % upset_site_width[site]);
+        peek_site(site, words[i], bits[i], value_bit);
+        stored.push_back(value_bit);
+        upset(site, words[i], bits[i]);
+      end
+      hit = cycle;
+
+      // naks keep the replays going until the scrubber has been over every held word
+      forever begin
+        bit all = 1'b1;
+        foreach (words[i]) if (scrub_word_last[scrub_mem_base[ram]+words[i]] <= hit) all = 1'b0;
+        if (all || cycle - hit > longint'((scrub_mem_words[ram] + 4) * SCRUB_INTERVAL)) break;
+        lp[port].nak_storm = 1;
+        repeat (100) @(tick);
+      end
+      lp[port].corrupt_rx = 0;
+      wait_idle(50000);
+
+      foreach (words[i]) begin
+        logic now;
+        if (scrub_word_last[scrub_mem_base[ram]+words[i]] <= hit) begin
+          error($sformatf("replay word %0d was not scrubbed during the replays", words[i]));
+          continue;
+        end
+        peek_site(site, words[i], bits[i], now);
+        if (now !== stored[i]) error($sformatf("replay word %0d not written back", words[i]));
+      end
+      $display("nak_scrub_replay: %0d held words, %0d naks, %0d replayed tlps, %0d scrub corrections within %0d cycles of a replay read of their word",
+               words.size(), lp[port].naks_sent, lp[port].tlps_replayed, fixes_near_read[ram],
+               NEAR_CYCLES);
+      if (fixes_near_read[ram] == 0)
+        error("no scrub correction met a replay read of the same word");
+      cpu.reg_read('h02C, value);
+      if (value != 0) error($sformatf("ECC_UNCORRECTABLE %0d after single-bit upsets", value));
+      cpu.reg_read('h028, value);
+      if (value - corrected < words.size())
+        error($sformatf("ECC_CORRECTED rose by %0d for %0d corrupted words", value - corrected,
+                        words.size()));
+    endtask
+
+    // one copy of every triplicated register upset in turn under traffic: each disagreement
+    // counted once, logged with its group and port, and outvoted without disabling a link
     static task test_upset_tmr();
       int sites[$];
       logic [31:0] count;
+      bit groups_seen[int];
       setup(0);
       begin
         string words[$];
@@ -657,28 +938,237 @@ package wk_rc_corner_pkg;
       foreach (sites[i]) begin
         logic [31:0] value;
         logic [31:0] last;
+        string path = upset_site_path[sites[i]];
         int width = upset_site_width[sites[i]];
+        int group = tmr_group(path);
+        int port = path_has(path, "u_tracker") ? HOST_PORT : site_port(path);
+        if (group < 0) error($sformatf("%s: tmr register of no known group", path));
         cpu.reg_write('h040, 32'hFF);
         cpu.reg_write('h048, 32'h8000_0000);
         cpu.reg_read('h044, count);
         upset(sites[i], 0, (i * 5) % width, i % 3);
         repeat (8) @(tick);
         if (link_disable_seen != '0)
-          error($sformatf(
-                "%s: an upset disabled link %b", upset_site_path[sites[i]], link_disable_seen));
+          error($sformatf("%s: an upset disabled link %b", path, link_disable_seen));
         cpu.reg_read('h044, value);
         if (value != count + 1)
-          error($sformatf(
-                "%s: UPSET_COUNT went from %0d to %0d", upset_site_path[sites[i]], count, value));
+          error($sformatf("%s: UPSET_COUNT went from %0d to %0d", path, count, value));
         cpu.reg_read('h048, last);
-        if (!last[31]) error($sformatf("%s: UPSET_LAST not valid", upset_site_path[sites[i]]));
-        else if (last[11:8] < NUM_ROOT_PORTS) ref_model.raise(int'(last[11:8]), ERR_CORR_INTERNAL);
+        if (!last[31]) error($sformatf("%s: UPSET_LAST not valid", path));
+        else begin
+          if (group >= 0 && int'(last[2:0]) != group)
+            error($sformatf("%s: UPSET_LAST %h, expected group %0d", path, last, group));
+          if (int'(last[11:8]) != port)
+            error($sformatf("%s: UPSET_LAST %h, expected port %0d", path, last, port));
+          if (last[11:8] < NUM_ROOT_PORTS) ref_model.raise(int'(last[11:8]), ERR_CORR_INTERNAL);
+          groups_seen[int'(last[2:0])] = 1'b1;
+        end
         cpu.reg_read('h040, value);
-        if (value[7:0] == 0) error($sformatf("%s: UPSET_STATUS clear", upset_site_path[sites[i]]));
+        if (group >= 0 && value[7:0] != 8'(1 << group))
+          error($sformatf("%s: UPSET_STATUS %h, expected group %0d alone", path, value, group));
+        else if (value[7:0] == 0) error($sformatf("%s: UPSET_STATUS clear", path));
         if (i % 16 == 15) start_traffic(i, 1);
       end
+      for (int g = 0; g < NUM_UPSET_GROUPS; g++)
+      if (!groups_seen.exists(g)) error($sformatf("no upset logged in tmr group %0d", g));
       cpu.reg_read('h080, count);
       if (!count[18]) error("INT_STATUS UPSET not set");
+    endtask
+
+    // the tmr group (wk_upset_e) of a register from its instance path, as the errors and
+    // completion tracker chapters assign them, or -1
+    static function int tmr_group(string path);
+      if (path_has(path, "u_contained")) return int'(UPSET_CONTAIN);
+      if (path_has(path, "u_next_transmit_seq")) return int'(UPSET_NEXT_TRANSMIT_SEQ);
+      if (path_has(path, "u_ackd_seq")) return int'(UPSET_ACKD_SEQ);
+      if (path_has(path, "u_next_rcv_seq")) return int'(UPSET_NEXT_RCV_SEQ);
+      if (path_has(path, "u_prescaler")) return int'(UPSET_PRESCALER);
+      if (path_has(path, "u_ticks") || path_has(path, "u_sweep.")) return int'(UPSET_TIME_BASE);
+      if (path_has(path, "u_stamp")) return int'(UPSET_EXPIRY_STAMP);
+      if (path_has(path, "u_state") || path_has(path, "u_departed") || path_has(path, "u_queued") ||
+          path_has(path, "u_pick"))
+        return int'(UPSET_TAG_STATE);
+      return -1;
+    endfunction
+
+    // A single-bit upset in one word of every ram, in the word its scrubber takes next, each
+    // counted, logged and written back. Then single-bit upsets in every word that held tlps
+    // occupy in a replay buffer, input stores and reassembly pools, read out corrected.
+    static task test_ecc_single();
+      int sites[$];
+      bit kinds_seen[int];
+      logic [31:0] corrected;
+      logic [31:0] value;
+      setup(0);
+      block_rams(sites);
+      if (sites.size() == 0) error("no ram found");
+      foreach (sites[i]) begin
+        scrub_upset(sites[i], i, 1'b0);
+        kinds_seen[mem_kind(upset_site_path[sites[i]])] = 1'b1;
+      end
+      for (int k = 0; k <= int'(MEM_DMABUF); k++)
+      if (!kinds_seen.exists(k)) error($sformatf("no ram of kind %s found", kind_name(k)));
+
+      // held tlps read out through single-bit errors
+      cpu.reg_read('h028, corrected);
+      begin
+        int src = 1;
+        int dst = 4;
+        int flooded = 0;
+        int sites_held[$];
+        longint unsigned mark;
+        sites_held.push_back(ram_of(int'(MEM_POOL_BANK0), dst));
+        sites_held.push_back(ram_of(int'(MEM_POOL_BANK1), dst));
+        sites_held.push_back(ram_of(int'(MEM_VOQ_BANK0), src));
+        sites_held.push_back(ram_of(int'(MEM_VOQ_BANK1), src));
+        sites_held.push_back(ram_of(int'(MEM_VOQ_DESC), src));
+        sites_held.push_back(ram_of(int'(MEM_VOQ_LINK), src));
+        hold_writes(src, dst, 48, 7, mark);
+        foreach (sites_held[i]) begin
+          int words[$];
+          if (sites_held[i] < 0) begin
+            error("a ram of the held path was not found");
+            continue;
+          end
+          held_words(scrub_mem_of(upset_site_path[sites_held[i]]), mark, words);
+          upset_words(sites_held[i], words, 1'b0);
+          flooded += words.size();
+        end
+        lp[dst].hold_tx = 1'b0;
+        wait_idle(100000);
+        cpu.reg_read('h028, value);
+        $display("ecc_single: %0d held words upset, ECC_CORRECTED rose by %0d", flooded,
+                 value - corrected);
+        if (flooded == 0) error("no held word found in the pool or input store");
+        if (value - corrected < flooded)
+          error($sformatf("ECC_CORRECTED rose by %0d for %0d upset words read out",
+                          value - corrected, flooded));
+        if (link_disable_seen != '0) error($sformatf("links %b disabled", link_disable_seen));
+        ref_model.raise(src, ERR_CORR_INTERNAL);
+        ref_model.raise(dst, ERR_CORR_INTERNAL);
+      end
+      start_traffic(3, 2);
+      wait_idle(100000);
+      cpu.reg_read('h02C, value);
+      if (value != 0) error($sformatf("ECC_UNCORRECTABLE %0d after single-bit upsets", value));
+    endtask
+
+    // A double-bit error in each kind of ram. First in the word its scrubber takes next, one
+    // kind per root port and every kind of the host port: the root port contained with
+    // ERR_UNCORR_INTERNAL, the host port reporting HOST_ERROR. Then in every word that held tlps
+    // occupy: no corrupted tlp delivered, the owning port contained and the discards counted.
+    static task test_ecc_double();
+      int root_kinds[] = '{
+          int'(MEM_REPLAY),
+          int'(MEM_VOQ_BANK0),
+          int'(MEM_VOQ_BANK1),
+          int'(MEM_VOQ_FREE),
+          int'(MEM_VOQ_LINK),
+          int'(MEM_VOQ_DESC),
+          int'(MEM_POOL_BANK0),
+          int'(MEM_POOL_BANK1)
+      };
+      logic [31:0] value;
+      setup(0);
+
+      // found by the scrubber
+      foreach (root_kinds[k]) begin
+        int site = ram_of(root_kinds[k], k);
+        if (site < 0) begin
+          error($sformatf("no %s ram of port %0d found", kind_name(root_kinds[k]), k));
+          continue;
+        end
+        ref_model.raise(k, ERR_UNCORR_INTERNAL);
+        scrub_upset(site, k, 1'b1);
+        wait_contained(k, 5'(ERR_UNCORR_INTERNAL));
+        release_port(k);
+      end
+      for (int kind = 0; kind <= int'(MEM_DMABUF); kind++) begin
+        int site = ram_of(kind, HOST_PORT);
+        if (kind == int'(MEM_REPLAY)) continue;
+        if (site < 0) begin
+          error($sformatf("no %s ram of the host port found", kind_name(kind)));
+          continue;
+        end
+        scrub_upset(site, kind, 1'b1);
+        cpu_round_trip(kind % NUM_ROOT_PORTS, 'h700, 16, kind);
+      end
+      if (link_disable_seen != '0) error($sformatf("links %b disabled", link_disable_seen));
+
+      // held tlps read out through double-bit errors
+      uncorrectable_held(int'(MEM_VOQ_BANK0), 1, 1, 4);
+      uncorrectable_held(int'(MEM_VOQ_BANK1), 2, 2, 5);
+      uncorrectable_held(int'(MEM_VOQ_DESC), 3, 3, 6);
+      uncorrectable_held(int'(MEM_POOL_BANK0), 6, 0, 6);
+      uncorrectable_held(int'(MEM_POOL_BANK1), 7, 1, 7);
+      uncorrectable_replay(0);
+      start_traffic(2, 2);
+    endtask
+
+    // tlps from src held toward dst, with a double-bit error in every held word of one ram of
+    // port owner, then released
+    static task uncorrectable_held(int kind, int owner, int src, int dst);
+      int site = ram_of(kind, owner);
+      int words[$];
+      longint unsigned mark;
+      longint unsigned hit;
+      string what = $sformatf("%s of port %0d", kind_name(kind), owner);
+      if (site < 0) begin
+        error($sformatf("no %s ram found", what));
+        return;
+      end
+      hold_writes(src, dst, 48, kind, mark);
+      held_words(scrub_mem_of(upset_site_path[site]), mark, words);
+      if (words.size() == 0) begin
+        error($sformatf("%s: no word held", what));
+        lp[dst].hold_tx = 1'b0;
+        return;
+      end
+      upset_words(site, words, 1'b1);
+      hit = cycle;
+      ref_model.raise(owner, ERR_UNCORR_INTERNAL);
+      lp[dst].hold_tx = 1'b0;
+      wait_contained(owner, 5'(ERR_UNCORR_INTERNAL), 20000);
+      wait_idle(50000);
+      check_uncorrectable_discards(owner, what);
+      restore_words(site, words, hit);
+      release_port(owner);
+      wait_idle(50000);
+      cpu_round_trip(owner, 'h900, 32, kind);
+    endtask
+
+    // tlps the partner of port keeps rejecting stay in the replay buffer, every word they
+    // occupy gets a double-bit error, and a nak replays them
+    static task uncorrectable_replay(int port);
+      int site = ram_of(int'(MEM_REPLAY), port);
+      int ram;
+      int words[$];
+      longint unsigned mark;
+      longint unsigned hit;
+      if (site < 0) begin
+        error($sformatf("no replay buffer of port %0d found", port));
+        return;
+      end
+      ram = scrub_mem_of(upset_site_path[site]);
+      lp[port].corrupt_rx = 1_000_000;
+      mark = cycle;
+      for (int i = 0; i < 6; i++) ep[5].mem_write(bar0(port, 'h600 + 'h40 * i), pattern(64, 90 + i));
+      while (ep[5].issue_q.size() != 0) @(tick);
+      repeat (400) @(tick);
+      for (int w = 0; w < scrub_mem_words[ram]; w++)
+      if (write_word_last[scrub_mem_base[ram]+w] > mark) words.push_back(w);
+      upset_words(site, words, 1'b1);
+      hit = cycle;
+      ref_model.raise(port, ERR_UNCORR_INTERNAL);
+      lp[port].nak_storm = 1;
+      wait_contained(port, 5'(ERR_UNCORR_INTERNAL), 20000);
+      lp[port].corrupt_rx = 0;
+      wait_idle(50000);
+      check_uncorrectable_discards(port, "replay buffer");
+      restore_words(site, words, hit);
+      release_port(port);
+      wait_idle(50000);
+      cpu_round_trip(port, 'h900, 32, 11);
     endtask
 
     // an upset in one copy of each time base and sweep register of the tracker (those outside the
@@ -733,109 +1223,6 @@ package wk_rc_corner_pkg;
       end
       ep[port].drop_requests = 1'b0;
       wait_idle(20000);
-    endtask
-
-    // one word of every ram corrupted in one bit while idle: each corrected by the scrubber
-    // within 2^20 cycles; then upsets under traffic leave every tlp intact
-    static task test_ecc_single();
-      int sites[$];
-      logic [31:0] corrected;
-      logic [31:0] now;
-      setup(0);
-      begin
-        string words[$];
-        words.push_back("dut");
-        find_sites(SITE_RAM, words, sites);
-      end
-      if (sites.size() == 0) error("no ram found");
-      cpu.reg_read('h028, corrected);
-      foreach (sites[i])
-        upset(sites[i], (i * 37) % upset_site_words[sites[i]],
-              (i * 11) % upset_site_width[sites[i]]);
-      for (int waited = 0; waited < (1 << 20); waited += 8192) begin
-        repeat (8192) @(tick);
-        cpu.reg_read('h028, now);
-        if (now - corrected >= sites.size()) break;
-      end
-      if (now - corrected < sites.size())
-        error($sformatf("ECC_CORRECTED rose by %0d for %0d upsets", now - corrected, sites.size()));
-      for (int p = 0; p < NUM_ROOT_PORTS; p++) ref_model.raise(p, ERR_CORR_INTERNAL);
-
-      for (int round = 0; round < 8; round++) begin
-        start_traffic(round, 2);
-        repeat (200) @(tick);
-        foreach (sites[i])
-        if ((i + round) % 8 == 0)
-          upset(sites[i], (i * 37 + 5) % upset_site_words[sites[i]],
-                (i + round) % upset_site_width[sites[i]]);
-      end
-      wait_idle(100000);
-      cpu.reg_read('h02C, now);
-      if (now != 0) error($sformatf("ECC_UNCORRECTABLE %0d after single-bit upsets", now));
-    endtask
-
-    // a double-bit error in each kind of ram, found by the scrubber: the owning port contained
-    // with ERR_UNCORR_INTERNAL, the host port reporting HOST_ERROR, then released cleanly
-    static task test_ecc_double();
-      string kinds[] = '{
-          "u_replay",
-          "g_bank",
-          "u_free",
-          "u_link",
-          "u_desc",
-          "u_bank0",
-          "u_bank1",
-          "u_rdbuf",
-          "g_bank",
-          "u_bank0"
-      };
-      int owners[] = '{0, 1, 2, 3, 4, 5, 6, HOST_PORT, HOST_PORT, HOST_PORT};
-      int hits = 0;
-      logic [31:0] value;
-      logic [NUM_ROOT_PORTS-1:0] contained = '0;
-      setup(0);
-      foreach (kinds[k]) begin
-        int sites[$];
-        int chosen = -1;
-        begin
-          string words[$];
-          words.push_back(kinds[k]);
-          find_sites(SITE_RAM, words, sites);
-        end
-        foreach (sites[i])
-        if (chosen < 0 && site_port(upset_site_path[sites[i]]) == owners[k]) chosen = sites[i];
-        if (chosen < 0) begin
-          error($sformatf("no %s ram of port %0d found", kinds[k], owners[k]));
-          continue;
-        end
-        upset(chosen, 9, 0);
-        upset(chosen, 9, 1);
-        hits++;
-        if (owners[k] < NUM_ROOT_PORTS) begin
-          contained[owners[k]] = 1'b1;
-          ref_model.raise(owners[k], ERR_UNCORR_INTERNAL);
-        end
-      end
-      for (int waited = 0; waited < (1 << 20); waited += 8192) begin
-        logic [31:0] status;
-        bit all = 1'b1;
-        repeat (8192) @(tick);
-        cpu.reg_read('h080, status);
-        if (!status[16] || status[15:8] != contained) all = 1'b0;
-        if (all) break;
-      end
-      cpu.reg_read('h02C, value);
-      if (value < hits)
-        error($sformatf("ECC_UNCORRECTABLE %0d for %0d double-bit errors", value, hits));
-      cpu.reg_read('h080, value);
-      if (!value[17]) error("INT_STATUS SCRUB_UNCORRECTABLE not set");
-      if (!value[16]) error("INT_STATUS HOST_ERROR not set");
-      for (int p = 0; p < NUM_ROOT_PORTS; p++)
-        if (contained[p]) begin
-          wait_contained(p, 5'(ERR_UNCORR_INTERNAL));
-          release_port(p);
-        end
-      start_traffic(2, 2);
     endtask
 
     // link disable set by software under traffic: no surprise down, and the first access after

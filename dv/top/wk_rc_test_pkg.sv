@@ -7,6 +7,8 @@ package wk_rc_test_pkg;
   import wk_ref_model_pkg::*;
   import wk_rc_util_pkg::*;
   import wk_rc_corner_pkg::*;
+  import wk_rc_host_stress_pkg::*;
+  import wk_scrub_mon_pkg::*;
 
   // gen3 x4 link rate in bytes per core cycle
   localparam real LINK_BYTES_PER_CYCLE = 10.256;
@@ -1082,38 +1084,116 @@ package wk_rc_test_pkg;
       end
     endtask
 
-    // scrub passes advance under traffic
-    // SCRUB_PASSES is read every 4096 cycles under traffic until it has advanced twice, so one
-    // whole pass is seen, and no gap between advances may reach 2^20 cycles
+    // Every link and the host port kept busy: each endpoint keeps writes to a peer and to host
+    // memory queued and reads of both outstanding, and the cpu keeps writes and reads going to
+    // every port. Reads never touch what the writes change.
+    static bit busy;
+
+    static task keep_busy(int seed);
+      int round = 0;
+      wk_axi_txn cpu_txns[$];
+      while (busy) begin
+        for (int p = 0; p < NUM_ROOT_PORTS; p++) begin
+          int peer = (p + 1 + (seed + round + p) % (NUM_ROOT_PORTS - 1)) % NUM_ROOT_PORTS;
+          if (ep[p].issue_q.size() < 6) begin
+            ep[p].mem_write(bar0(peer, 'h4000 + 'h400 * p + 'h40 * (round % 8)),
+                            pattern(256, seed + round * 8 + p));
+            ep[p].mem_write(host_addr(p, 'h400 * (round % 16)), pattern(128, seed + round + p));
+          end
+          if (ep[p].outstanding_count() < 6) begin
+            void'(ep[p].mem_read(host_addr(p, 'h8000 + 'h100 * (round % 32)), 256));
+            void'(ep[p].mem_read(bar0(peer, 'h8000 + 'h80 * (round % 32)), 128));
+          end
+        end
+        while (cpu_txns.size() != 0 && cpu_txns[0].done) void'(cpu_txns.pop_front());
+        if (cpu_txns.size() < 8) begin
+          int p = round % NUM_ROOT_PORTS;
+          bytes_t data = pattern(64, seed + round);
+          cpu.start_write_bytes(bar0(p, 'hC000 + 'h40 * (round % 16)), data, p, cpu_txns);
+          cpu_txns.push_back(cpu.start_read(bar0(p, 'hE000 + 'h40 * (round % 16)), 3, 4, 2'd1,
+                                            16 + p));
+        end
+        round++;
+        repeat (32) @(tick);
+      end
+    endtask
+
+    // The scrub target under full peer-to-peer and host traffic. The testbench sees each ram's
+    // scrub answers at its port and keeps, for every word, the time since its last visit. The
+    // run lasts until every word has been visited twice, so every word has one whole interval,
+    // and the longest interval of each kind of ram is printed. SCRUB_PASSES is also read every
+    // 4096 cycles and must advance within every window of 2^20 cycles.
     static task test_scrub_pass();
+      longint unsigned limit = 3 * SCRUB_TARGET;
+      longint unsigned start;
+      longint unsigned last_change;
       logic [31:0] passes;
       logic [31:0] value;
-      longint unsigned last_change;
       int advances = 0;
+      longint unsigned worst[int];
+      longint unsigned acks_at_start[$];
+      int rams[int];
+      bit done_all = 1'b0;
+      void'($value$plusargs("scrub_limit=%d", limit));
       setup(0);
+      scrub_window_start();
+      acks_at_start = scrub_acks;
+      start = cycle;
+      busy = 1'b1;
+      fork
+        keep_busy(17);
+      join_none
       cpu.reg_read('h024, passes);
       last_change = cycle;
-      while (advances < 2) begin
-        start_traffic(advances + int'(cycle >> 12), 1, 1'b0);
+      while (!done_all && cycle - start < limit) begin
         repeat (4096) @(tick);
         cpu.reg_read('h024, value);
         if (value != passes) begin
-          $display("SCRUB_PASSES advanced to %0d after %0d cycles", value, cycle - last_change);
+          $display("SCRUB_PASSES advanced to %0d at cycle %0d, %0d cycles after the last change",
+                   value, cycle, cycle - last_change);
           advances++;
           passes = value;
           last_change = cycle;
-        end else if (cycle - last_change >= (1 << 20)) begin
-          error("SCRUB_PASSES did not advance in 2^20 cycles under traffic");
-          break;
-        end
+        end else if (cycle - last_change >= SCRUB_TARGET)
+          error($sformatf("SCRUB_PASSES did not advance in %0d cycles under traffic",
+                          cycle - last_change));
+        done_all = 1'b1;
+        foreach (scrub_mem_path[m])
+        if (scrub_acks[m] - acks_at_start[m] < 2 * scrub_mem_words[m]) done_all = 1'b0;
       end
+      busy = 1'b0;
+      if (!done_all) error($sformatf("some ram was not scrubbed twice over in %0d cycles", limit));
+      if (advances == 0) error("SCRUB_PASSES never advanced");
+
+      // longest interval per kind, whole intervals and the open ones at the end
+      foreach (scrub_mem_path[m]) begin
+        int kind = mem_kind(scrub_mem_path[m]);
+        longint unsigned interval = scrub_worst(m);
+        if (!rams.exists(kind)) begin
+          rams[kind]  = 0;
+          worst[kind] = 0;
+        end
+        rams[kind]++;
+        if (interval > worst[kind]) worst[kind] = interval;
+      end
+      foreach (worst[kind]) begin
+        $display("scrub interval %-15s longest %8d cycles over %2d rams (target %0d)",
+                 kind < 0 ? "unknown" : kind_name(kind), worst[kind], rams[kind], SCRUB_TARGET);
+        if (worst[kind] > SCRUB_TARGET)
+          error($sformatf("a %s word went %0d cycles unscrubbed", kind_name(kind), worst[kind]));
+      end
+      for (int k = 0; k <= int'(MEM_DMABUF); k++)
+      if (!worst.exists(k)) error($sformatf("no ram of kind %s was measured", kind_name(k)));
+      $display("scrub_pass: %0d cycles of traffic, %0d tlps delivered", cycle - start,
+               ref_model.delivered);
     endtask
 
     // cycle budget of each test for the watchdog
     static function longint unsigned test_budget(string name);
       case (name)
-        "scrub_pass", "ecc_single", "ecc_double": return 2_600_000;
-        "nak_scrub_replay", "timer_upset_expiry", "upset_tmr": return 1_000_000;
+        "scrub_pass": return 4_000_000;
+        "ecc_single", "ecc_double", "nak_scrub_replay", "timer_upset_expiry", "upset_tmr":
+        return 1_000_000;
         "link_util", "link_util_mixed", "random_all", "link_faults": return 900_000;
         "reset_mid_traffic", "ordering", "dma", "peer", "cpu_read_buffer", "host_arbitration":
         return 600_000;
@@ -1183,6 +1263,9 @@ package wk_rc_test_pkg;
         "ecc_single": test_ecc_single();
         "ecc_double": test_ecc_double();
         "link_disable_mid": test_link_disable_mid();
+        "dma_read_interleave": wk_rc_host_stress::test_dma_read_interleave();
+        "dma_stale_link_down": wk_rc_host_stress::test_dma_stale_link_down();
+        "dma_stale_contain": wk_rc_host_stress::test_dma_stale_contain();
         default: error($sformatf("unknown test %s", name));
       endcase
     endtask
