@@ -360,6 +360,26 @@ package wk_ref_model_pkg;
       return count;
     endfunction
 
+    // entries only a reset or containment could still drop
+    function int undecided_count();
+      int count = 0;
+      for (int s = 0; s < NUM_PORTS; s++)
+      for (int d = 0; d < NUM_PORTS; d++)
+      foreach (pairs[s][d][k])
+      if (!pairs[s][d][k].done && !pairs[s][d][k].dropped && pairs[s][d][k].may_drop) count++;
+      return count;
+    endfunction
+
+    // Once a flush has ended and nothing else is in flight, an entry that may have been dropped
+    // and was not delivered was dropped. It stays in the discard count, and a delivery of it
+    // from now on matches nothing and is an error.
+    function void settle_dropped();
+      for (int s = 0; s < NUM_PORTS; s++)
+      for (int d = 0; d < NUM_PORTS; d++)
+      foreach (pairs[s][d][k])
+      if (!pairs[s][d][k].done && pairs[s][d][k].may_drop) pairs[s][d][k].dropped = 1'b1;
+    endfunction
+
     // undelivered entries by the port whose reset or containment dropped them
     function void count_discards();
       host_discards_min = 0;
