@@ -1122,18 +1122,26 @@ copy, at the next falling clock edge.
      - FIXED and WRAP reads and writes to a port
      - Exists
    * - ``ecc_double``
-     - A double-bit error in one word of each RAM kind, each in its own
-       port, found by the scrubber: ECC_UNCORRECTABLE,
-       SCRUB_UNCORRECTABLE, HOST_ERROR for the host memories, each owning
-       root port contained with ERR_UNCORR_INTERNAL, then released and
-       carrying traffic
+     - A double-bit error in each RAM kind. First in the word the RAM's
+       scrubber takes next, one root-port kind per port and every kind of
+       the host port: ECC_UNCORRECTABLE up by one, ECC_LAST with the kind,
+       port, word, uncorrectable and scrub bits, SCRUB_UNCORRECTABLE,
+       HOST_ERROR for the host memories, each owning root port contained
+       with ERR_UNCORR_INTERNAL and released. Then in every word that held
+       TLPs occupy in an input's cell banks and descriptor memory, an
+       output's pool banks and a replay buffer: no corrupted TLP delivered,
+       the owning port contained, DISCARD_UNCORRECTABLE above zero and the
+       discards of that port within the model's count
      - Exists
    * - ``intx_msg``
      - INTx and ERR messages from each port
      - Exists
    * - ``scrub_pass``
-     - SCRUB_PASSES, read every 4096 cycles under traffic, advances twice
-       and never goes 2^20 cycles without advancing
+     - Full peer-to-peer, DMA and CPU traffic until every word of every
+       RAM has been scrubbed twice, with each word's scrub visits taken
+       from its RAM's scrub port. The longest interval of each RAM kind
+       is printed and must not pass 2^20 cycles, and SCRUB_PASSES, read
+       every 4096 cycles, must advance in every window of 2^20 cycles
      - Exists
    * - ``link_util`` (make target)
      - Link bytes of each egress over the cycles in which the block holds
@@ -1186,21 +1194,47 @@ copy, at the next falling clock edge.
      - Exists
    * - ``upset_tmr``
      - An upset in one copy of every TMR register of the block in turn
-       under traffic: UPSET_COUNT up by one, UPSET_LAST valid,
-       UPSET_STATUS set, INT_STATUS UPSET, no TLP affected
+       under traffic: UPSET_COUNT up by exactly one (so the copy was
+       resynchronized), UPSET_LAST with the register's group and port,
+       UPSET_STATUS with that group alone, every group logged at least
+       once, INT_STATUS UPSET, no link disabled and no TLP affected
      - Exists
    * - ``ecc_single``
-     - A single-bit error in one word of every RAM while idle, each
-       corrected by the scrubber within 2^20 cycles, then single-bit
-       errors under traffic with every TLP intact and ECC_UNCORRECTABLE
-       zero
+     - A single-bit upset in one word of every RAM, in the word its
+       scrubber takes next: ECC_CORRECTED up by one, ECC_LAST with the
+       kind, port, word and scrub bit, ERR_CORR_INTERNAL at the owning
+       root port, and the stored bit written back. Every RAM kind must be
+       found. Then single-bit upsets in every word that held TLPs occupy
+       in an input's cell banks, link and descriptor memories and an
+       output's pool banks: every TLP delivered intact, ECC_CORRECTED up by
+       at least the number of upset words, no link disabled
      - Exists
    * - ``nak_scrub_replay``
-     - Every replay buffer word of a port corrupted in one bit while the
-       partner rejects its TLPs and Naks every 150 cycles, until the
-       scrubber has been over the whole buffer (one word per 1024 cycles):
-       replays stay bit-identical, no uncorrectable error, ECC_CORRECTED
+     - The replay buffer's next free word is brought within three words of
+       its scrub pointer, six TLPs written there are rejected by the
+       partner and kept replaying by Naks, and every word they occupy gets
+       a single-bit upset. Replays stay bit-identical to the first
+       transmission, every held word is written back by the scrubber,
+       at least one scrub correction falls within 8 cycles of a replay
+       read of the same word, no uncorrectable error, and ECC_CORRECTED
        covers every word
+     - Exists
+   * - ``dma_read_interleave``
+     - Eight 4096-byte DMA reads, one per root port, at once against a
+       host memory that answers each burst 300 to 450 cycles after its AR,
+       in any order between IDs and with the R beats of different IDs
+       interleaved. AR must carry reads of at least two inputs outstanding
+       together, and every completion comes in address order with the
+       data returned. R's busy share from the first AR to the last R beat
+       is printed
+     - Exists
+   * - ``dma_stale_link_down``, ``dma_stale_contain``
+     - Two DMA reads of port 3 wait on R when its link goes down, or when
+       it is contained and released. After the link returns the endpoint
+       sends two reads with the same tags to other addresses, and only
+       then is R let go. The stale bursts get no completion, the new reads
+       get their own data, the endpoint sees no unexpected completion, and
+       the stale responses are counted
      - Exists
    * - ``seq_wrap_replay``
      - 4600 writes through one pair of ports with a Nak from each side

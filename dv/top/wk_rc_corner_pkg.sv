@@ -800,6 +800,26 @@ package wk_rc_corner_pkg;
         error($sformatf("port %0d took packets while held", dst));
     endtask
 
+    // After a containment the reference model keeps the tlps it discarded as possibly dropped,
+    // so the test waits until nothing else is in flight and then lets the model settle them.
+    static task wait_flushed(int limit, string what);
+      longint unsigned start = cycle;
+      int quiet = 0;
+      while (quiet < 256) begin
+        if (ref_model.pending_count() == ref_model.undecided_count() && cpu.ar_q.size() == 0 &&
+            cpu.aw_q.size() == 0 && cpu.w_q.size() == 0)
+          quiet++;
+        else quiet = 0;
+        if (cycle - start > longint'(limit)) begin
+          error($sformatf("%s: traffic did not settle within %0d cycles (%0d pending, %0d of them possibly dropped)",
+                          what, limit, ref_model.pending_count(), ref_model.undecided_count()));
+          break;
+        end
+        @(tick);
+      end
+      ref_model.settle_dropped();
+    endtask
+
     // the discard counters of a port after a double-bit error: the tlps discarded for it are
     // counted in DISCARD_UNCORRECTABLE or DISCARD_REPLAY instead of their class
     static task check_uncorrectable_discards(int port, string what);
@@ -908,9 +928,8 @@ package wk_rc_corner_pkg;
         peek_site(site, words[i], bits[i], now);
         if (now !== stored[i]) error($sformatf("replay word %0d not written back", words[i]));
       end
-      $display("nak_scrub_replay: %0d held words, %0d naks, %0d replayed tlps, %0d scrub corrections within %0d cycles of a replay read of their word",
-               words.size(), lp[port].naks_sent, lp[port].tlps_replayed, fixes_near_read[ram],
-               NEAR_CYCLES);
+      $display("nak_scrub_replay: %0d held words, %0d naks, %0d scrub corrections within %0d cycles of a replay read of their word",
+               words.size(), lp[port].naks_sent, fixes_near_read[ram], NEAR_CYCLES);
       if (fixes_near_read[ram] == 0)
         error("no scrub correction met a replay read of the same word");
       cpu.reg_read('h02C, value);
@@ -1096,12 +1115,12 @@ package wk_rc_corner_pkg;
       if (link_disable_seen != '0) error($sformatf("links %b disabled", link_disable_seen));
 
       // held tlps read out through double-bit errors
+      uncorrectable_replay(0);
       uncorrectable_held(int'(MEM_VOQ_BANK0), 1, 1, 4);
       uncorrectable_held(int'(MEM_VOQ_BANK1), 2, 2, 5);
       uncorrectable_held(int'(MEM_VOQ_DESC), 3, 3, 6);
       uncorrectable_held(int'(MEM_POOL_BANK0), 6, 0, 6);
       uncorrectable_held(int'(MEM_POOL_BANK1), 7, 1, 7);
-      uncorrectable_replay(0);
       start_traffic(2, 2);
     endtask
 
@@ -1129,7 +1148,7 @@ package wk_rc_corner_pkg;
       ref_model.raise(owner, ERR_UNCORR_INTERNAL);
       lp[dst].hold_tx = 1'b0;
       wait_contained(owner, 5'(ERR_UNCORR_INTERNAL), 20000);
-      wait_idle(50000);
+      wait_flushed(50000, what);
       check_uncorrectable_discards(owner, what);
       restore_words(site, words, hit);
       release_port(owner);
@@ -1163,7 +1182,7 @@ package wk_rc_corner_pkg;
       lp[port].nak_storm = 1;
       wait_contained(port, 5'(ERR_UNCORR_INTERNAL), 20000);
       lp[port].corrupt_rx = 0;
-      wait_idle(50000);
+      wait_flushed(50000, "replay buffer");
       check_uncorrectable_discards(port, "replay buffer");
       restore_words(site, words, hit);
       release_port(port);
