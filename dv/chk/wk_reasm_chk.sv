@@ -3,29 +3,37 @@ module wk_reasm_chk
 #(
     parameter int OUTPUT = 0
 ) (
-    input logic                 clk,
-    input logic                 rst_n,
-    input logic [  PHASE_W-1:0] phase,
-    input logic                 cell_valid,
-    input logic [   PORT_W-1:0] cell_src,
-    input logic                 second_kill,
-    input logic                 sel_valid,
-    input logic [   PORT_W-1:0] sel_src,
-    input logic                 rsv_valid,
-    input logic [POOL_CELL_W:0] available,
-    input logic [POOL_CELL_W:0] free_count,
-    input logic                 out_valid,
-    input logic                 out_ready,
-    input logic [   BEAT_W-1:0] out_data,
-    input logic                 out_sop,
-    input logic                 out_eop,
-    input logic [ NBYTES_W-1:0] out_nbytes,
-    input logic                 out_nullify,
-    input logic                 reasm_valid,
-    input logic                 reasm_done,
-    input logic                 protocol_error,
-    input logic                 list_collision,
-    input logic                 overflow
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic [    PHASE_W-1:0] phase,
+    input logic                   cell_valid,
+    input logic [     PORT_W-1:0] cell_src,
+    input logic                   second_kill,
+    input logic                   sel_valid,
+    input logic [     PORT_W-1:0] sel_src,
+    input logic                   rsv_valid,
+    input logic [  POOL_CELL_W:0] available,
+    input logic [  POOL_CELL_W:0] free_count,
+    input logic                   out_valid,
+    input logic                   out_ready,
+    input logic [     BEAT_W-1:0] out_data,
+    input logic                   out_sop,
+    input logic                   out_eop,
+    input logic [   NBYTES_W-1:0] out_nbytes,
+    input logic                   out_nullify,
+    input logic                   reasm_valid,
+    input logic                   reasm_done,
+    input logic                   protocol_error,
+    input logic                   list_collision,
+    input logic                   overflow,
+    input logic                   bank0_read,
+    input logic                   bank0_write,
+    input logic                   take_two,
+    input logic [POOL_CELL_W-1:0] take_last,
+    input logic [POOL_CELL_W-1:0] take_link,
+    input logic                   scrub_req,
+    input logic                   scrub_ack,
+    input logic                   scrub_ready
 );
 
   localparam int ARRIVE = XBAR_SEL_DELAY + 1;
@@ -147,6 +155,39 @@ module wk_reasm_chk
   a_fifo_room :
   assert property (@(posedge clk) disable iff (!rst_n) !overflow)
   else $error("wk_reasm %0d: output fifo overflow", OUTPUT);
+
+  // second short-cell read in the scrub cycle of bank 0
+  a_scrub_cycle_no_write :
+  assert property (@(posedge clk) disable iff (!rst_n) phase == 2'd1 |-> !bank0_write)
+  else $error("wk_reasm %0d: bank 0 written in its scrub cycle", OUTPUT);
+
+  a_scrub_cycle_left :
+  assert property (@(posedge clk) disable iff (!rst_n) phase == 2'd1 && $past(
+      scrub_req
+  ) |-> !bank0_read)
+  else $error("wk_reasm %0d: second read in a scrub cycle that the scrubber waits for", OUTPUT);
+
+  a_second_only_root :
+  assert property (@(posedge clk) disable iff (!rst_n) take_two |-> OUTPUT != HOST_PORT)
+  else $error("wk_reasm %0d: second read at the host output", OUTPUT);
+
+  a_second_is_next :
+  assert property (@(posedge clk) disable iff (!rst_n) take_two |-> take_last == take_link)
+  else $error("wk_reasm %0d: second cell taken is not the one behind the head", OUTPUT);
+
+  // a waiting scrub request is answered within three timeslots, a write-back included
+  localparam int SCRUB_WAIT = 3 * CELL_BEATS;
+
+  int scrub_wait_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !scrub_ready || !scrub_req || scrub_ack) scrub_wait_q <= 0;
+    else scrub_wait_q <= scrub_wait_q + 1;
+  end
+
+  a_scrub_answered :
+  assert property (@(posedge clk) disable iff (!rst_n) scrub_wait_q <= SCRUB_WAIT)
+  else $error("wk_reasm %0d: bank 0 scrub request waited %0d cycles", OUTPUT, scrub_wait_q);
 
   a_done_only_asked :
   assert property (@(posedge clk) disable iff (!rst_n) reasm_done |-> reasm_valid)

@@ -23,5 +23,13 @@ bind wk_reasm wk_reasm_chk #(
     .reasm_done    (contain.reasm_done[OUTPUT]),
     .protocol_error(protocol_error),
     .list_collision(list_collision),
-    .overflow      (overflow)
+    .overflow      (overflow),
+    .bank0_read    (read0),
+    .bank0_write   (bank0_write),
+    .take_two      (take_two),
+    .take_last     (take_last),
+    .take_link     (u_list.link_q[take_cell]),
+    .scrub_req     (scrub[0].req),
+    .scrub_ack     (scrub[0].ack),
+    .scrub_ready   (scrub[0].init_done)
 );

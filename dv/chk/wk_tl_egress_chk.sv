@@ -29,8 +29,9 @@ module wk_tl_egress_chk
   assert property (@(posedge clk) !rst_n |=> !out_valid)
   else $error("wk_tl_egress: output valid in reset");
 
+  // a blocked port withdraws its beat, and the data link layer drops the packet
   a_out_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || blocked)
       out_valid && !out_ready |=> out_valid && $stable(
       out_data
   ) && $stable(
@@ -47,9 +48,22 @@ module wk_tl_egress_chk
   logic open_q;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) open_q <= 1'b0;
+    if (!rst_n || blocked) open_q <= 1'b0;
     else if (out_valid && out_ready) open_q <= !out_eop;
   end
+
+  // a blocked port sends nothing and takes every beat, one a cycle
+  a_blocked_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) blocked && $past(blocked) |-> !out_valid)
+  else $error("wk_tl_egress: beat offered to the link of a blocked port");
+
+  a_blocked_takes :
+  assert property (@(posedge clk) disable iff (!rst_n) blocked && $past(
+      blocked
+  ) && $past(
+      blocked, 2
+  ) |-> in_ready)
+  else $error("wk_tl_egress: blocked port held back a beat from the reassembly");
 
   a_framing :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> out_sop == !open_q)

@@ -1346,6 +1346,25 @@ module wk_switch_out_tb;
     check_errors(none, fc_errors);
   endtask
 
+  // every tlp toward a port that is being flushed is counted once, so the egress counts are
+  // added to the reassembly counts of the same port
+  task automatic merge_egress_counts(input int port);
+    for (int kind = 0; kind < NUM_DISCARD_KINDS; kind++) begin
+      discard_counted[port][kind] += egress_counted[port][kind];
+      egress_counted[port][kind] = 0;
+    end
+  endtask
+
+  task automatic mark_toward(input int port);
+    for (int src = 0; src < NUM_PORTS; src++) begin
+      foreach (sb.expected[src][port][k]) begin
+        if (!sb.expected[src][port][k].discard) begin
+          mark(sb.expected[src][port][k], 0, port, wk_discard_e'(sb.expected[src][port][k].cls));
+        end
+      end
+    end
+  endtask
+
   task automatic test_contain();
     int port;
     port = 3;
@@ -1382,6 +1401,7 @@ module wk_switch_out_tb;
     traffic(600, '1, '1);
     drain();
     check_idle();
+    merge_egress_counts(port);
     check_discards();
     no_errors();
   endtask
@@ -1430,6 +1450,7 @@ module wk_switch_out_tb;
     traffic(400, '1, '1);
     drain();
     check_idle();
+    for (int port = 0; port < NUM_ROOT_PORTS; port++) merge_egress_counts(port);
     check_discards();
     no_errors();
   endtask
@@ -1672,6 +1693,191 @@ module wk_switch_out_tb;
     no_errors();
   endtask
 
+  // Streams of one-beat reads and writes from three inputs each to outputs 3 and 7, one tlp to a
+  // cell at output 3 and one or two at output 7. Each output must drain two short cells a timeslot, less
+  // the scrub cycles that bank 0 of output 3 gives back to its scrub requests.
+  task automatic feed_short(input int dst, input int first_src, input int count, input bit single);
+    for (int k = 0; k < count; k++) begin
+      for (int src = first_src; src < first_src + 3; src++) begin
+        tlp_c t;
+        while (voq[src][dst].size() > 24) wait_cycles(1);
+        t = generate_tlp(src, dst, (src % 2 == 0) ? KIND_MRD : KIND_MWR, 1, 0, 0, urand(0, 1000));
+        if (single || urand(0, 1) == 1) voq[src][dst][$].packable = 0;
+      end
+    end
+  endtask
+
+  task automatic test_short_cells();
+    localparam int WINDOW = 2000;
+    localparam int SCRUB_BANK = 6;
+    int start_count[NUM_ROOT_PORTS];
+    int scrub_waits;
+    int scrub_longest;
+    bit feeding;
+    for (int port = 0; port < NUM_ROOT_PORTS; port++) begin
+      hdr_inf[port]  = '1;
+      data_inf[port] = '1;
+    end
+    pair_percent = 100;
+    scrub_waits = 0;
+    scrub_longest = 0;
+    feeding = 1;
+    reset_dut();
+    fork
+      begin
+        fork
+          feed_short(3, 0, 700, 1);
+          feed_short(7, 4, 700, 0);
+        join
+        feeding = 0;
+      end
+      begin
+        wait_cycles(800);
+        foreach (start_count[port]) start_count[port] = link_received[port];
+        wait_cycles(WINDOW);
+        foreach (start_count[port]) start_count[port] = link_received[port] - start_count[port];
+        if (!feeding) sb.fail("the stream ended before the measurement window");
+      end
+      while (feeding) begin
+        int waited;
+        wait_cycles(urand(200, 300));
+        scrub_req[SCRUB_BANK] = 1'b1;
+        waited = 0;
+        while (!scrub_acks[SCRUB_BANK]) begin
+          wait_cycles(1);
+          waited++;
+        end
+        scrub_req[SCRUB_BANK] = 1'b0;
+        scrub_waits++;
+        if (waited > scrub_longest) scrub_longest = waited;
+      end
+    join
+    drain();
+    $display(
+        "short cells: %0d tlps at output 3 and %0d at output 7 in %0d cycles, %0d scrub words, longest wait %0d cycles",
+        start_count[3], start_count[7], WINDOW, scrub_waits, scrub_longest);
+    // two cells a timeslot, at least one tlp each, with a few cycles of margin
+    foreach (start_count[port]) begin
+      if ((port == 3 || port == 7) && start_count[port] < (2 * WINDOW / CELL_BEATS) * 95 / 100) begin
+        sb.fail($sformatf(
+                "output %0d drained %0d tlps in %0d cycles", port, start_count[port], WINDOW));
+      end
+    end
+    if (scrub_waits < 5 || scrub_longest > 3 * CELL_BEATS) begin
+      sb.fail(
+          $sformatf(
+          "bank 0 of output 3: %0d scrub words, longest wait %0d cycles", scrub_waits, scrub_longest
+          ));
+    end
+    check_idle();
+    check_discards();
+    no_errors();
+  endtask
+
+  // The link of port 5 goes down in mid-traffic, four times. The data link layer takes nothing
+  // from then on, units keep completing at output 5 until the flush reaches it, every tlp toward
+  // the port that never reached the partner is counted once, by the egress or by the
+  // reassembly, and the ledger starts again from the partner's InitFC when the link returns.
+  task automatic test_link_down();
+    localparam int PORT = 5;
+    int ready_before;
+    for (int dst = 0; dst < NUM_ROOT_PORTS; dst++) ready_percent[dst] = urand(50, 100);
+    pair_percent = 50;
+    reset_dut();
+    for (int round = 0; round < 4; round++) begin
+      fork
+        traffic(500, '1, '1);
+        wait_cycles(urand(600, 1200));
+      join_any
+      disable fork;
+
+      // changed after the rising edge, so the partner model sees them together
+      @(posedge clk);
+      ready_before = ready_percent[PORT];
+      link_up[PORT] = 1'b0;
+      ready_percent[PORT] = 0;
+      contain.blocked[PORT] = 1'b1;
+      in_block[PORT] = 1;
+      out_block[PORT] = 1;
+      wait_cycles(urand(8, 80));
+      flush_stores(PORT);
+      mark_toward(PORT);
+      contain_port(PORT);
+
+      wait_cycles(urand(0, 40));
+      @(posedge clk);
+      link_up[PORT] = 1'b1;
+      ready_percent[PORT] = ready_before;
+      while (!fc[PORT].init_done) wait_cycles(1);
+      contain.blocked[PORT] = 1'b0;
+      in_block[PORT] = 0;
+      out_block[PORT] = 0;
+    end
+    traffic(500, '1, '1);
+    drain();
+    check_idle();
+    merge_egress_counts(PORT);
+    check_discards();
+    no_errors();
+  endtask
+
+  // Output 2's link takes nothing while one-beat tlps, packed up to four to a cell, fill its
+  // pool. The port is then contained, and the reassembly step must end within its bound, which
+  // grows with the number of tlps it drops, since each is reported on its own.
+  task automatic test_contain_stalled();
+    localparam int PORT = 2;
+    int start;
+    int took;
+    int dropped;
+    int used;
+    ready_percent[PORT] = 0;
+    hdr_inf[PORT] = '1;
+    data_inf[PORT] = '1;
+    reset_dut();
+    for (int k = 0; k < 2000 && pool_left[PORT] > 4; k++) begin
+      for (int src = 0; src < NUM_PORTS; src++) begin
+        if (src == PORT || voq[src][PORT].size() > 8) continue;
+        void'(generate_tlp(src, PORT, (k % 3 == 0) ? KIND_MRD : KIND_MWR, 1, 0, 0, urand(0, 1000)));
+      end
+      wait_cycles(2);
+    end
+    wait_cycles(400);
+
+    contain.blocked[PORT] = 1'b1;
+    in_block[PORT] = 1;
+    out_block[PORT] = 1;
+    wait_cycles(8);
+    flush_stores(PORT);
+    used = POOL_CELLS - int'(pool_left[PORT]);
+    dropped = 0;
+    for (int src = 0; src < NUM_PORTS; src++) dropped += sb.expected[src][PORT].size();
+    mark_toward(PORT);
+    start = cycle;
+    contain_port(PORT);
+    took = cycle - start - 5;
+    $display(
+        "contain_stalled: pool %0d of %0d cells used, %0d tlps dropped, step 3 took %0d cycles",
+        POOL_CELLS - int'(pool_left[PORT]), POOL_CELLS, dropped, took);
+    if (took > 40 + dropped) begin
+      sb.fail($sformatf("step 3 took %0d cycles for %0d tlps", took, dropped));
+    end
+
+    link_up[PORT] = 1'b0;
+    wait_cycles(20);
+    ready_percent[PORT] = 100;
+    link_up[PORT] = 1'b1;
+    while (!fc[PORT].init_done) wait_cycles(1);
+    contain.blocked[PORT] = 1'b0;
+    in_block[PORT] = 0;
+    out_block[PORT] = 0;
+    traffic(300, '1, '1);
+    drain();
+    check_idle();
+    merge_egress_counts(PORT);
+    check_discards();
+    no_errors();
+  endtask
+
   task automatic test_reset();
     for (int port = 0; port < NUM_ROOT_PORTS; port++) ready_percent[port] = urand(50, 100);
     reset_dut();
@@ -1768,6 +1974,9 @@ module wk_switch_out_tb;
       "two_cell": test_two_cell();
       "two_cell_contain": test_two_cell_contain();
       "two_cell_ledger": test_two_cell_ledger();
+      "short_cells": test_short_cells();
+      "link_down": test_link_down();
+      "contain_stalled": test_contain_stalled();
       default: $fatal(1, "TEST FAILED: unknown test %0s", test);
     endcase
     finish_test();

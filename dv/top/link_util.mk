@@ -1,5 +1,6 @@
 # egress link utilization under full peer-to-peer load, against the target of 95% on every link,
-# over a sweep of tlp sizes and three mixes that leave cells partly empty
+# over a sweep of tlp sizes, three mixes that leave cells partly empty, and 12-byte reads with
+# alternating ro from three ports
 # set to yes while a size or mix misses the target, as the README known issues say
 TOP_LINK_UTIL_KNOWN_FAIL ?= yes
 TOP_LINK_UTIL_TIMEOUT ?= 900
@@ -9,7 +10,7 @@ TOP_LINK_UTIL_TIMEOUT ?= 900
 test-full: link-util
 
 link-util: $(BUILD)/top/V$(top_TOP)
-	@fail=0; for t in link_util link_util_mixed; do \
+	@fail=0; for t in link_util link_util_mixed link_util_reads; do \
 	  log=$(BUILD)/top/$$t.log; \
 	  if timeout $(TOP_LINK_UTIL_TIMEOUT) $(BUILD)/top/V$(top_TOP) +test=$$t +verilator+rand+reset+2 \
 	       +verilator+seed+$(top_SEED) > $$log 2>&1 && grep -q '^TEST PASSED' $$log; then \

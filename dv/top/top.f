@@ -35,6 +35,7 @@ dv/model/wk_ref_model_pkg.sv
 dv/top/wk_rc_util_pkg.sv
 dv/top/wk_rc_corner_pkg.sv
 dv/top/wk_rc_test_pkg.sv
+dv/top/wk_rc_link_util_pkg.sv
 dv/prim/wk_ram_1rw_upset.sv
 dv/top/wk_ram_upset_site.sv
 dv/top/wk_tmr_upset_site.sv

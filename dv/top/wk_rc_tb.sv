@@ -4,6 +4,7 @@ module wk_rc_tb;
   import wk_lp_pkg::*;
   import wk_axi_pkg::*;
   import wk_rc_test_pkg::*;
+  import wk_rc_link_util_pkg::*;
 
   logic                                         clk;
   logic                                         rst_n;
@@ -349,7 +350,7 @@ module wk_rc_tb;
           "site %0d: %s %0d x %0d", i, upset_site_path[i], upset_site_words[i], upset_site_width[i]
       );
     end
-    wk_rc_test::run_test(test_name);
+    wk_rc_link_util::run_test(test_name);
     wk_rc_test::finish_test();
   end
 

@@ -246,10 +246,14 @@ module wk_reasm
   logic [    QUEUE_W-1:0]                  release_queue;
   logic                                    discard_valid;
   logic                                    take_valid;
+  logic                                    take_two;
   logic [    QUEUE_W-1:0]                  take_queue;
   logic [POOL_CELL_W-1:0]                  take_cell;
+  logic [POOL_CELL_W-1:0]                  take_last;
   logic [     QUEUES-1:0][POOL_CELL_W-1:0] queue_head;
   logic [     QUEUES-1:0]                  queue_valid;
+  logic [     QUEUES-1:0][POOL_CELL_W-1:0] queue_next;
+  logic [     QUEUES-1:0]                  queue_more;
   logic                                    list_collision;
 
   assign release_valid = done_valid && !done_drop;
@@ -279,14 +283,18 @@ module wk_reasm
       .discard_last (done_last),
       .discard_cells(done_cells),
       .take_valid   (take_valid),
+      .take_two     (take_two),
       .take_queue   (take_queue),
       .take_cell    (take_cell),
+      .take_last    (take_last),
       .drop_valid   (drop_valid),
       .drop_first   (drop_first),
       .drop_last    (drop_last),
       .drop_cells   (drop_cells),
       .queue_head   (queue_head),
       .queue_valid  (queue_valid),
+      .queue_next   (queue_next),
+      .queue_more   (queue_more),
       .collision    (list_collision)
   );
 
@@ -336,9 +344,14 @@ module wk_reasm
       .release_queue  (release_queue),
       .queue_head     (queue_head),
       .queue_valid    (queue_valid),
+      .queue_next     (queue_next),
+      .queue_more     (queue_more),
+      .keep_scrub     (scrub[0].req),
       .take_valid     (take_valid),
+      .take_two       (take_two),
       .take_queue     (take_queue),
       .take_cell      (take_cell),
+      .take_last      (take_last),
       .read0          (read0),
       .read1          (read1),
       .read_cell      (read_cell),
@@ -352,6 +365,7 @@ module wk_reasm
       .tlp_out        (tlp_out),
       .left_valid     (ledger.left_valid),
       .left_cls       (ledger.left_cls),
+      .hold           (contain.blocked[OUTPUT]),
       .stop           (reader_stop),
       .abort          (abort),
       .idle           (reader_idle),
@@ -438,7 +452,7 @@ module wk_reasm
   always_comb begin
     freed = '0;
     if (discard_valid) freed = done_cells;
-    if (take_valid) freed = freed + CELLS_W'(1);
+    if (take_valid) freed = freed + CELLS_W'(take_two) + CELLS_W'(1);
     else if (drop_valid) freed = freed + drop_cells;
   end
 

@@ -28,10 +28,12 @@ module wk_reasm_list
     input logic [POOL_CELL_W-1:0] discard_last,
     input logic [  POOL_CELL_W:0] discard_cells,
 
-    // phase 2: the reader takes the head cell of a queue
+    // phase 2: the reader takes the head cell of a queue, or the head cell and the one after it
     input logic                   take_valid,
+    input logic                   take_two,
     input logic [    QUEUE_W-1:0] take_queue,
     input logic [POOL_CELL_W-1:0] take_cell,
+    input logic [POOL_CELL_W-1:0] take_last,
 
     // phase 3: a chain is dropped
     input logic                   drop_valid,
@@ -41,6 +43,8 @@ module wk_reasm_list
 
     output logic [QUEUES-1:0][POOL_CELL_W-1:0] queue_head,
     output logic [QUEUES-1:0]                  queue_valid,
+    output logic [QUEUES-1:0][POOL_CELL_W-1:0] queue_next,
+    output logic [QUEUES-1:0]                  queue_more,
     output logic                               collision
 );
 
@@ -62,6 +66,7 @@ module wk_reasm_list
   logic   [POOL_CELL_W-1:0]                  read_addr;
   logic   [POOL_CELL_W-1:0]                  read_data;
   logic   [POOL_CELL_W-1:0]                  read_next;
+  logic   [POOL_CELL_W-1:0]                  take_next;
 
   // chains returned to the free list, a taken cell together with a discarded unit
   chain_t [            1:0]                  give;
@@ -69,8 +74,14 @@ module wk_reasm_list
 
   always_comb begin
     give = '0;
-    if (take_valid) give[0] = '{valid: 1'b1, first: take_cell, last: take_cell, cells: 1};
-    else if (drop_valid)
+    if (take_valid) begin
+      give[0] = '{
+          valid: 1'b1,
+          first: take_cell,
+          last: take_last,
+          cells: (POOL_CELL_W + 1)'(take_two) + 1'b1
+      };
+    end else if (drop_valid)
       give[0] = '{valid: 1'b1, first: drop_first, last: drop_last, cells: drop_cells};
     if (discard_valid) begin
       give[1] = '{valid: 1'b1, first: discard_first, last: discard_last, cells: discard_cells};
@@ -87,7 +98,7 @@ module wk_reasm_list
 
   // a release into a queue that the taken cell leaves empty starts the queue afresh
   assign queue_link = release_valid && queue_valid[release_queue] &&
-      !(take_valid && take_queue == release_queue && take_cell == queue_tail_q[release_queue]);
+      !(take_valid && take_queue == release_queue && take_last == queue_tail_q[release_queue]);
 
   // Port 0 takes a chain, a queue link or the join of two returned chains, and
   // port 1 the free-list tail or a queue link beside a chain.
@@ -119,10 +130,17 @@ module wk_reasm_list
     end
   end
 
-  assign read_addr   = alloc ? free_head : take_cell;
+  assign read_addr   = free_head;
   assign read_data   = link_q[read_addr];
   assign read_next   = link_q[read_data];
   assign free_second = read_data;
+  assign take_next   = link_q[take_last];
+
+  // the cell behind each queue head, for a second read
+  for (genvar queue = 0; queue < QUEUES; queue++) begin : g_next
+    assign queue_next[queue] = link_q[queue_head[queue]];
+    assign queue_more[queue] = queue_valid[queue] && queue_head[queue] != queue_tail_q[queue];
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || reinit) begin
@@ -160,8 +178,8 @@ module wk_reasm_list
       queue_valid  <= '0;
     end else begin
       if (take_valid) begin
-        if (take_cell == queue_tail_q[take_queue]) queue_valid[take_queue] <= 1'b0;
-        else queue_head[take_queue] <= read_data;
+        if (take_last == queue_tail_q[take_queue]) queue_valid[take_queue] <= 1'b0;
+        else queue_head[take_queue] <= take_next;
       end
       if (release_valid) begin
         if (!queue_valid[release_queue] || !queue_link) begin

@@ -30,11 +30,20 @@ module wk_reasm_read
     // release queues
     input  logic [     QUEUES-1:0][POOL_CELL_W-1:0] queue_head,
     input  logic [     QUEUES-1:0]                  queue_valid,
+    // verilator lint_off UNUSEDSIGNAL
+    // only a root-port output reads a second cell
+    input  logic [     QUEUES-1:0][POOL_CELL_W-1:0] queue_next,
+    input  logic [     QUEUES-1:0]                  queue_more,
+    input  logic                                    keep_scrub,
+    // verilator lint_on UNUSEDSIGNAL
     output logic                                    take_valid,
+    output logic                                    take_two,
     output logic [    QUEUE_W-1:0]                  take_queue,
     output logic [POOL_CELL_W-1:0]                  take_cell,
+    output logic [POOL_CELL_W-1:0]                  take_last,
 
-    // pool reads, bank 0 in phase 0 and bank 1 in phase 2
+    // pool reads, bank 0 in phase 0 and bank 1 in phase 2, and bank 0 of a second short cell in
+    // phase 1
     output logic                   read0,
     output logic                   read1,
     output logic [POOL_CELL_W-1:0] read_cell,
@@ -55,7 +64,8 @@ module wk_reasm_read
     output logic      left_valid,
     output wk_class_e left_cls,
 
-    // containment
+    // containment, and a blocked port that takes nothing
+    input  logic hold,
     input  logic stop,
     input  logic abort,
     output logic idle,
@@ -80,6 +90,7 @@ module wk_reasm_read
   localparam int FIFO_DEPTH = 12;
   localparam int FIFO_COUNT_W = $clog2(FIFO_DEPTH + 1);
   localparam int STAMP_W = 8;
+  localparam bit SECOND_READ = OUTPUT != HOST_PORT;
 
   typedef struct packed {
     logic       valid;
@@ -204,7 +215,7 @@ module wk_reasm_read
   logic      [            2:0] pushed_beats;
 
   assign room = ({1'b0, fifo_count} + pending_q) <= (FIFO_COUNT_W + 1)'(FIFO_DEPTH - CELL_BEATS);
-  assign select = phase == 2'd3 && !stop && !abort_busy && room && candidate;
+  assign select = phase == 2'd3 && !stop && !hold && !abort_busy && room && candidate;
   assign fetch = read_valid_q && phase == 2'd0;
   assign fetch_cell = queue_head[read_queue_q];
   assign fetch_side = side_q[fetch_cell];
@@ -215,6 +226,46 @@ module wk_reasm_read
     for (int beat = 0; beat < CELL_BEATS; beat++) begin
       fetch_beats += 3'(fetch_side[beat].valid);
       fetch_ends |= fetch_side[beat].valid && fetch_side[beat].eop;
+    end
+  end
+
+  // A second cell is read when it and the head cell both end within their first
+  // two beats. Its bank 0 word is read in phase 1, the bank's scrub cycle, which
+  // is left to the scrubber whenever the bank's scrub request waits.
+  logic                        second_pick_q;
+  logic      [POOL_CELL_W-1:0] second_cell_q;
+  logic                        second_read_q;
+  side_t     [ CELL_BEATS-1:0] second_side_q;
+  wk_mps_e                     second_split_q;
+  wk_class_e                   second_cls_q;
+  side_t     [ CELL_BEATS-1:0] next_side;
+  logic                        second_go;
+  logic      [            2:0] second_beats;
+
+  assign next_side = side_q[second_cell_q];
+  assign second_go = SECOND_READ && fetch && second_pick_q && !keep_scrub &&
+      !fetch_side[2].valid && !fetch_side[3].valid && !next_side[2].valid && !next_side[3].valid;
+  assign second_beats = 3'(next_side[0].valid) + 3'(next_side[1].valid);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      second_pick_q <= 1'b0;
+      second_read_q <= 1'b0;
+    end else begin
+      if (select) second_pick_q <= SECOND_READ && queue_more[choice];
+      else if (phase == 2'd0) second_pick_q <= 1'b0;
+
+      if (second_go) second_read_q <= 1'b1;
+      else if (phase == 2'd2) second_read_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (select) second_cell_q <= queue_next[choice];
+    if (second_go) begin
+      second_side_q  <= next_side;
+      second_split_q <= split_q[second_cell_q];
+      second_cls_q   <= class_q[second_cell_q];
     end
   end
 
@@ -308,8 +359,8 @@ module wk_reasm_read
     end else begin
       if (select) read_valid_q <= 1'b1;
       else if (phase == 2'd2) read_valid_q <= 1'b0;
-      pending_q <= pending_q + (fetch ? (FIFO_COUNT_W + 1)'(fetch_beats) : '0) -
-          (FIFO_COUNT_W + 1)'(pushed_beats);
+      pending_q <= pending_q + (fetch ? (FIFO_COUNT_W + 1)'(fetch_beats) : '0) +
+          (second_go ? (FIFO_COUNT_W + 1)'(second_beats) : '0) - (FIFO_COUNT_W + 1)'(pushed_beats);
     end
   end
 
@@ -327,12 +378,51 @@ module wk_reasm_read
   end
 
 
-  assign read0 = read_valid_q && phase == 2'd0;
+  assign read0 = (read_valid_q && phase == 2'd0) || (second_read_q && phase == 2'd1);
   assign read1 = read_valid_q && phase == 2'd2;
-  assign read_cell = (phase == 2'd0) ? fetch_cell : read_cell_q;
+  assign read_cell = (phase == 2'd0) ? fetch_cell : (phase == 2'd1) ? second_cell_q : read_cell_q;
   assign take_valid = read1;
+  assign take_two = read1 && second_read_q;
   assign take_queue = read_queue_q;
   assign take_cell = read_cell_q;
+  assign take_last = second_read_q ? second_cell_q : read_cell_q;
+
+  // the second cell's word, two cycles after its read in phase 1, is pushed in phases 0 and 1
+  logic      [           1:0] second_pipe_q;
+  logic                       first_rvalid;
+  logic                       second_rvalid;
+  logic                       second_active_q;
+  logic      [  2*BEAT_W-1:0] second_data_q;
+  logic                       second_bad_q;
+  side_t     [CELL_BEATS-1:0] second_out_side_q;
+  wk_mps_e                    second_out_split_q;
+  wk_class_e                  second_out_cls_q;
+  logic      [           1:0] second_last_q;
+
+  assign first_rvalid  = rvalid0 && !second_pipe_q[1];
+  assign second_rvalid = rvalid0 && second_pipe_q[1];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      second_pipe_q   <= '0;
+      second_active_q <= 1'b0;
+    end else begin
+      second_pipe_q <= {second_pipe_q[0], second_read_q && phase == 2'd1};
+      if (second_rvalid) second_active_q <= 1'b1;
+      else if (phase == 2'd1) second_active_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (second_rvalid) begin
+      second_data_q      <= rdata0;
+      second_bad_q       <= dbe0;
+      second_out_side_q  <= second_side_q;
+      second_out_split_q <= second_split_q;
+      second_out_cls_q   <= second_cls_q;
+      second_last_q      <= last_beat(second_side_q);
+    end
+  end
 
   // beats into the fifo, one a cycle from phase 2 to phase 1
   logic                       beats_active_q;
@@ -348,7 +438,7 @@ module wk_reasm_read
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       beats_active_q <= 1'b0;
-    end else if (rvalid0) begin
+    end else if (first_rvalid) begin
       beats_active_q <= 1'b1;
     end else if (phase == 2'd1) begin
       beats_active_q <= 1'b0;
@@ -356,7 +446,7 @@ module wk_reasm_read
   end
 
   always_ff @(posedge clk) begin
-    if (rvalid0) begin
+    if (first_rvalid) begin
       beats_side_q <= read_side_q;
       beats_split_q <= read_split_q;
       beats_cls_q <= read_cls_q;
@@ -372,23 +462,41 @@ module wk_reasm_read
     end
   end
 
-  logic  [       1:0] push_beat;
-  side_t              push_side;
-  logic  [BEAT_W-1:0] push_data;
-  logic               push_bad;
-  logic               push_slot;
+  logic      [       1:0] push_beat;
+  side_t                  push_side;
+  logic      [BEAT_W-1:0] push_data;
+  logic                   push_bad;
+  logic                   push_slot;
+  logic                   from_second;
+  logic                   unit_end;
+  wk_mps_e                push_split;
+  wk_class_e              push_cls;
 
-  assign push_beat = phase - 2'd2;
+  assign push_beat   = phase - 2'd2;
+  assign from_second = second_active_q && !phase[1];
 
   always_comb begin
-    push_slot = beats_active_q || rvalid0;
-    push_data = hold_q;
-    push_bad  = hold_bad_q;
-    push_side = beats_side_q[push_beat];
-    if (rvalid0) begin
-      push_data = rdata0[BEAT_W-1:0];
-      push_bad  = dbe0;
-      push_side = read_side_q[0];
+    push_slot  = beats_active_q || first_rvalid;
+    push_data  = hold_q;
+    push_bad   = hold_bad_q;
+    push_side  = beats_side_q[push_beat];
+    push_split = beats_split_q;
+    push_cls   = beats_cls_q;
+    unit_end   = beats_ends_q && beats_last_q == push_beat;
+    if (first_rvalid) begin
+      push_data  = rdata0[BEAT_W-1:0];
+      push_bad   = dbe0;
+      push_side  = read_side_q[0];
+      push_split = read_split_q;
+      push_cls   = read_cls_q;
+      unit_end   = read_side_q != '0 && last_beat(read_side_q) == 2'd0 && read_side_q[0].eop;
+    end else if (from_second) begin
+      push_data  = phase[0] ? second_data_q[2*BEAT_W-1:BEAT_W] : second_data_q[BEAT_W-1:0];
+      push_bad   = second_bad_q;
+      push_side  = second_out_side_q[phase[0]];
+      push_split = second_out_split_q;
+      push_cls   = second_out_cls_q;
+      unit_end   = second_out_side_q[phase[0]].eop && second_last_q == {1'b0, phase[0]};
     end else if (rvalid1) begin
       push_data = rdata1[BEAT_W-1:0];
       push_bad  = dbe1;
@@ -402,18 +510,10 @@ module wk_reasm_read
         nbytes: push_side.eop ? NBYTES_W'(push_side.nbytes) + 1'b1 : NBYTES_W'(BEAT_BYTES),
         bad: push_bad,
         kill: push_side.kill,
-        split: rvalid0 ? read_split_q : beats_split_q,
-        unit_end:
-        (
-        rvalid0
-        ?
-        (read_side_q != '0 && last_beat(read_side_q) == 2'd0 && read_side_q[0].eop)
-        : (
-        beats_ends_q && beats_last_q == push_beat
-        )
-        ),
-        cls: rvalid0 ? read_cls_q : beats_cls_q,
-        src: rvalid0 ? read_src_q : beats_src_q
+        split: push_split,
+        unit_end: unit_end,
+        cls: push_cls,
+        src: first_rvalid ? read_src_q : beats_src_q
     };
     pushed_beats = 3'(push);
   end
@@ -429,10 +529,15 @@ module wk_reasm_read
   logic                      drop_start;
   logic                      dropping;
   logic                      sent;
+  logic                      holding;
 
+  // A beat already offered is still handed over, because the egress of a blocked
+  // port takes every beat, and a tlp being dropped is dropped to its end.
+  assign holding = hold && !offered_q && !drop_q;
   assign abort_busy = abort_q;
-  assign drop_start = !abort_q && head_valid && head.sop && (head.bad || head.kill) && !drop_q;
-  assign dropping   = drop_q || drop_start;
+  assign drop_start = !abort_q && !holding && head_valid && head.sop && (head.bad || head.kill) &&
+      !drop_q;
+  assign dropping = drop_q || drop_start;
 
   always_comb begin
     tlp_out.valid = 1'b0;
@@ -458,6 +563,8 @@ module wk_reasm_read
       tlp_out.valid = 1'b1;
       tlp_out.nullify = 1'b1;
       head_ready = tlp_out.ready;
+    end else if (holding) begin
+      head_ready = 1'b0;
     end else if (dropping) begin
       head_ready = 1'b1;
     end else begin
@@ -508,7 +615,8 @@ module wk_reasm_read
   assign tlp_gone = error_valid || kill_valid || (head_valid && head_ready && head.eop && !abort_q &&
                                     !(dropping || bad_q || head.bad));
   assign gone_cls = head.cls;
-  assign idle = !read_valid_q && !beats_active_q && pending_q == '0;
+  assign idle = !read_valid_q && !beats_active_q && pending_q == '0 && !second_read_q &&
+      second_pipe_q == '0 && !second_active_q;
 
   // first bad beat of a tlp
   assign error_valid = (drop_start && head.bad) || (sent && !abort_q && head.bad && !bad_q);

@@ -82,6 +82,10 @@ module wk_tl_egress
   wk_class_e                                        refund_cls;
   logic      [DATA_CREDIT_W-1:0]                    refund_data;
 
+  // tlps dropped while the port is blocked
+  logic      [              1:0]                    block_drop;
+  wk_class_e [              1:0]                    block_cls;
+
   // link partner ledger
   logic                                             init_done_q;
   logic                                             link_down;
@@ -134,6 +138,7 @@ module wk_tl_egress
         .clk          (clk),
         .rst_n        (rst_n),
         .link_down    (link_down),
+        .link_active  (fc.init_done),
         .clear        (ledger.clear),
         .lim_valid    (fc.lim_valid[cls]),
         .lim_value    (fc.lim_hdr[cls]),
@@ -156,6 +161,7 @@ module wk_tl_egress
         .clk          (clk),
         .rst_n        (rst_n),
         .link_down    (link_down),
+        .link_active  (fc.init_done),
         .clear        (ledger.clear),
         .lim_valid    (fc.lim_valid[cls]),
         .lim_value    (fc.lim_data[cls]),
@@ -237,6 +243,7 @@ module wk_tl_egress
       .clk        (clk),
       .rst_n      (rst_n),
       .mps        (cfg.mps),
+      .block      (contain.blocked[PORT]),
       .in_valid   (skid_valid),
       .in_ready   (skid_ready),
       .in_data    (skid_beat.data),
@@ -255,14 +262,17 @@ module wk_tl_egress
       .out_meta   (tlp_out.meta),
       .reject     (reject),
       .refund_cls (refund_cls),
-      .refund_data(refund_data)
+      .refund_data(refund_data),
+      .block_drop (block_drop),
+      .block_cls  (block_cls)
   );
 
   assign tlp_out.good = 1'b1;
 
   // A tlp dropped at the mps check is counted as a discard of its class and
-  // raises no error, because only a missed quiesce by software causes it. The
-  // counts wait while the data link layer reports replay discards.
+  // raises no error, because only a missed quiesce by software causes it. Tlps
+  // dropped while the port is blocked are counted the same way. The counts wait
+  // while the data link layer reports replay discards.
   localparam int PENDING_W = 8;
 
   logic      [NUM_CLASSES-1:0][PENDING_W-1:0] pending_q;
@@ -288,7 +298,9 @@ module wk_tl_egress
     end else begin
       for (int cls = 0; cls < NUM_CLASSES; cls++) begin
         pending_q[cls] <= pending_q[cls] +
-            PENDING_W'(reject && refund_cls == wk_class_e'(cls)) -
+            PENDING_W'(reject && refund_cls == wk_class_e'(cls)) +
+            PENDING_W'(block_drop[0] && block_cls[0] == wk_class_e'(cls)) +
+            PENDING_W'(block_drop[1] && block_cls[1] == wk_class_e'(cls)) -
             PENDING_W'(discard.valid && send_cls == wk_class_e'(cls));
       end
     end

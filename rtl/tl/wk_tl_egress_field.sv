@@ -5,6 +5,7 @@ module wk_tl_egress_field #(
     input logic rst_n,
 
     input logic link_down,
+    input logic link_active,
     input logic clear,
 
     input logic             lim_valid,
@@ -53,6 +54,8 @@ module wk_tl_egress_field #(
   logic        [  WIDTH:0] gain_term;
   logic        [  WIDTH:0] increase_term;
   logic        [  WIDTH:0] refund_term;
+  logic                    consume;
+  logic                    give_back;
 
   // an update that would leave more than half the counter range outstanding is a
   // flow control protocol error and is ignored
@@ -61,12 +64,17 @@ module wk_tl_egress_field #(
   assign increase = hold_value_q - limit_q;
   assign legal = headroom <= HALF;
 
+  // While the link is down a completed unit is given back like a dropped one, because the
+  // port's flush drops it before the link returns, and no refund applies to the cleared counters.
+  assign consume = ret_valid && ret_keep && link_active;
+  assign give_back = ret_valid && !consume;
+
   assign rsv_term = rsv_valid ? {1'b0, rsv_amount} : '0;
   assign ret_term = ret_valid ? {1'b0, ret_amount} : '0;
-  assign apply_increase = increase_valid_q && !(ret_valid && !ret_keep);
+  assign apply_increase = increase_valid_q && !give_back;
   assign increase_term = apply_increase ? {1'b0, increase_q} : '0;
-  assign gain_term = (ret_valid && !ret_keep) ? {1'b0, ret_amount} : increase_term;
-  assign refund_term = refund_valid ? {1'b0, refund_amount} : '0;
+  assign gain_term = give_back ? {1'b0, ret_amount} : increase_term;
+  assign refund_term = (refund_valid && link_active) ? {1'b0, refund_amount} : '0;
 
   assign avail = (avail_q < 0) ? '0 : avail_q[WIDTH-1:0];
 
@@ -118,8 +126,7 @@ module wk_tl_egress_field #(
     end else begin
       reserved_q <= reserved_q + rsv_term - ret_term;
       avail_q <= avail_q - $signed(rsv_term) + $signed(gain_term) + $signed(refund_term);
-      consumed_q <= consumed_q + ((ret_valid && ret_keep) ? ret_amount : '0) -
-          refund_term[WIDTH-1:0];
+      consumed_q <= consumed_q + (consume ? ret_amount : '0) - refund_term[WIDTH-1:0];
     end
   end
 

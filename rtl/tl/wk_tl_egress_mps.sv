@@ -5,6 +5,9 @@ module wk_tl_egress_mps
     input logic    rst_n,
     input wk_mps_e mps,
 
+    // a blocked port sends nothing and drops what it holds at one beat a cycle
+    input logic block,
+
     input  logic                        in_valid,
     output logic                        in_ready,
     input  logic         [  BEAT_W-1:0] in_data,
@@ -26,16 +29,21 @@ module wk_tl_egress_mps
     // a tlp above the mps, dropped with its credits given back to the ledger
     output logic                          reject,
     output wk_class_e                     refund_cls,
-    output logic      [DATA_CREDIT_W-1:0] refund_data
+    output logic      [DATA_CREDIT_W-1:0] refund_data,
+
+    // tlps dropped because the port is blocked, from the input and from the output register
+    output logic      [1:0] block_drop,
+    output wk_class_e [1:0] block_cls
 );
 
   localparam int LEN_DW_W = 11;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     S_IDLE,
     S_PASS,
     S_DROP,
-    S_FLUSH
+    S_FLUSH,
+    S_BLOCK
   } state_e;
 
   state_e state_q;
@@ -49,6 +57,7 @@ module wk_tl_egress_mps
   logic [LEN_DW_W-1:0] len_dw;
   logic oversize;
   wk_class_e cls;
+  wk_class_e cls_q;
 
   assign fmt = tlp_fmt(in_data);
   assign tlp_kind = tlp_type(in_data);
@@ -67,17 +76,32 @@ module wk_tl_egress_mps
   logic drop_first;
   logic pass_beat;
 
+  logic block_beat;
+  logic block_end;
+  logic withdraw;
+
   assign out_take = !out_valid || out_ready;
   assign first = state_q == S_IDLE && in_sop;
-  assign drop_first = first && oversize;
-  assign pass_beat = in_valid && in_ready && ((first && !oversize) || state_q == S_PASS);
+  assign drop_first = first && oversize && !block;
+  assign pass_beat = in_valid && in_ready && !block && ((first && !oversize) || state_q == S_PASS);
+
+  // A tlp that a block catches before its last beat is counted at that beat, unless
+  // the reassembly ends it nullified, because then the reassembly counts it.
+  assign block_beat = block && (first || state_q == S_PASS || state_q == S_BLOCK);
+  assign block_end = in_valid && in_eop && !in_nullify &&
+      (block_beat || (state_q == S_BLOCK && !block));
+  assign withdraw = block && out_valid && !out_ready && out_eop && !out_nullify;
 
   always_comb begin
-    unique case (state_q)
-      S_IDLE:  in_ready = drop_first || !in_sop || out_take;
-      S_PASS:  in_ready = out_take;
-      default: in_ready = 1'b1;
-    endcase
+    if (block) begin
+      in_ready = 1'b1;
+    end else begin
+      unique case (state_q)
+        S_IDLE:  in_ready = drop_first || !in_sop || out_take;
+        S_PASS:  in_ready = out_take;
+        default: in_ready = 1'b1;
+      endcase
+    end
   end
 
   // state
@@ -87,11 +111,13 @@ module wk_tl_egress_mps
     end else if (in_valid && in_ready) begin
       unique case (state_q)
         S_IDLE: begin
-          if (drop_first && !in_eop) state_q <= S_DROP;
+          if (block_beat && !in_eop) state_q <= S_BLOCK;
+          else if (drop_first && !in_eop) state_q <= S_DROP;
           else if (pass_beat && !in_eop) state_q <= in_nullify ? S_FLUSH : S_PASS;
         end
         S_PASS: begin
           if (in_eop) state_q <= S_IDLE;
+          else if (block) state_q <= S_BLOCK;
           else if (in_nullify) state_q <= S_FLUSH;
         end
         default: if (in_eop) state_q <= S_IDLE;
@@ -109,6 +135,20 @@ module wk_tl_egress_mps
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (in_valid && in_ready && first) cls_q <= cls;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      block_drop <= '0;
+    end else begin
+      block_drop <= {withdraw, block_end && in_ready};
+    end
+    block_cls[0] <= first ? cls : cls_q;
+    block_cls[1] <= out_meta.cls;
+  end
+
   // output register
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -116,6 +156,8 @@ module wk_tl_egress_mps
       out_sop     <= 1'b0;
       out_eop     <= 1'b0;
       out_nullify <= 1'b0;
+    end else if (block) begin
+      out_valid <= 1'b0;
     end else if (out_take) begin
       out_valid   <= pass_beat;
       out_sop     <= in_sop;
