@@ -375,3 +375,26 @@ initialization, and the scheduler's retention and fill).
        +132 ps before placement. ``make sched-perf`` (targets missed, known
        issues)
 
+Review of the third change
+--------------------------
+
+One reviewer read the plan once the scheduler's retention draws and stage A's
+weights, the second short-cell read at each output and concurrent DMA reads
+had been added.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 30 28
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - A stream of short cells with one reserved scrub cycle of pool bank 0
+       in every 16 timeslots keeps the link 94% busy
+     - Minor
+     - A root-port output reads a second short cell in the scrub cycle of
+       bank 0 and leaves that cycle to the scrubber whenever a scrub request
+       of the bank waits, which is once in 256 timeslots at the scrubber's
+       pace and never less often than once in 64 timeslots when it asks
+     - switch_out bench, test ``short_cells`` (passes). ``make link-util``

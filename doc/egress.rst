@@ -42,14 +42,15 @@ Ports
      - Unit completions, purges and clears from the reassembly unit
    * - ``contain``
      - ``wk_contain_if.unit``
-     - ``blocked[PORT]`` in. The unit drives none of its outputs
+     - ``blocked[PORT]`` in, which ends claims and stops the port sending.
+       The unit drives none of its outputs
    * - ``err``
      - ``wk_err_if.src``
      - ERR_FC_PROTOCOL, and ERR_UNCORR_INTERNAL on a reservation record fault
    * - ``discard``
      - ``wk_discard_if.src``
-     - One pulse per TLP dropped by the MPS check, with the discard kind of
-       its class
+     - One pulse per TLP dropped by the MPS check or while the port is
+       blocked, with the discard kind of its class
    * - ``discard_hold``
      - Input
      - High while the data link layer reports replay discards on the port's
@@ -97,6 +98,9 @@ it by one addition, which keeps one adder level per cycle.
      - reserved and avail change by the need in the next cycle
    * - Unit kept (``unit_valid``, not ``unit_drop``)
      - Its need moves from reserved to consumed. avail does not change
+   * - Unit kept while ``init_done`` is low
+     - Treated as dropped. reserved falls by the need, avail rises by it and
+       consumed does not change
    * - Unit dropped, or purged
      - reserved falls by the need and avail rises by it
    * - Killed request dropped by the reader (``refund_valid``)
@@ -105,7 +109,8 @@ it by one addition, which keeps one adder level per cycle.
      - limit takes the value and avail rises by the difference, at most 3
        cycles later
    * - TLP above the MPS dropped (refund)
-     - consumed falls by the TLP's credits and avail rises by them
+     - consumed falls by the TLP's credits and avail rises by them, unless
+       ``init_done`` is low
    * - ``clear``
      - reserved becomes 0 and avail rises by what was reserved
    * - ``init_done`` falls
@@ -113,7 +118,10 @@ it by one addition, which keeps one adder level per cycle.
        minus reserved
 
 A unit is counted as consumed when it completes at the reassembly unit, not
-when its last piece reaches the link. From that point it will be sent without
+when its last piece reaches the link. While the link is down no unit is
+counted, because the flush of the port reset drops every released TLP of the
+output before the link can return, and ``consumed`` already restarted from 0
+for the next link. Refunds are ignored then for the same reason. From that point it will be sent without
 waiting, so the credits are spoken for, and no record per released TLP is
 needed. A completed unit reaches the data link layer no sooner than its credits
 leave ``reserved``.
@@ -190,8 +198,7 @@ buffer and sends nothing.
 The reassembly unit reads a released TLP one cell per timeslot, which is one
 beat per cycle, so once a TLP has started it arrives and leaves without a gap
 for as long as the port is unblocked. The data link layer relies on this,
-because the link cannot idle inside a packet. A blocked port stops reading its
-pool, but its link is then down.
+because the link cannot idle inside a packet.
 
 Nullified TLPs
 ~~~~~~~~~~~~~~
@@ -207,15 +214,31 @@ is initialized again. The double-bit error that causes it contains the port,
 and containment takes the link down, which returns the ledger to the new
 InitFC values.
 
-Containment
------------
+Blocked port
+------------
 
-At containment of this port the reassembly unit sends ``clear`` once no cell is
-on its way, and the ledger drops every reservation and record. A TLP already in
-the skid buffer is still sent. The link is disabled at that
-time, so ``init_done`` falls and the ledger restarts from the partner's next
-InitFC. When another port p is contained, the reassembly unit drops its context
-of input p and purges input p's records here.
+``blocked[PORT]`` is set from step 1 of a containment of the port, and while
+its link is down or a port reset flush runs. From the cycle after it rises the
+egress offers nothing to the data link layer and takes every beat from the
+reassembly unit, one per cycle, so a blocked port never waits for its link.
+
+* A beat that the data link layer has not taken is withdrawn. If the TLP had
+  started on the link, the data link layer ends it nullified, as it does for
+  any gap inside a packet, or drops it at the link down.
+* Every TLP in the skid buffer and the output register, and the rest of a TLP
+  caught in the middle, is dropped and counted once as a discard of its class
+  when its last beat is dropped. A TLP that the reassembly unit ends with
+  ``nullify`` is counted there instead.
+* No credits are refunded, since the ledger is cleared at step 3 and restarts
+  at the next InitFC.
+
+At most three TLPs are in the egress when the port is blocked, because the
+reassembly unit offers nothing new from then on. The reassembly unit drops the
+rest at step 3, sends ``clear`` once no cell is on its way, and the ledger
+drops every reservation and record. The link is disabled or down at that time,
+so ``init_done`` falls and the ledger restarts from the partner's next InitFC.
+When another port p is contained, the reassembly unit drops its context of
+input p and purges input p's records here.
 
 Verification
 ------------
@@ -244,9 +267,18 @@ checks that concern the egress are these.
   that no TLP with data above the port's MPS reaches the link, that a TLP
   arrives from the reassembly unit and leaves toward the data link layer
   without gaps once started, and that a claim keeps its input while it stands.
+  While the port is blocked it asserts that nothing is offered to the link and
+  that every beat from the reassembly unit is taken.
+* In ``link_down`` the link goes down in mid-traffic four times and takes
+  nothing until it returns. Every TLP that did not reach the partner is counted
+  once, and the ledger equals the partner's new initial credits when idle.
 
 Limits
 ------
 
-* Nothing is nullified when the link goes down in the middle of a TLP. The data
-  link layer discards what it cannot send.
+* The egress does not end a TLP it withdraws with a nullified beat of its own.
+  The data link layer closes the packet, nullified, when its beats stop
+  arriving, and discards it at the link down.
+* The discards counted by the egress of a blocked port wait behind the data
+  link layer's replay discards on the root port's shared report, so they can
+  reach the counters after step 3 has ended.

@@ -148,7 +148,7 @@ context.
        after it. The previous first cell joins its context's chain, and its
        unit is settled
    * - 1
-     - Scrub
+     - Scrub, or read of a second short cell (reader)
      - Write beats 2 and 3 of the previous second cell
      - The previous second cell joins its chain and its unit is settled. A
        unit completed by the first cell is appended to its release queue, or
@@ -156,8 +156,9 @@ context.
    * - 2
      - Write beats 0 and 1 of the first cell
      - Read (reader)
-     - The reader takes the head cell of its queue and frees it. A unit
-       completed by the second cell is released or returned in the same cycle
+     - The reader takes the head cell of its queue, or the head cell and the
+       cell behind it, and frees them. A unit completed by the second cell is
+       released or returned in the same cycle
    * - 3
      - Write beats 0 and 1 of the second cell
      - Scrub
@@ -166,8 +167,10 @@ context.
 
 The links are flip-flops with two write ports, so a chain and a release, a
 chain and a return, or a taken cell and a returned unit can meet in one cycle.
-Each bank keeps one free cycle per timeslot for scrubbing while two cells
-arrive in every timeslot, and two when grants move one cell.
+Bank 1 keeps phase 3 for scrubbing while two cells arrive in every timeslot.
+Phase 1 is the scrub cycle of bank 0, which a root-port output lends to the
+reader for a second short cell (see Release and output). Output 8 never uses
+it.
 
 Reassembly contexts
 -------------------
@@ -203,14 +206,57 @@ always leave, because their credits are already reserved.
 Release and output
 ------------------
 
-The reader reads one cell per timeslot. It chooses a queue in phase 3, takes
-that queue's head cell and reads bank 0 in phase 0, and reads bank 1 and frees
-the cell in phase 2. The choice and the lookup of the cell sit in different
-cycles to keep each of them to one 128-way selection. The valid beats go into a
-12-beat output FIFO, one beat per cycle from phase 2 to phase 1. A queue is
-chosen only when the FIFO has room for all the beats already on their way and
-four more, so a stream of full cells leaves at one beat per cycle. Every TLP of
-a packed cell leaves from one read.
+The reader reads one cell per timeslot, or two short cells at a root-port
+output. It chooses a queue in phase 3, takes that queue's head cell and reads
+bank 0 in phase 0, and reads bank 1 and frees the cell in phase 2. The choice
+and the lookup of the cell sit in different cycles to keep each of them to one
+128-way selection. The valid beats go into a 12-beat output FIFO, one beat per
+cycle from phase 2 to phase 1. A queue is chosen only when the FIFO has room
+for all the beats already on their way and four more, so a stream of full
+cells leaves at one beat per cycle. Every TLP of a packed cell leaves from one
+read.
+
+Second short cell
+~~~~~~~~~~~~~~~~~
+
+A cell is short when its TLPs end within its first two beats, so its bank 1
+word holds nothing. One pool cell per timeslot cannot keep a Gen3 x4 link busy
+with one-beat TLPs granted one or two to a cell (a 12-byte read takes 1.95 link
+cycles). So when the head cell of a root-port output's queue and the cell
+behind it are both short, the reader also reads the second cell's bank 0 word
+in phase 1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Phase
+     - Second read
+   * - 3
+     - The queue is chosen, and the cell behind its head and whether the
+       queue holds one are registered
+   * - 0
+     - The head cell is read. The second read is decided from the sideband of
+       both cells and the bank's scrub request
+   * - 1
+     - Bank 0 word of the second cell is read
+   * - 2
+     - Both cells are freed together, and the queue head moves past the second
+   * - 3
+     - The second cell's word arrives. Its beats enter the FIFO in phases 0
+       and 1, which a short head cell leaves free
+
+The two cells need not come from the same input or unit. The FIFO room rule is
+unchanged, because two short cells hold at most four beats.
+
+Phase 1 is also the scrub cycle of bank 0. The reader leaves it to the scrubber
+in every timeslot in which the bank's scrub request is pending when the second
+read is decided, so a scrub request of bank 0 is answered within three
+timeslots (12 cycles), a write-back included. The scrubber therefore keeps the
+cycle at least once in every 64 timeslots at any pace up to one word per 256
+cycles, which visits the 128 words of a pool bank in 32,768 cycles. At the
+scrubber's pace of one word per 1,024 cycles a stream of short cells loses one
+second read in 256 timeslots, or two when the word needs a write-back.
 
 ``tlp_out`` carries whole TLPs with ``valid`` and ``ready``. ``meta`` is set
 from the header on every beat: ``dest`` is the output, ``cls`` the class,
@@ -222,7 +268,8 @@ Latency
 ~~~~~~~
 
 A TLP whose last beat is on ``cell_in`` in phase 3 is released in phase 1 of
-the next timeslot and chosen in phase 3. When the output FIFO is empty, its
+the next timeslot and chosen in phase 3. A TLP in a second short cell reaches
+the FIFO four cycles after one in the head cell. When the output FIFO is empty, its
 first beat is on ``tlp_out`` eight cycles after its last beat arrived, and the
 egress adds two more before the data link layer sees it.
 
@@ -347,6 +394,19 @@ error. Output 8 never receives host requests, so it never kills.
 Containment
 -----------
 
+Blocked port
+~~~~~~~~~~~~
+
+While ``blocked[p]`` is set (from step 1 of a containment, and while the link
+is down or a port reset flush runs), output p chooses no pool cell and offers
+no new beat to its egress. A beat already offered is still handed over,
+because the egress of a blocked port takes every beat. A TLP that had started
+on ``tlp_out`` stays open until step 3 ends it. Released TLPs stay in the pool,
+and step 3 drops and counts them.
+
+Step 3
+~~~~~~
+
 Step 3 of a flush of port p starts when ``reasm_valid`` names p. Each
 reassembly unit first waits until no grant toward it in the last 12 cycles
 comes from p (at output p, no grant at all), so every cell that was granted has
@@ -364,6 +424,28 @@ arrived and been settled. It then acts in phase 3.
 ``reasm_done[OUTPUT]`` is raised when the drop is done, the ledger has finished
 its purge and every discard has been reported. It stays high while
 ``reasm_valid`` is held and drops with it.
+
+Nothing in step 3 waits for the link or for the partner's credits, because the
+egress of a blocked port takes a beat in every cycle. Each dropped TLP is
+reported on its own, one per cycle, so the step takes longer the more TLPs it
+drops.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Output
+     - Cycles from ``reasm_valid`` to ``reasm_done``, at most
+   * - p
+     - 32 + N, where N is the number of TLPs dropped at output p (at most
+       521, which is 128 cells of four one-beat TLPs and nine partial units)
+   * - Any other
+     - 48
+
+Both bounds assume that ``reasm_valid`` rises no earlier than 13 cycles after
+the last grant toward the output from p, which the sequencer's 64-cycle wait
+after step 2 ensures. Peer requests dropped at output p were entered in the
+forwarded-request table when their cells arrived, so step 4 answers them.
 
 Double-bit errors
 -----------------
@@ -399,7 +481,7 @@ cycle, with the port and the counter of the errors and containment chapter.
    * - Partial from input p at any output, at containment of p
      - p
      - Its class
-   * - Partial or released at output p, at containment of p
+   * - Partial or released at output p, at containment or reset of p
      - p
      - Its class
    * - Dropped or nullified for a double-bit error in the pool
@@ -491,9 +573,30 @@ TLPs are the ones it queued. The checkers ``wk_reasm_chk``, ``wk_tl_egress_chk``
        across, each quota is full, the pool holds no more than the quotas
        took, and each class then drains while the other two stay stalled
      - Passes
+   * - ``short_cells``
+     - One-beat reads and writes from three inputs each to outputs 3 and 7,
+       one TLP to a cell at output 3 and one or two at output 7, two-cell
+       grants, scrub requests on bank 0 of output 3 every 200 to 300 cycles.
+       Each output delivers at least 95% of two cells per timeslot over 2,000
+       cycles, and every scrub request is answered within 12 cycles
+     - Passes (992 and 1,391 TLPs in 2,000 cycles, longest scrub wait 7
+       cycles)
+   * - ``link_down``
+     - The link of port 5 goes down four times in mid-traffic and takes
+       nothing until it returns. Every TLP toward port 5 that did not reach
+       the partner is counted once, by the egress or the reassembly, and the
+       ledger equals the partner's new initial credits when idle
+     - Passes
+   * - ``contain_stalled``
+     - Output 2's link takes nothing while packed one-beat TLPs fill its pool,
+       then port 2 is contained. Step 3 ends within 40 + N cycles of
+       ``reasm_valid`` for N dropped TLPs, and every TLP is counted
+     - Passes (215 TLPs in 216 cycles)
 
 Every test ends with every pool empty, every reservation returned, every ledger
-at the partner's initial credits and every quota full. The tests are run with
+at the partner's initial credits and every quota full. In the tests that block
+a port, the discards counted by its egress are added to those of its
+reassembly unit before they are compared. The tests are run with
 seed 1, and ``host_quota``, ``host_order`` and ``two_cell`` also pass with
 seeds 2 to 5.
 

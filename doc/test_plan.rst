@@ -947,6 +947,18 @@ Crossbar, reassembly and egress (switch_out)
      - Killed host requests, alone and packed with live TLPs, are dropped,
        counted against port 8, and return their credits and pool cells
      - Exists
+   * - ``short_cells``
+     - A root-port output drains two short cells per timeslot, and a waiting
+       scrub request of pool bank 0 is answered within 12 cycles
+     - Exists
+   * - ``link_down``
+     - Link down in mid-traffic: every TLP toward the port that missed the
+       partner counted once, and the ledger back to the new initial credits
+     - Exists
+   * - ``contain_stalled``
+     - Containment of a port whose link takes nothing, with a full pool,
+       ends step 3 within its bound in cycles
+     - Exists
 
 Link partner models (partner)
 -----------------------------
@@ -1146,6 +1158,11 @@ copy, at the next falling clock edge.
      - The same for alternating 76-byte and 16-byte TLPs, alternating
        20-byte and 36-byte TLPs, and 68-byte TLPs, the smallest that take two
        cells
+     - Exists
+   * - ``link_util_reads`` (make target)
+     - The same for 12-byte reads with alternating RO, so one read to a cell,
+       from ports 0 to 2 to port 3 and from ports 4 to 6 to port 7, measured
+       on the links of ports 3 and 7
      - Exists
    * - ``random_all``
      - Random mixed traffic on all ports with back-pressure on all channels
