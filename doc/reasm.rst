@@ -587,6 +587,10 @@ TLPs are the ones it queued. The checkers ``wk_reasm_chk``, ``wk_tl_egress_chk``
        the partner is counted once, by the egress or the reassembly, and the
        ledger equals the partner's new initial credits when idle
      - Passes
+   * - ``pool_dbe_second``
+     - A double-bit error in the bank 0 word of a short cell behind the head,
+       read in the scrub cycle, drops only that cell's TLP and counts it
+     - Passes
    * - ``contain_stalled``
      - Output 2's link takes nothing while packed one-beat TLPs fill its pool,
        then port 2 is contained. Step 3 ends within 40 + N cycles of

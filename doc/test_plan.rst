@@ -959,6 +959,9 @@ Crossbar, reassembly and egress (switch_out)
      - Containment of a port whose link takes nothing, with a full pool,
        ends step 3 within its bound in cycles
      - Exists
+   * - ``pool_dbe_second``
+     - A double-bit error in a second short cell's word drops only its TLP
+     - Exists
 
 Link partner models (partner)
 -----------------------------

@@ -1878,6 +1878,64 @@ module wk_switch_out_tb;
     no_errors();
   endtask
 
+  // A double-bit error in the bank 0 word of a second short cell, which is read in the scrub
+  // cycle, drops that cell's tlp before it starts and leaves the tlps around it. A long write
+  // ahead of them fills the output fifo while the link is stalled, so that the three one-beat
+  // writes wait in the pool and the second and third are found behind the head.
+  task automatic test_pool_dbe_second();
+    tlp_c tlps[3];
+    int uncorr[NUM_PORTS];
+    int none[NUM_PORTS];
+    int second;
+    int walk;
+    int pairs;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      uncorr[port] = 0;
+      none[port]   = 0;
+    end
+    hdr_inf[1]  = '1;
+    data_inf[1] = '1;
+    reset_dut();
+    wait_cycles(20);
+
+    ready_percent[1] = 0;
+    void'(generate_tlp(0, 1, KIND_MWR, 64, 0, 0, 0));
+    for (int k = 0; k < 3; k++) begin
+      tlps[k] = generate_tlp(0, 1, KIND_MWR, 1, 0, 0, 512 + 16 * k);
+      voq[0][1][$].packable = 0;
+    end
+    wait_until_sent();
+
+    // the walk in front of the tail holds the second one-beat write
+    walk = int'(g_out[1].u_reasm.u_list.queue_head[0]);
+    while (int'(g_out[1].u_reasm.u_list.link_q[walk]) !=
+           int'(g_out[1].u_reasm.u_list.queue_tail_q[0]))
+      walk = int'(g_out[1].u_reasm.u_list.link_q[walk]);
+    second = walk;
+    upset(1, 0, second, 2);
+    mark(tlps[1], 0, 1, DISCARD_UNCORR);
+    uncorr[1]++;
+    pairs = 0;
+    ready_percent[1] = 100;
+    fork
+      drain();
+      repeat (400) begin
+        @(negedge clk);
+        if (g_out[1].u_reasm.take_two) pairs++;
+      end
+    join
+    if (pairs == 0) sb.fail("no walk behind the head was read in the scrub cycle");
+    if (discard_seen[1] != 1 || sb.delivered[1] != 3) begin
+      sb.fail(
+          $sformatf(
+          "%0d discards and %0d tlps delivered, 1 and 3 expected", discard_seen[1], sb.delivered[1]
+          ));
+    end
+    check_idle();
+    check_discards();
+    check_errors(uncorr, none);
+  endtask
+
   task automatic test_reset();
     for (int port = 0; port < NUM_ROOT_PORTS; port++) ready_percent[port] = urand(50, 100);
     reset_dut();
@@ -1977,6 +2035,7 @@ module wk_switch_out_tb;
       "short_cells": test_short_cells();
       "link_down": test_link_down();
       "contain_stalled": test_contain_stalled();
+      "pool_dbe_second": test_pool_dbe_second();
       default: $fatal(1, "TEST FAILED: unknown test %0s", test);
     endcase
     finish_test();
