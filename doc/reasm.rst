@@ -508,7 +508,11 @@ never overrun and returns them with UpdateFC. A host bridge model takes output
 8 with random ``ready`` and ``host_ready``. The testbench queues TLPs no
 larger than the MPS of their output, as the inputs cut them, and the expected
 TLPs are the ones it queued. The checkers ``wk_reasm_chk``, ``wk_tl_egress_chk`` and
-``wk_tl_egress_field_chk`` are bound to the units.
+``wk_tl_egress_field_chk`` are bound to the units. Among other rules,
+``wk_reasm_chk`` asserts that bank 0 is never written in phase 1, that no second
+read takes a phase 1 for which a scrub request was waiting, that a waiting
+scrub request of bank 0 is answered within 12 cycles, and that step 3 ends
+within 48 cycles plus one per discard the output reports meanwhile.
 
 .. list-table::
    :header-rows: 1

@@ -33,7 +33,8 @@ module wk_reasm_chk
     input logic [POOL_CELL_W-1:0] take_link,
     input logic                   scrub_req,
     input logic                   scrub_ack,
-    input logic                   scrub_ready
+    input logic                   scrub_ready,
+    input logic                   discard_valid
 );
 
   localparam int ARRIVE = XBAR_SEL_DELAY + 1;
@@ -188,6 +189,33 @@ module wk_reasm_chk
   a_scrub_answered :
   assert property (@(posedge clk) disable iff (!rst_n) scrub_wait_q <= SCRUB_WAIT)
   else $error("wk_reasm %0d: bank 0 scrub request waited %0d cycles", OUTPUT, scrub_wait_q);
+
+  // step 3 ends within a fixed number of cycles plus one per discard it reports
+  localparam int STEP_CYCLES = 48;
+
+  int step_cycles_q;
+  int step_discards_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !reasm_valid || reasm_done) begin
+      step_cycles_q   <= 0;
+      step_discards_q <= 0;
+    end else begin
+      step_cycles_q   <= step_cycles_q + 1;
+      step_discards_q <= step_discards_q + int'(discard_valid);
+    end
+  end
+
+  a_step_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      step_cycles_q <= STEP_CYCLES + step_discards_q)
+  else
+    $error(
+        "wk_reasm %0d: step 3 still running after %0d cycles and %0d discards",
+        OUTPUT,
+        step_cycles_q,
+        step_discards_q
+    );
 
   a_done_only_asked :
   assert property (@(posedge clk) disable iff (!rst_n) reasm_done |-> reasm_valid)

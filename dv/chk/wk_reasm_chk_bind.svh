@@ -31,5 +31,6 @@ bind wk_reasm wk_reasm_chk #(
     .take_link     (u_list.link_q[take_cell]),
     .scrub_req     (scrub[0].req),
     .scrub_ack     (scrub[0].ack),
-    .scrub_ready   (scrub[0].init_done)
+    .scrub_ready   (scrub[0].init_done),
+    .discard_valid (discard.valid)
 );
