@@ -465,3 +465,11 @@ the concurrent DMA read path with its epochs were added.
        ``weighted-merged`` and ``wk_sched``. sched bench, test
        ``emptied_edge`` (passes). The uniform weight target is still missed
        (known issues)
+   * - A stream of short cells with one reserved scrub cycle of pool bank 0
+       in every 16 timeslots keeps the link 94% busy
+     - Minor
+     - A root-port output reads a second short cell in the scrub cycle of
+       bank 0 and leaves that cycle to the scrubber whenever a scrub request
+       of the bank waits, which is once in 256 timeslots at the scrubber's
+       pace and never less often than once in 64 timeslots when it asks
+     - switch_out bench, test ``short_cells`` (passes). ``make link-util``
