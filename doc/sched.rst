@@ -294,7 +294,8 @@ checks every timeslot against a reference model of the rules above, given the
 four permutations the scheduler read. It compares the matching, its matched
 weight, the stage B weights, the grants, the crossbar selections and the
 reservations in every timeslot, and the edges drawn by every iteration in its
-own cycle. The bound checker ``wk_sched_chk`` asserts that every
+own cycle. The bound checker ``wk_sched_chk`` asserts that every iteration
+draws a partial permutation of live edges between unmarked ports, that every
 registered matching is a partial permutation, that every merged pair lies in
 S(t-1) or M(t) and has a non-zero stage B weight, that S(t) holds every merged
 pair and no pair of zero weight and is maximal over the non-zero weights, that

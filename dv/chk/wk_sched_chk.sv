@@ -6,6 +6,8 @@ module wk_sched_chk
     input logic [  PHASE_W-1:0]                              phase,
     input logic [NUM_PORTS-1:0][NUM_PORTS-1:0][WEIGHT_W-1:0] weight,
     input logic [NUM_PORTS-1:0][NUM_PORTS-1:0]               random_match,
+    input logic [NUM_PORTS-1:0][NUM_PORTS-1:0]               draw_edges,
+    input logic [NUM_PORTS-1:0][NUM_PORTS-1:0]               draw_candidate,
     input logic [NUM_PORTS-1:0][NUM_PORTS-1:0]               merged_match,
     input logic [NUM_PORTS-1:0][NUM_PORTS-1:0]               used_nonzero,
     input logic [NUM_PORTS-1:0][NUM_PORTS-1:0]               slot_match,
@@ -62,6 +64,12 @@ module wk_sched_chk
   // matchings
   assert property (@(posedge clk) disable iff (!rst_n) partial_permutation(random_match))
   else $error("random matching is not a partial permutation");
+
+  assert property (@(posedge clk) disable iff (!rst_n) partial_permutation(draw_edges))
+  else $error("draw of an iteration is not a partial permutation");
+
+  assert property (@(posedge clk) disable iff (!rst_n) (draw_edges & ~draw_candidate) == '0)
+  else $error("iteration drew an edge that is dead or touches a marked port");
 
   assert property (@(posedge clk) disable iff (!rst_n) partial_permutation(merged_match))
   else $error("merged matching is not a partial permutation");
