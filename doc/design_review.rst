@@ -118,10 +118,17 @@ Serious findings
      - Serious
      - An uncorrectable flag per beat on the crossbar, discard at reassembly,
        nullify on the link once transmission has started, and
-       reinitialization of a contained input instead of a walk of its links
+       reinitialization of a contained input instead of a walk of its links.
+       Input 8, which is never contained, reinitializes itself once its
+       started TLPs have crossed, and the tracker ends the requests that were
+       queued in it
      - prim bench, test ``ecc_ram_errors`` (passes). dll bench, test
        ``replay_dbe`` (passes) and test ``egress_nullify`` (passes). voq bench,
-       test ``dbe_uerr`` (passes) and test ``reinit`` (passes). switch_out
+       test ``dbe_uerr`` (passes), tests ``dbe_bank0_beats`` and
+       ``dbe_bank1_beats`` (pass), test ``reinit`` (passes) and tests
+       ``host_reinit_link``, ``host_reinit_desc``, ``host_reinit_free`` and
+       ``two_cell_host_reinit`` (pass). tracker bench, test ``purge_queued``
+       (passes). switch_out
        bench, test ``pool_dbe`` (passes) and test ``discard`` (passes). top
        bench, test ``ecc_double`` (fails, listed in the known issues)
    * - A 512-byte write queued at input 2 reserves PH 1 toward port 5, then
@@ -376,11 +383,12 @@ initialization, and the scheduler's retention and fill).
        path. ``make sched-perf`` variants ``planned``, ``uniform-draw`` and
        ``independent``
 
-Review of the weighted draw
----------------------------
+Review of the third change
+--------------------------
 
-One reviewer read the change from a uniform to a weighted draw in the
-scheduler's retention iterations.
+One reviewer read the plan after the scheduler's weighted retention draws,
+stage A's weights, the second short-cell read at each reassembly output and
+the concurrent DMA read path with its epochs were added.
 
 .. list-table::
    :header-rows: 1
@@ -390,6 +398,38 @@ scheduler's retention iterations.
      - Severity
      - Fix
      - Covered by
+   * - Ports 1 and 2 read on ARIDs 17 and 18 and the memory interleaves their
+       R beats. Input 8 takes one whole completion at a time, so holding
+       RREADY until one read's completion is whole stops R for every port
+     - Serious
+     - A 16 KB SECDED DMA read-data buffer, whose space each read reserves
+       when it issues on AR, takes every R beat by its ARID and hands input 8
+       whole completions in each port's request order. RREADY stays high
+     - Built. host bench, tests ``in_interleave``, ``in_reorder`` and
+       ``in_error_one`` (pass), with the bound checker's ``a_rready``. The top
+       test of eight concurrent 4 KB reads under an interleaving memory is not
+       built yet
+   * - Port 3 has two reads outstanding on ARID 19 when its link goes down. The
+       endpoint returns and reuses tag 0, and the old read's data arrives
+       first on ARID 19 and completes the new read
+     - Serious
+     - Each input has an epoch. The rising edge of ``blocked`` of port p makes
+       every read and write of input p outstanding on the manager stale. Their
+       R beats and B responses are consumed and counted without completions,
+       and reads still queued in the bridge are dropped
+     - Built. host bench, tests ``in_stale_contain`` and ``in_stale_reset``
+       (pass). The top tests of link down and of containment with reads
+       outstanding on AXI are not built yet
+   * - A 128-byte completion at MPS 128 takes three cells, and input 8 takes
+       one cell per timeslot, so inbound read data cannot exceed about
+       4.1 GB/s (minor)
+     - Minor
+     - The interface specification states the rate (4.1, 4.9 and 5.5 GB/s at
+       MPS 128, 256 and 512), and the buffer and the 32 read slots are sized
+       to it across the host memory latency given there
+     - Derived, not measured in the block. host bench, test
+       ``in_interleave``: R busy 4,096 of 5,279 cycles with 4 KB reads at a
+       latency of 300 to 500 cycles, with input 8 taking a beat every cycle
    * - Every VOQ holds one cell. Every input requests the output that comes
        first in the permutation, that output grants one input, and M(t) ends
        with four edges
@@ -425,3 +465,11 @@ scheduler's retention iterations.
        ``weighted-merged`` and ``wk_sched``. sched bench, test
        ``emptied_edge`` (passes). The uniform weight target is still missed
        (known issues)
+   * - A stream of short cells with one reserved scrub cycle of pool bank 0
+       in every 16 timeslots keeps the link 94% busy
+     - Minor
+     - A root-port output reads a second short cell in the scrub cycle of
+       bank 0 and leaves that cycle to the scrubber whenever a scrub request
+       of the bank waits, which is once in 256 timeslots at the scrubber's
+       pace and never less often than once in 64 timeslots when it asks
+     - switch_out bench, test ``short_cells`` (passes). ``make link-util``

@@ -104,14 +104,16 @@ module wk_host_tb;
   wk_port_cfg_if route[NUM_ROOT_PORTS] ();
   wk_contain_if contain ();
   wk_scrub_if scrub ();
+  wk_scrub_if dma_scrub ();
   wk_err_if err ();
   logic [PORT_W-1:0] err_port;
+  logic [2:0] stale_count;
 
-  // the block enables the bridge once all of its memories are initialized, here only the read buffer
+  // the block enables the bridge once all of its memories are initialized, here its two buffers
   wk_host_bridge dut (
       .clk          (clk),
       .rst_n        (rst_n),
-      .enable       (scrub.init_done),
+      .enable       (scrub.init_done && dma_scrub.init_done),
       .s_axi_awid   (s_axi_awid),
       .s_axi_awaddr (s_axi_awaddr),
       .s_axi_awlen  (s_axi_awlen),
@@ -180,14 +182,18 @@ module wk_host_tb;
       .route        (route),
       .contain      (contain),
       .scrub        (scrub),
+      .dma_scrub    (dma_scrub),
       .err          (err),
-      .err_port     (err_port)
+      .err_port     (err_port),
+      .stale_count  (stale_count)
   );
 
   // bench knobs
 
   int voq_ready_rate = 100;
   int reasm_rate = 100;
+  // output 8 finishes the tlp it has started and starts no other
+  bit reasm_pause = 0;
   int cpu_rate = 100;
   int cpu_bready_rate = 100;
   int cpu_rready_rate = 100;
@@ -197,6 +203,10 @@ module wk_host_tb;
   int mem_r_rate = 100;
   // return bursts of different ids out of order and interleave their beats
   bit mem_reorder = 0;
+  // cycles from a read burst's address to its first beat, a random jitter on top, and ids held back
+  int mem_r_latency = 0;
+  int mem_r_jitter = 0;
+  logic [31:0] mem_r_hold_ids = '0;
   int mem_b_rate = 100;
   int mem_b_delay = 2;
   int ep_delay = 4;
@@ -269,8 +279,9 @@ module wk_host_tb;
     end
   end
 
-  // scrubber requests of the read buffer
+  // scrubber requests of the read buffer and the dma read-data buffer
   int scrub_acks;
+  int dma_scrub_acks;
 
   initial begin
     scrub.req = 1'b0;
@@ -285,6 +296,34 @@ module wk_host_tb;
       end
     end
   end
+
+  int dma_scrub_wait_longest;
+
+  initial begin
+    dma_scrub.req = 1'b0;
+    forever begin
+      @(posedge clk);
+      if (scrub_period != 0 && rst_n && dma_scrub.init_done &&
+          cycle % scrub_period == scrub_period / 2) begin
+        int wait_cycles_now;
+        wait_cycles_now = 0;
+        dma_scrub.req <= 1'b1;
+        do begin
+          @(posedge clk);
+          wait_cycles_now++;
+        end while (!dma_scrub.ack);
+        if (wait_cycles_now > dma_scrub_wait_longest) dma_scrub_wait_longest = wait_cycles_now;
+        dma_scrub_acks++;
+        if (dma_scrub.dbe) fail("scrub found an uncorrectable dma read-data buffer word");
+        dma_scrub.req <= 1'b0;
+      end
+    end
+  end
+
+  // stale manager responses and reads the bridge has consumed
+  int stale_seen;
+
+  always @(posedge clk) if (rst_n) stale_seen += int'(stale_count);
 
   // bench state
 
@@ -426,6 +465,7 @@ module wk_host_tb;
     logic [63:0]             addr;
     int                      len;
     int                      beat;
+    longint                  due;
   } mem_cmd_t;
 
   typedef struct {
@@ -449,6 +489,7 @@ module wk_host_tb;
     logic        ido;
     int          snapshot;
     int          bursts;
+    bit          stale;
   } in_read_t;
 
   typedef struct {
@@ -459,6 +500,7 @@ module wk_host_tb;
     logic        ido;
     logic        done;
     logic        started;
+    logic        taken;
   } in_cpl_t;
 
   logic       [  7:0] host_mem                         [logic       [63:0]];
@@ -472,12 +514,17 @@ module wk_host_tb;
   int                 mr_pick;
   int                 mr_choices;
   int                 mr_most;
+  int                 mr_ids_most;
+  int                 mr_interleaved;
+  bit                 mr_open;
+  logic       [  4:0] mr_last_id;
   int                 b_count                          [       32];
   dma_write_t         dma_exp                          [NUM_PORTS]          [$];
   int                 dma_taken                        [NUM_PORTS];
   in_read_t           in_reads                         [        $];
   in_cpl_t            in_cpl                           [logic       [23:0]];
   int                 in_reads_open;
+  int                 cpl_discarded;
   int                 in_cpls;
   int                 in_errors;
   int                 ar_count;
@@ -932,6 +979,11 @@ module wk_host_tb;
       return;
     end
     if (tlp.kind() == TYPE_CPL) begin
+      // input 8 discards a tlp toward a blocked port at its last beat
+      if (int'(tlp.meta.dest) < NUM_ROOT_PORTS && blocked[tlp.meta.dest]) begin
+        cpl_discarded++;
+        return;
+      end
       check_inbound_completion(tlp);
       return;
     end
@@ -1057,7 +1109,7 @@ module wk_host_tb;
         reasm_beat++;
         from_reasm.valid <= 1'b0;
       end
-      if (!reasm_busy && ep_hold == 0 && reasm_q.size() != 0) begin
+      if (!reasm_busy && ep_hold == 0 && !reasm_pause && reasm_q.size() != 0) begin
         int candidates[$];
         bit seen[int];
         bit posted[NUM_PORTS];
@@ -1281,7 +1333,8 @@ module wk_host_tb;
           fail("manager write burst shape");
         if ({1'b0, m_axi_awaddr[11:4]} + m_axi_awlen > 255) fail("manager write crosses 4 KB");
         if (m_axi_awid > AXI_MGR_ID_W'(HOST_PORT)) fail("manager write id is no input");
-        maw_q.push_back('{id: m_axi_awid, addr: m_axi_awaddr, len: int'(m_axi_awlen), beat: 0});
+        maw_q.push_back('{id: m_axi_awid, addr: m_axi_awaddr, len: int'(m_axi_awlen), beat: 0,
+                        due: 0});
       end
       if (m_axi_wvalid && m_axi_wready) begin
         mw_data_q.push_back(m_axi_wdata);
@@ -1381,6 +1434,12 @@ module wk_host_tb;
         logic [63:0] first;
         logic [63:0] last;
         logic [63:0] page_end;
+        // a stale read may have been dropped before ar
+        while (in_reads.size() > 1 && in_reads[0].stale && in_reads[0].bursts == 0 &&
+               (int'(m_axi_arid) != 16 + in_reads[0].src ||
+                m_axi_araddr != {in_reads[0].addr[63:4], 4'd0})) begin
+          void'(in_reads.pop_front());
+        end
         want     = in_reads[0];
         first    = (want.bursts == 0) ? want.addr : {want.addr[63:12] + 1'b1, 12'd0};
         last     = want.addr + 64'(4 * want.dwords) - 1;
@@ -1402,8 +1461,16 @@ module wk_host_tb;
         in_reads[0].bursts++;
         if (last <= page_end) void'(in_reads.pop_front());
       end
-      mar_q.push_back('{id: m_axi_arid, addr: m_axi_araddr, len: int'(m_axi_arlen), beat: 0});
+      mar_q.push_back('{id: m_axi_arid, addr: m_axi_araddr, len: int'(m_axi_arlen), beat: 0,
+                      due: cycle + longint'(mem_r_latency) + longint'($urandom_range(mem_r_jitter))
+                      });
       if (mar_q.size() > mr_most) mr_most = mar_q.size();
+      begin
+        logic [31:0] ids;
+        ids = '0;
+        foreach (mar_q[i]) ids[mar_q[i].id] = 1'b1;
+        if ($countones(ids) > mr_ids_most) mr_ids_most = $countones(ids);
+      end
     end
   end
 
@@ -1426,18 +1493,23 @@ module wk_host_tb;
         eligible.delete();
         for (int i = 0; i < mar_q.size() && (mem_reorder || i == 0); i++) begin
           bit blocked;
-          blocked = 0;
+          blocked = mar_q[i].due > cycle || mem_r_hold_ids[mar_q[i].id];
           for (int j = 0; j < i; j++) if (mar_q[j].id == mar_q[i].id) blocked = 1;
           if (!blocked) eligible.push_back(i);
         end
         if (eligible.size() > 1) mr_choices++;
-        mr_pick = eligible[$urandom_range(eligible.size()-1)];
-        addr = mar_q[mr_pick].addr + 64'(16 * mar_q[mr_pick].beat);
-        m_axi_rvalid <= 1'b1;
-        m_axi_rid    <= mar_q[mr_pick].id;
-        m_axi_rlast  <= mar_q[mr_pick].beat == mar_q[mr_pick].len;
-        m_axi_rresp  <= page_resp(addr);
-        for (int k = 0; k < 16; k++) m_axi_rdata[8*k+:8] <= host_byte(addr + 64'(k));
+        if (eligible.size() != 0) begin
+          mr_pick = eligible[$urandom_range(eligible.size()-1)];
+          addr = mar_q[mr_pick].addr + 64'(16 * mar_q[mr_pick].beat);
+          if (mr_open && mar_q[mr_pick].id != mr_last_id) mr_interleaved++;
+          mr_open    = mar_q[mr_pick].beat != mar_q[mr_pick].len;
+          mr_last_id = mar_q[mr_pick].id;
+          m_axi_rvalid <= 1'b1;
+          m_axi_rid    <= mar_q[mr_pick].id;
+          m_axi_rlast  <= mar_q[mr_pick].beat == mar_q[mr_pick].len;
+          m_axi_rresp  <= page_resp(addr);
+          for (int k = 0; k < 16; k++) m_axi_rdata[8*k+:8] <= host_byte(addr + 64'(k));
+        end
       end
     end
   end
@@ -1454,7 +1526,10 @@ module wk_host_tb;
       dma_taken[src]++;
     end else begin
       in_reads.push_back('{src: src, addr: tlp.address(), dwords: tlp.length(), ido: tlp.ido(),
-                         snapshot: dma_taken[src], bursts: 0});
+                         snapshot: dma_taken[src], bursts: 0, stale: blocked[src]});
+      if (in_cpl.exists({tlp.requester_id(), tlp.tag()}))
+        in_cpl[{tlp.requester_id(), tlp.tag()}].taken = 1'b1;
+      if (blocked[src]) forget_read(tlp.requester_id(), tlp.tag());
     end
   endtask
 
@@ -1506,7 +1581,8 @@ module wk_host_tb;
         ro: ro,
         ido: ido,
         done: 1'b0,
-        started: 1'b0
+        started: 1'b0,
+        taken: 1'b0
     };
     in_reads_open++;
     tlp = make_mem_request(1'b0, addr, dwords, first_be, (dwords == 1) ? 4'h0 : last_be, rid,
@@ -1890,6 +1966,23 @@ module wk_host_tb;
       fail($sformatf("only %0d of 64 reads went out together", cpu_reads_seen));
     if (max_busy != 64) fail($sformatf("%0d tags in use at most", max_busy));
     if (rdbuf_peak != 0) fail("reads with distinct ids used the read buffer");
+    ep_hold = 0;
+    drain();
+  endtask
+
+  // the same with completions of 512 bytes that output 8 starts on a late host_ready
+  task automatic test_rd_many_large();
+    ep_cpl_blocks = 8;
+    ready_lag     = 10;
+    ep_hold       = 1;
+    for (int k = 0; k < 64; k++)
+      cpu_read(8'(k), mem_addr(k % 8, 32'h1000 * (k / 8)), 255, 4, 2'b01, READ_MEM, 2'b00);
+    while (cpu_reads_seen < 64) begin
+      @(posedge clk);
+      if (cycle > 20000) break;
+    end
+    if (cpu_reads_seen != 64)
+      fail($sformatf("only %0d of 64 reads went out together", cpu_reads_seen));
     ep_hold = 0;
     drain();
   endtask
@@ -2349,6 +2442,256 @@ module wk_host_tb;
     if (in_reads_open != 0) fail($sformatf("%0d reads never answered", in_reads_open));
   endtask
 
+  // r beats taken and cycles from the first ar to the last r beat, for the busy share
+  longint r_beats_taken;
+  longint r_first_ar;
+  longint r_last_beat;
+
+  always @(posedge clk) begin
+    if (rst_n && m_axi_arvalid && m_axi_arready && r_first_ar == 0) r_first_ar = cycle;
+    if (rst_n && m_axi_rvalid && m_axi_rready) begin
+      r_beats_taken++;
+      r_last_beat = cycle;
+    end
+  end
+
+  // Reads of all eight inputs outstanding together under a memory that answers
+  // after a few hundred cycles, reorders ids and interleaves their beats.
+  task automatic test_in_interleave();
+    mem_reorder   = 1'b1;
+    mem_r_latency = 300;
+    mem_r_jitter  = 200;
+    scrub_period  = 256;
+    for (int port = 0; port < NUM_ROOT_PORTS; port++) begin
+      port_mps[port]    = wk_mps_e'(port % 3);
+      port_rcb128[port] = 1'(port % 2);
+    end
+    for (int round = 0; round < 2; round++) begin
+      for (int port = 0; port < NUM_ROOT_PORTS; port++) begin
+        dma_read(port, 64'h0000_0006_0000_0000 + 64'(port) * 64'h10_0000 + 64'(round) * 64'h1000,
+                 1024, 4'hF, 4'hF, {sec_bus_of(port), 8'h00}, 8'(round), 1'b0);
+      end
+    end
+    drain();
+    if (mr_ids_most < 4)
+      fail($sformatf("4 KB reads of at most %0d inputs outstanding", mr_ids_most));
+    $display("in_interleave: 4 KB reads of %0d inputs outstanding, %0d beats interleaved",
+             mr_ids_most, mr_interleaved);
+    $display("in_interleave: r busy %0d of %0d cycles from the first ar", r_beats_taken,
+             r_last_beat - r_first_ar + 1);
+
+    // many short reads per input keep reads of all eight outstanding
+    mr_ids_most = 0;
+    for (int k = 0; k < 6; k++) begin
+      for (int port = 0; port < NUM_ROOT_PORTS; port++) begin
+        dma_read(port,
+                 64'h0000_0006_0800_0000 + 64'(port) * 64'h10_0000 + 64'(k) * 64'h1000 +
+                 64'(4 * $urandom_range(
+                 127)), 1 + $urandom_range(127), 4'hF << $urandom_range(3), 4'hF >> $urandom_range(3
+                 ), {sec_bus_of(port), 8'h00}, 8'(16 + k), 1'b0);
+      end
+    end
+    drain();
+    if (mr_ids_most < 6)
+      fail($sformatf("short reads of only %0d inputs outstanding together", mr_ids_most));
+    if (mr_interleaved == 0) fail("the memory never interleaved beats of different ids");
+    $display("in_interleave: %0d scrub slots of the dma read-data buffer, longest wait %0d cycles",
+             dma_scrub_acks, dma_scrub_wait_longest);
+    if (dma_scrub_acks == 0 || dma_scrub_wait_longest > 16)
+      fail("the dma read-data buffer's scrubber waited too long under traffic");
+  endtask
+
+  // forget the expectations of a read whose responses are stale
+  task automatic forget_read(input logic [15:0] rid, input logic [7:0] req_tag);
+    if (in_cpl.exists({rid, req_tag}) && !in_cpl[{rid, req_tag}].done) begin
+      in_cpl[{rid, req_tag}].done = 1'b1;
+      in_reads_open--;
+    end
+  endtask
+
+  // Port 3 has two reads on ar and two writes waiting for b when it closes, and
+  // one more read arrives while it is closed. After it opens again its
+  // endpoint reuses the tags. Port 6 reads across the whole case.
+  task automatic stale_case(input int closed_cycles);
+    int ars;
+    int want;
+    logic [15:0] rid;
+    logic [63:0] base;
+    rid            = {sec_bus_of(3), 8'h00};
+    base           = 64'h0000_0007_0000_0000 + 64'(closed_cycles) * 64'h10_0000;
+    mem_reorder    = 1'b1;
+    mem_r_latency  = 100;
+    mem_r_hold_ids = 32'(1) << (16 + 3);
+    ars            = ar_count;
+    stale_seen     = 0;
+    dma_read(3, base, 128, 4'hF, 4'hF, rid, 8'd0, 1'b0);
+    dma_read(3, base + 64'h1000, 64, 4'hF, 4'hF, rid, 8'd1, 1'b0);
+    dma_read(6, base + 64'h2000, 256, 4'hF, 4'hF, {sec_bus_of(6), 8'h00}, 8'd0, 1'b0);
+    while (ar_count - ars < 3) @(posedge clk);
+    mem_b_rate = 0;
+    dma_write(3, base + 64'h3000, 16, 4'hF, 4'hF, rid, 1'b0);
+    dma_write(3, base + 64'h3100, 16, 4'hF, 4'hF, rid, 1'b0);
+    wait_cycles(200);
+
+    blocked[3] = 1'b1;
+    forget_read(rid, 8'd0);
+    forget_read(rid, 8'd1);
+    wait_cycles(20);
+    ars = ar_count;
+    dma_read(3, base + 64'h4000, 16, 4'hF, 4'hF, rid, 8'd2, 1'b0);
+    wait_cycles(closed_cycles);
+    if (ar_count != ars) fail("a read taken while its port was closed was sent on ar");
+    blocked[3] = 1'b0;
+
+    dma_read(3, base + 64'h5000, 64, 4'hF, 4'hF, rid, 8'd0, 1'b0);
+    dma_read(3, base + 64'h6040, 33, 4'hF, 4'hF, rid, 8'd1, 1'b0);
+    wait_cycles(100);
+    mem_b_rate     = 100;
+    mem_r_hold_ids = '0;
+    drain();
+
+    // 32 and 16 stale beats, two stale b responses and one read dropped before ar
+    want = 32 + 16 + 2 + 1;
+    if (stale_seen != want)
+      fail($sformatf("%0d stale responses and reads counted, %0d expected", stale_seen, want));
+    if (in_reads_open != 0) fail($sformatf("%0d reads never answered", in_reads_open));
+  endtask
+
+  // Random DMA reads and writes of all ports, with a random port closed for a
+  // random time now and then. Every read the bridge took before or during a
+  // closure must give no completion. In even rounds output 8, B and R are held
+  // first and the bridge settles, so the stale count of that closure is known
+  // exactly. In odd rounds the port closes in mid-traffic.
+  task automatic test_in_stale_random();
+    int want;
+    int counted_before;
+    int want_b;
+    int want_queued;
+    int checked;
+    bit exact;
+    mem_reorder   = 1'b1;
+    mem_r_latency = 40;
+    mem_r_jitter  = 120;
+    mem_b_delay   = 30;
+    stale_seen    = 0;
+    checked       = 0;
+    for (int round = 0; round < 12; round++) begin
+      int port;
+      int closed;
+      for (int k = 0; k < 40; k++) begin
+        int src;
+        int dwords;
+        logic [63:0] addr;
+        src = $urandom_range(NUM_ROOT_PORTS - 1);
+        dwords = 1 + $urandom_range(127);
+        addr = 64'h0000_0009_0000_0000 + 64'(round * 64 + k) * 64'h1000 +
+            64'(4 * $urandom_range(511));
+        if ($urandom_range(2) == 0)
+          dma_write(src, addr, dwords, 4'hF, (dwords == 1) ? 4'h0 : 4'hF, {sec_bus_of(src), 8'h00},
+                    1'b0);
+        else
+          dma_read(src, addr, dwords, 4'hF, (dwords == 1) ? 4'h0 : 4'hF, {sec_bus_of(src), 8'h00},
+                   8'(round * 40 + k), 1'b0);
+        wait_cycles($urandom_range(12));
+      end
+      wait_cycles($urandom_range(300));
+
+      port = $urandom_range(NUM_ROOT_PORTS - 1);
+      exact = round % 2 == 0;
+      want = 0;
+      want_b = 0;
+      want_queued = 0;
+      if (exact) begin
+        reasm_pause    = 1'b1;
+        mem_b_rate     = 0;
+        mem_r_hold_ids = '1;
+        wait_cycles(300);
+        counted_before = stale_seen;
+        want = dma_taken[port] - b_count[port];
+        want_b = want;
+        foreach (mar_q[i]) begin
+          if (mar_q[i].id == 5'(16 + port)) want += mar_q[i].len + 1 - mar_q[i].beat;
+        end
+      end
+      blocked[port] = 1'b1;
+      foreach (in_cpl[key]) begin
+        if (in_cpl[key].src == port && !in_cpl[key].done && in_cpl[key].taken) begin
+          forget_read(key[23:8], key[7:0]);
+        end
+      end
+      foreach (in_reads[i]) begin
+        if (in_reads[i].src == port && !in_reads[i].stale) begin
+          in_reads[i].stale = 1'b1;
+          if (in_reads[i].bursts == 0) begin
+            want++;
+            want_queued++;
+          end
+        end
+      end
+      if (exact) begin
+        wait_cycles(5);
+        mem_r_hold_ids = '0;
+        mem_b_rate     = 100;
+        wait_cycles(600);
+        if (stale_seen - counted_before != want)
+          fail($sformatf(
+               "closure of port %0d: %0d stale counted, %0d expected (%0d b, %0d queued reads)",
+               port,
+               stale_seen - counted_before,
+               want,
+               want_b,
+               want_queued
+               ));
+        checked++;
+      end
+      reasm_pause = 1'b0;
+      mem_b_rate = 100;
+      closed = 5 + $urandom_range(400);
+      wait_cycles(closed);
+
+      // open once output 8 is idle and the bridge has taken what it offered,
+      // so that no read is taken on the edge
+      reasm_pause = 1'b1;
+      while (reasm_busy) @(posedge clk);
+      wait_cycles(20);
+      blocked[port] = 1'b0;
+      wait_cycles(3);
+      reasm_pause = 1'b0;
+    end
+    drain();
+    $display("in_stale_random: %0d closures counted exactly, %0d stale in all", checked,
+             stale_seen);
+    if (in_reads_open != 0) fail($sformatf("%0d reads never answered", in_reads_open));
+  endtask
+
+  task automatic test_in_stale_contain();
+    stale_case(600);
+  endtask
+
+  task automatic test_in_stale_reset();
+    stale_case(40);
+    stale_case(5);
+  endtask
+
+  // one read among eight outstanding runs into a failing page and ends alone
+  task automatic test_in_error_one();
+    mem_reorder     = 1'b1;
+    mem_r_latency   = 150;
+    mem_r_jitter    = 100;
+    mem_slverr_base = 64'h0000_0008_0050_5000;
+    for (int port = 0; port < NUM_ROOT_PORTS; port++) begin
+      dma_read(
+          port,
+          (port == 5) ? 64'h0000_0008_0050_4E00 : 64'h0000_0008_0000_0000 + 64'(port) * 64'h10_0000,
+          256, 4'hF, 4'hF, {sec_bus_of(port), 8'h00}, 8'd7, 1'b0);
+    end
+    drain();
+    if (in_errors != 1) fail($sformatf("%0d error completions, 1 expected", in_errors));
+    if (err_count[ERR_COMPLETER_ABORT] != 1)
+      fail($sformatf("%0d completer abort events", err_count[ERR_COMPLETER_ABORT]));
+    if (in_reads_open != 0) fail($sformatf("%0d reads never answered", in_reads_open));
+  endtask
+
   task automatic test_in_error();
     mem_slverr_base = 64'h0000_0003_0000_5000;
     mem_decerr_base = 64'h0000_0003_0000_9000;
@@ -2518,6 +2861,12 @@ module wk_host_tb;
       "in_ar_lag": test_in_ar_lag();
       "in_ar_many": test_in_ar_many();
       "in_ar_stall": test_in_ar_stall();
+      "rd_many_large": test_rd_many_large();
+      "in_interleave": test_in_interleave();
+      "in_stale_contain": test_in_stale_contain();
+      "in_stale_reset": test_in_stale_reset();
+      "in_stale_random": test_in_stale_random();
+      "in_error_one": test_in_error_one();
       "reset": test_reset();
       default: fail($sformatf("unknown test %s", test_name));
     endcase

@@ -67,7 +67,20 @@ package wk_ref_pkg;
     // drop and its table answer are counted
     bit may_count_twice;
     bit host_discard;
+
+    // completions of a dma read whose axi burst was outstanding with no beat back when its port
+    // was contained or reset: the bridge consumes and counts its beats and builds nothing
+    bit stale;
     longint unsigned t_out;
+
+    // an entry that may have been dropped stops holding a wait for idle at t_settle, and is
+    // counted at count_port when that is set
+    longint unsigned t_settle = NEVER;
+    int count_port = -1;
+
+    // a host request toward a blocked port is never presented to the host input, so its drop is
+    // not counted
+    bit uncounted;
 
     function string sprint();
       string what;
@@ -112,6 +125,7 @@ package wk_ref_pkg;
     logic [127:0] beat_value[$];
     logic [15:0] beat_known[$];
     bit ended[$];
+    longint unsigned t_ended;
     bit failed;
     bit timed_out;
     bit blocked;
