@@ -445,10 +445,11 @@ the concurrent DMA read path with its epochs were added.
        and columns after the grant, in series with the request and grant
        reductions, which breaks the budget of one draw and one sum in A1 to A3
      - Serious
-     - Stage A saturates its weights at 7, which costs nothing in the model.
-       The request and grant select bits of difference codes prepared in A0,
-       and the retention test compares the 3-bit weights of the drawn edges,
-       which is no deeper than selecting prepared bits
+     - Stage A saturates its weights at 7, which leaves the uniform figures of
+       the model unchanged and costs 0.02 of diagonal occupancy ratio. The
+       request and grant select bits of difference codes prepared in A0, and
+       the retention test compares the 3-bit weights of the drawn edges, which
+       is about as deep as selecting prepared bits
      - Built. ``make synth SYNTH_TOP=wk_sched``: A1 to A3 iteration path
        +715 ps, no failing path before placement. ``make sched-perf``
        variants ``bits-10`` and ``bits-2`` against ``wk_sched``. sched bench,
