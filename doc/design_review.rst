@@ -181,8 +181,15 @@ Minor findings
        were dropped without a completion
      - Minor
      - First documented and counted. Since the second review they are
-       answered from the forwarded-request table
-     - top bench, test ``contain_peer_table`` (not run on the final RTL)
+       answered from the forwarded-request table. An output whose link takes
+       no packet cannot hold the containment, because every step of the
+       sequence has a bound and the reassembly step is forced before it ends
+     - top bench, tests ``contain_peer_table`` (passes) and
+       ``contain_peer_released`` (fails: the sequence ends, but output 1 does
+       not yet drop the TLPs held behind its blocked link, listed in the known
+       issues). contain bench, tests ``bound_steps`` and ``two_ports_stuck``
+       (pass). ``make formal``, proofs ``contain_seq/bounds`` and
+       ``contain_seq/turns`` (pass)
    * - One-beat TLPs arriving every cycle oversubscribed the one-port queue
        memories of the host input
      - Minor
