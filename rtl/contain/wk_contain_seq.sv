@@ -248,12 +248,10 @@ module wk_contain_seq
   // one port per stage, served in turn after the last one
   function automatic logic [INDEX_W-1:0] next_after(logic [NUM_ROOT_PORTS-1:0] ports,
                                                     logic [INDEX_W-1:0] last);
-    logic [2*NUM_ROOT_PORTS-1:0] doubled;
-    logic [  NUM_ROOT_PORTS-1:0] rotated;
-    logic [         INDEX_W-1:0] offset;
+    logic [NUM_ROOT_PORTS-1:0] rotated;
+    logic [       INDEX_W-1:0] offset;
 
-    doubled = {ports, ports} >> ({1'b0, last} + 1'b1);
-    rotated = doubled[NUM_ROOT_PORTS-1:0];
+    rotated = NUM_ROOT_PORTS'({ports, ports} >> ({1'b0, last} + 1'b1));
     offset  = '0;
     for (int i = NUM_ROOT_PORTS - 1; i >= 0; i--) begin
       if (rotated[i]) offset = INDEX_W'(i);
