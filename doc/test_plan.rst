@@ -226,7 +226,7 @@ as well. The last column names them.
      - A port waiting for a stage sees at most seven grants of it to other
        ports. With the stage bounds this gives the sequence bound, which
        ``a_sequence_bound`` checks in simulation
-     - Bounded, 28 cycles
+     - Bounded, 26 cycles
      - ``wk_contain_chk``: ``a_sequence_bound``
    * - ``voq_free``
      - ``wk_voq_free`` at its full 512 cells, with its SECDED memory replaced

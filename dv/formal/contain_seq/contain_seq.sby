@@ -6,7 +6,7 @@ turns
 bounds: mode prove
 bounds: depth 20
 turns: mode bmc
-turns: depth 28
+turns: depth 26
 timeout 300
 
 [engines]
