@@ -166,8 +166,8 @@ settle counter), and a stage whose valid has not risen by then ends as well.
      - 4,096 cycles
      -
    * - REASM
-     - 576 cycles
-     - ``reasm_force`` rises in cycle 512 of the valid and stays high with
+     - 704 cycles
+     - ``reasm_force`` rises in cycle 640 of the valid and stays high with
        it. A forced output must reach its end state within 60 cycles without
        waiting for its link, its partner's credits or its egress
    * - TAGS
@@ -180,18 +180,24 @@ settle counter), and a stage whose valid has not risen by then ends as well.
      - none
      - Waits only for the AXI manager to take the MSI
 
-Every unit answers well inside these bounds in normal operation, so a stage
-that reaches its bound points at a fault of the unit. The event is logged per
-port in CONTAIN_STATUS. FORCED has one bit per stage (bit 20 FLUSH, bit 21
-REASM, bit 22 TAGS, bit 23 ANSWER), set when that stage of the port reached
-its bound (for REASM, when ``reasm_force`` rose). INCOMPLETE (bit 24) is set
+Every unit answers inside these bounds in normal operation, so a stage that
+reaches its bound points at a fault of the unit. The REASM force point is set
+by output p, which reports one discard per cycle after about 32 cycles of
+settle, drop and purge. Its pool holds at most 128 cells of four packed
+one-beat TLPs and nine partial units, 521 TLPs, so a healthy output raises
+done within about 553 cycles and is never forced at 640.
+
+A stage that reaches its bound is logged per port in CONTAIN_STATUS. FORCED
+has one bit per stage (bit 20 FLUSH, bit 21 REASM, bit 22 TAGS, bit 23
+ANSWER), set when that stage of the port reached its bound (for REASM, when
+``reasm_force`` rose). INCOMPLETE (bit 24) is set
 when a stage ended without every done bit high, so the units may not have
 finished the flush and some requests may be left unanswered. Both are read
 only and are cleared when the next sequence of the port starts. A unit that
 sees its valid fall before it raised done must return to idle and take the
 next request normally.
 
-Steps 2 to 4 of a port therefore end within 5,960 cycles of the port taking
+Steps 2 to 4 of a port therefore end within 6,088 cycles of the port taking
 FLUSH when no other port holds a stage it needs (the four bounds, 128
 cycles before each valid and two for each change of stage), and within eight
 times that when all eight ports are contained at once.
@@ -474,12 +480,12 @@ contained state, REASON, FORCED, INCOMPLETE and the counters. A monitor keeps
 the stage of every port and checks that a port takes each stage in order and
 only when it waits for it, that no waiting port is passed over by more than
 seven others, that REASM rises at least 63 cycles after the port's FLUSH, that each valid stays within its bound and ``reasm_force`` rises in
-cycle 512 of REASM, that the step shown matches the handshake, and that the
+cycle 640 of REASM, that the step shown matches the handshake, and that the
 counters equal the model at PORT_CONTAINED. The bound checker
 ``wk_contain_chk`` asserts each valid rising with its done bits low and, short
 of its bound, held until they are all high, no two stages of one port at
 once, every valid within its stage bound, every sequence within eight times
-the bound of steps 2 to 4, ``reasm_force`` only in cycle 512 and later of
+the bound of steps 2 to 4, ``reasm_force`` only from cycle 640 of
 REASM, the MSI request held until done, contained and flushing ports blocked,
 and the state after reset.
 
@@ -523,8 +529,8 @@ and the state after reset.
      - The first port's own reassembly output never answers (in half the
        rounds it finishes when forced), and a second port is contained zero
        to six cycles later. The second port takes FLUSH before the first
-       one's REASM ends, the first port's steps 2 to 4 end within 5,960
-       cycles and the second port's within that plus 576, and only the first
+       one's REASM ends, the first port's steps 2 to 4 end within 6,088
+       cycles and the second port's within that plus 704, and only the first
        port logs REASM in FORCED
    * - ``credit_stall_contain``
      - A stall event from any input contains its port with REASON 19, and is

@@ -264,8 +264,8 @@ holds the stage it needs next. Ports waiting for a stage are served in turn.
 Every stage except LOG has a bound in cycles (see `Containment unit
 <contain.rst>`_), after which it ends whatever its units answer, and the
 reassembly stage is forced before it ends. Steps 2 to 4 of a port therefore
-end within 5,960 cycles of its first stage when no other port is being
-flushed, and within 47,680 cycles in any case. Step 5 waits only for the AXI
+end within 6,088 cycles of its first stage when no other port is being
+flushed, and within 48,704 cycles in any case. Step 5 waits only for the AXI
 manager to take the MSI.
 
 A stage that reaches its bound is logged in CONTAIN_STATUS of the port:
