@@ -596,6 +596,18 @@ VOQ and ordering engine (voq)
    * - ``random``
      - Random TLPs with bad ones, MPS changes and credit starvation
      - Exists
+   * - ``host_reinit_link``, ``host_reinit_desc``, ``host_reinit_free``,
+       ``two_cell_host_reinit``
+     - A double-bit error in a queue memory of input 8 reinitializes it once
+       the started TLPs have crossed. Queued requests are left to the
+       tracker, other TLPs are counted, no cell is leaked and every credit
+       returns
+     - Exists
+   * - ``dbe_bank0_beats``, ``dbe_bank1_beats``
+     - Every beat read from a bank word with a double-bit error carries
+       ``uerr`` on either lane and no other beat does, and input 8 stops
+       counting a request whose header was flagged
+     - Exists
 
 Cover points: a cell packed full, a packed cell sealed by a grant in the
 commit cycle, each relaxation passing, a claim held and released, a flush with
@@ -633,9 +645,28 @@ Scheduler (sched)
    * - ``reset_mid``
      - Reset in mid-run and a grant in the first timeslot after it
      - Exists
+   * - ``full_tie``
+     - With every draw weight equal, iteration 1 draws the permutation's
+       matching, input i to p_1(i)
+     - Exists
+   * - ``zero_input``
+     - An input whose weights are all zero is never drawn
+     - Exists
+   * - ``heavier_request``
+     - Of two requests for one output, the heavier is granted in the draw
+     - Exists
+   * - ``emptied_edge``
+     - Iterations 2 to 4 never draw an edge whose last cell the merged S(t-1)
+       takes
+     - Exists
+   * - ``saturation``
+     - Weights held at the 10-bit saturation are matched and granted every
+       timeslot
+     - Exists
    * - ``sched-perf`` (make target)
      - 100,000 timeslots each of uniform and diagonal traffic at 0.9 load,
-       against the targets of the interface specification
+       against the targets of the interface specification, and the model's
+       variants of the algorithm on the same arrivals
      - Exists
 
 Host bridge (host)
@@ -714,6 +745,33 @@ Host bridge (host)
      - MSI writes enter input 8 unchanged among CPU requests and completions,
        and reach host memory from output 8
      - Exists
+   * - ``in_ar_many``
+     - 192 short reads of eight ports wait behind a held AR and are all
+       answered after it opens
+     - Exists
+   * - ``in_interleave``
+     - 4 KB reads of eight ports with reads of at least four on AR together,
+       then short reads of at least six, under a memory that answers after
+       300 to 500 cycles, reorders IDs and interleaves beats. RREADY never
+       drops and the buffer's scrubber is served within 16 cycles
+     - Exists
+   * - ``in_stale_random``
+     - Random closures of random ports in mid-traffic and after the bridge
+       has settled, with the exact stale count of the settled ones
+     - Exists
+   * - ``rd_many_large``
+     - Sixty-four 4 KB CPU reads answered with 512-byte completions on a late
+       ``host_ready``
+     - Exists
+   * - ``in_stale_contain``, ``in_stale_reset``
+     - Reads and writes of a port outstanding when it closes for 600, 40 or 5
+       cycles, and a read taken while it is closed, are consumed and counted
+       without completions. Reads reusing the tags afterwards get their own
+       data
+     - Exists
+   * - ``in_error_one``
+     - SLVERR ends one read among eight outstanding, and only that read
+     - Exists
 
 Completion tracker (tracker)
 ----------------------------
@@ -780,6 +838,15 @@ Completion tracker (tracker)
        through five more timeouts and an upset in one copy of its held bit,
        until its departure check kills it, and requests still in input 8 are
        released by the flush of their port
+     - Exists
+   * - ``purge_queued``
+     - A reinitialization of input 8 ends each request queued there with an
+       error within a pass, ends no request that left or never entered, and
+       frees the index of a request that timed out while queued
+     - Exists
+   * - ``empty_frees_queued``
+     - The index of a request that left input 8 without a departure check is
+       offered again once input 8 holds no request
      - Exists
 
 Configuration (cfg)
@@ -973,6 +1040,21 @@ Crossbar, reassembly and egress (switch_out)
      - Killed host requests, alone and packed with live TLPs, are dropped,
        counted against port 8, and return their credits and pool cells
      - Exists
+   * - ``short_cells``
+     - A root-port output drains two short cells per timeslot, and a waiting
+       scrub request of pool bank 0 is answered within 12 cycles
+     - Exists
+   * - ``link_down``
+     - Link down in mid-traffic: every TLP toward the port that missed the
+       partner counted once, and the ledger back to the new initial credits
+     - Exists
+   * - ``contain_stalled``
+     - Containment of a port whose link takes nothing, with a full pool,
+       ends step 3 within its bound in cycles
+     - Exists
+   * - ``pool_dbe_second``
+     - A double-bit error in a second short cell's word drops only its TLP
+     - Exists
 
 Link partner models (partner)
 -----------------------------
@@ -1148,18 +1230,26 @@ copy, at the next falling clock edge.
      - FIXED and WRAP reads and writes to a port
      - Exists
    * - ``ecc_double``
-     - A double-bit error in one word of each RAM kind, each in its own
-       port, found by the scrubber: ECC_UNCORRECTABLE,
-       SCRUB_UNCORRECTABLE, HOST_ERROR for the host memories, each owning
-       root port contained with ERR_UNCORR_INTERNAL, then released and
-       carrying traffic
+     - A double-bit error in each RAM kind. First in the word the RAM's
+       scrubber takes next, one root-port kind per port and every kind of
+       the host port: ECC_UNCORRECTABLE up by one, ECC_LAST with the kind,
+       port, word, uncorrectable and scrub bits, SCRUB_UNCORRECTABLE,
+       HOST_ERROR for the host memories, each owning root port contained
+       with ERR_UNCORR_INTERNAL and released. Then in every word that held
+       TLPs occupy in an input's cell banks and descriptor memory, an
+       output's pool banks and a replay buffer: no corrupted TLP delivered,
+       the owning port contained, DISCARD_UNCORRECTABLE above zero and the
+       discards of that port within the model's count
      - Exists
    * - ``intx_msg``
      - INTx and ERR messages from each port
      - Exists
    * - ``scrub_pass``
-     - SCRUB_PASSES, read every 4096 cycles under traffic, advances twice
-       and never goes 2^20 cycles without advancing
+     - Full peer-to-peer, DMA and CPU traffic until every word of every
+       RAM has been scrubbed twice, with each word's scrub visits taken
+       from its RAM's scrub port. The longest interval of each RAM kind
+       is printed and must not pass 2^20 cycles, and SCRUB_PASSES, read
+       every 4096 cycles, must advance in every window of 2^20 cycles
      - Exists
    * - ``link_util`` (make target)
      - Link bytes of each egress over the cycles in which the block holds
@@ -1172,6 +1262,11 @@ copy, at the next falling clock edge.
      - The same for alternating 76-byte and 16-byte TLPs, alternating
        20-byte and 36-byte TLPs, and 68-byte TLPs, the smallest that take two
        cells
+     - Exists
+   * - ``link_util_reads`` (make target)
+     - The same for 12-byte reads with alternating RO, so one read to a cell,
+       from ports 0 to 2 to port 3 and from ports 4 to 6 to port 7, measured
+       on the links of ports 3 and 7
      - Exists
    * - ``random_all``
      - Random mixed traffic on all ports with back-pressure on all channels
@@ -1212,21 +1307,47 @@ copy, at the next falling clock edge.
      - Exists
    * - ``upset_tmr``
      - An upset in one copy of every TMR register of the block in turn
-       under traffic: UPSET_COUNT up by one, UPSET_LAST valid,
-       UPSET_STATUS set, INT_STATUS UPSET, no TLP affected
+       under traffic: UPSET_COUNT up by exactly one (so the copy was
+       resynchronized), UPSET_LAST with the register's group and port,
+       UPSET_STATUS with that group alone, every group logged at least
+       once, INT_STATUS UPSET, no link disabled and no TLP affected
      - Exists
    * - ``ecc_single``
-     - A single-bit error in one word of every RAM while idle, each
-       corrected by the scrubber within 2^20 cycles, then single-bit
-       errors under traffic with every TLP intact and ECC_UNCORRECTABLE
-       zero
+     - A single-bit upset in one word of every RAM, in the word its
+       scrubber takes next: ECC_CORRECTED up by one, ECC_LAST with the
+       kind, port, word and scrub bit, ERR_CORR_INTERNAL at the owning
+       root port, and the stored bit written back. Every RAM kind must be
+       found. Then single-bit upsets in every word that held TLPs occupy
+       in an input's cell banks, link and descriptor memories and an
+       output's pool banks: every TLP delivered intact, ECC_CORRECTED up by
+       at least the number of upset words, no link disabled
      - Exists
    * - ``nak_scrub_replay``
-     - Every replay buffer word of a port corrupted in one bit while the
-       partner rejects its TLPs and Naks every 150 cycles, until the
-       scrubber has been over the whole buffer (one word per 1024 cycles):
-       replays stay bit-identical, no uncorrectable error, ECC_CORRECTED
+     - The replay buffer's next free word is brought within three words of
+       its scrub pointer, six TLPs written there are rejected by the
+       partner and kept replaying by Naks, and every word they occupy gets
+       a single-bit upset. Replays stay bit-identical to the first
+       transmission, every held word is written back by the scrubber,
+       at least one scrub correction falls within 8 cycles of a replay
+       read of the same word, no uncorrectable error, and ECC_CORRECTED
        covers every word
+     - Exists
+   * - ``dma_read_interleave``
+     - Eight 4096-byte DMA reads, one per root port, at once against a
+       host memory that answers each burst 300 to 450 cycles after its AR,
+       in any order between IDs and with the R beats of different IDs
+       interleaved. AR must carry reads of at least two inputs outstanding
+       together, and every completion comes in address order with the
+       data returned. R's busy share from the first AR to the last R beat
+       is printed
+     - Exists
+   * - ``dma_stale_link_down``, ``dma_stale_contain``
+     - Two DMA reads of port 3 wait on R when its link goes down, or when
+       it is contained and released. After the link returns the endpoint
+       sends two reads with the same tags to other addresses, and only
+       then is R let go. The stale bursts get no completion, the new reads
+       get their own data, the endpoint sees no unexpected completion, and
+       the stale responses are counted
      - Exists
    * - ``seq_wrap_replay``
      - 4600 writes through one pair of ports with a Nak from each side
