@@ -379,6 +379,8 @@ cycles other than phase 0, while weights toward p stay zero and grants to VOQ
 
 * Posted TLPs and completions are discarded. Their cells are freed one at a
   time along their links, their credits are returned and each TLP is counted.
+  A TLP whose first cell has already crossed is not counted here, because
+  output p drops and counts its partial copy.
 * At inputs 0 to 7 each non-posted unit is rewritten in place. Both bank
   words of its cell are read and every request header in it is replaced by a
   UR completion (completer ID bus 0, device p + 1, requester ID, tag,
@@ -395,9 +397,11 @@ input i for a blocked port meets the same fate at its verdict.
 
 When p is input i itself, the input reinitializes. Every sub-queue, the free
 list (a stack pointer and a counter of never-used cells) and the ordering
-state are reset in one cycle, and no link is walked. The TLPs held are counted
-as discards of port p by class. A TLP arriving at that moment is dropped up to
-its last beat, and a grant arriving in that cycle is ignored.
+state are reset in one cycle, and no link is walked. The TLPs held, including
+one committed in that cycle, are counted as discards of port p by class. A TLP
+whose first cell has crossed is left to the output that drops its partial
+copy, which counts it. A TLP arriving at that moment is dropped up to its last
+beat, and a grant arriving in that cycle is ignored.
 
 ``flush_done[INPUT]`` rises when the walk or the reinitialization has ended and
 every discard has been reported, and stays high while ``flush_valid`` is held
@@ -739,6 +743,14 @@ TLP becomes more than five pieces.
      - Passes (2 requests, 1 TLP)
    * - ``two_cell_host_reinit``
      - ``host_reinit_link`` with 60% of the offered second cells granted
+     - Passes
+   * - ``flush_stress``
+     - Sixteen rounds of 60 small, split and packed TLPs with 60% of the
+       offered second cells granted, each ended by a flush of a random port or
+       a reinitialization of this input, half of them with a grant in the
+       first cycle of the flush. Contents, order, cells handed out and
+       returned, and the discards by port and class, where a TLP half across
+       is counted by the output and not by the input
      - Passes
    * - ``dbe_bank0_beats``
      - Two check bits flipped in every bank 0 word of both inputs under

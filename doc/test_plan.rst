@@ -587,6 +587,12 @@ VOQ and ordering engine (voq)
        tracker, other TLPs are counted, no cell is leaked and every credit
        returns
      - Exists
+   * - ``flush_stress``
+     - Flushes of random ports and reinitializations of the input with small,
+       split and packed TLPs and two-cell grants in flight, a grant in the
+       flush cycle in half of them. Each cell is handed out and returned once,
+       and a TLP half across is counted by the output only
+     - Exists
    * - ``dbe_bank0_beats``, ``dbe_bank1_beats``
      - Every beat read from a bank word with a double-bit error carries
        ``uerr`` on either lane and no other beat does, and input 8 stops

@@ -437,6 +437,9 @@ module wk_voq_harness
     wk_need_t second;
     bit       two;
     int       at;
+    // the partner's advertisement as the output showed it at the grant
+    int       peak_hdr;
+    int       peak_data;
   } grant_rec_t;
   grant_rec_t              grants        [$];
   logic                    grant_valid_q;
@@ -553,7 +556,8 @@ module wk_voq_harness
       end
       if (grant_two_q) pairs_granted++;
       if (grant_two_q && !second.cont) next_pairs_granted++;
-      grants.push_back('{out: j, need: need, second: second, two: grant_two_q, at: cycle});
+      grants.push_back('{out: j, need: need, second: second, two: grant_two_q, at: cycle,
+                        peak_hdr: peak_hdr[j][need.cls], peak_data: peak_data[j][need.cls]});
       if (verbose) $display("%0t grant %0d need %p", $time, j, need);
     end
   end
@@ -695,10 +699,10 @@ module wk_voq_harness
     if (starts.size() > 1) begin
       packed_cells++;
       packed_tlps += starts.size();
-      if (!hdr_inf[g.out][first.cls] && sum_hdr > peak_hdr[g.out][first.cls]) begin
+      if (!hdr_inf[g.out][first.cls] && sum_hdr > g.peak_hdr) begin
         fail("packed cell needs more header credits than the partner advertised");
       end
-      if (!data_inf[g.out][first.cls] && sum_data > peak_data[g.out][first.cls]) begin
+      if (!data_inf[g.out][first.cls] && sum_data > g.peak_data) begin
         fail("packed cell needs more data credits than the partner advertised");
       end
     end
@@ -800,7 +804,7 @@ module wk_voq_harness
       if (beat_in_cell == 0) begin
         if (grants.size() == 0) begin
           fail("cell without a grant");
-          cur_grant = '{out: 0, need: '0, second: '0, two: 0, at: 0};
+          cur_grant = '{out: 0, need: '0, second: '0, two: 0, at: 0, peak_hdr: 0, peak_data: 0};
         end else begin
           cur_grant = grants.pop_front();
           if (cycle - cur_grant.at != XBAR_SEL_DELAY) begin
@@ -1012,14 +1016,21 @@ module wk_voq_harness
     // toward p, or at this input, is what the flush finds.
     for (int j = 0; j < NUM_PORTS; j++) begin
       voq_tlp queued[$];
+      int partial;
       if (j != p && p != INPUT) continue;
-      // the reassembly drops what was half across
+      // the reassembly drops and counts what was half across, and the input does not
+      partial = rx_busy[j] ? serial_of(rx_bytes[j]) : -1;
       rx_busy[j] = 0;
       queued = pending[j];
       pending[j].delete();
       foreach (queued[k]) begin
         voq_tlp t;
         t = queued[k];
+        // pieces of a split tlp share its serial, and only the earliest is half across
+        if (t.serial == partial) begin
+          partial = -1;
+          continue;
+        end
         expect_discard(p, t.cls);
         if (verbose)
           $display("%0t flush of %0d takes serial %0d class %0d", $time, p, t.serial, t.cls);

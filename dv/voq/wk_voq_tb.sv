@@ -646,6 +646,7 @@ module wk_voq_tb;
       h.flush_at_grant = h.pending_total() > 20 && ($urandom % 2 == 0);
       h.flush(p);
       h.flush_at_grant = 0;
+      h.grant_enable   = 1;
       h.grant_percent  = 100;
       h.wait_drained();
     end

@@ -92,12 +92,12 @@ module wk_voq
   logic        [        NUM_SQ-1:0][ VOQ_CELL_W-1:0]              head_cur;
   logic        [        NUM_SQ-1:0][    CELLS_W-1:0]              head_left;
   logic        [        NUM_SQ-1:0]                               head_started;
+  logic        [        NUM_SQ-1:0]                               head_sent;
   wk_mps_e     [        NUM_SQ-1:0]                               head_split;
   logic        [        NUM_SQ-1:0]                               head_corrupt;
   logic        [        NUM_SQ-1:0]                               head_busy;
   logic        [        NUM_SQ-1:0][    UNITS_W-1:0]              unit_count;
   logic                                                           done_valid;
-  wk_take_e                                                       done_kind;
   wk_class_e                                                      done_cls;
   logic        [          TLPS_W:0]                               done_tlps;
   logic        [          TLPS_W:0]                               done_hdr;
@@ -131,6 +131,8 @@ module wk_voq
   logic                                                           send_idle;
   logic                                                           write_quiet;
   logic                                                           np_start;
+  logic                                                           host_purge;
+  logic                                                           host_empty;
   logic                                                           purge_hold;
   logic                                                           purge_go;
   logic        [   NUM_CLASSES-1:0][  ACC_HDR_W-1:0]              purge_hdr;
@@ -179,6 +181,12 @@ module wk_voq
   wk_mps_e     [     NUM_PORTS-1:0]                               mps;
   logic        [   NUM_CLASSES-1:0][    TOTAL_W-1:0]              stored_next;
   logic                                                           moved;
+  logic                                                           walk_done;
+  logic                                                           walk_count;
+  logic        [        TLPS_W-1:0]                               walk_tlps;
+  logic                                                           left_q;
+  logic        [               1:0]                               left_cls_q;
+  logic        [          TLPS_W:0]                               left_tlps_q;
   logic        [NUM_ROOT_PORTS-1:0][NUM_CLASSES-1:0][TOTAL_W-1:0] discard_next;
   logic                                                           report;
   logic        [        PORT_W-1:0]                               report_port;
@@ -338,6 +346,7 @@ module wk_voq
       .head_cur       (head_cur),
       .head_left      (head_left),
       .head_started   (head_started),
+      .head_sent      (head_sent),
       .head_split     (head_split),
       .head_corrupt   (head_corrupt),
       .head_busy      (head_busy),
@@ -358,7 +367,6 @@ module wk_voq
       .posted_out_tlps(ord.posted_out_tlps),
       .posted_out_hash(ord.posted_out_hash),
       .done_valid     (done_valid),
-      .done_kind      (done_kind),
       .done_cls       (done_cls),
       .done_tlps      (done_tlps),
       .done_hdr       (done_hdr),
@@ -519,6 +527,8 @@ module wk_voq
       .free_cell    (send_free_cell),
       .idle         (send_idle),
       .np_start     (np_start),
+      .purge        (host_purge),
+      .empty        (host_empty),
       .cell_out     (cell_out),
       .depart       (depart)
   );
@@ -631,7 +641,7 @@ module wk_voq
       end
     end
 
-    assign depart.purge = reinit;
+    assign host_purge = reinit;
 
     // Host requests held from their first beat to their departure check or
     // discard. A request whose header was corrupted leaves without a check,
@@ -647,8 +657,8 @@ module wk_voq
       end
       if (np_start) requests_next = requests_next - 1'b1;
       if (drop_valid && drop_cls == CLS_NP) requests_next = requests_next - 1'b1;
-      if (done_valid && done_kind == TAKE_DISCARD && done_cls == CLS_NP) begin
-        requests_next = requests_next - (TAG_INDEX_W + 1)'(done_tlps);
+      if (walk_done && flush_sq % SQ_W'(NUM_CLASSES) == SQ_W'(CLS_NP)) begin
+        requests_next = requests_next - (TAG_INDEX_W + 1)'(walk_tlps);
       end
     end
 
@@ -657,17 +667,17 @@ module wk_voq
       else requests_q <= requests_next;
     end
 
-    assign depart.empty = requests_q == '0;
+    assign host_empty = requests_q == '0;
   end else begin : g_no_purge
     logic unused_idle;
 
-    assign unused_idle  = send_idle || np_start || write_quiet;
-    assign depart.empty = 1'b1;
-    assign purge_hold   = 1'b0;
-    assign purge_go     = 1'b0;
-    assign purge_hdr    = '0;
-    assign purge_data   = '0;
-    assign depart.purge = 1'b0;
+    assign unused_idle = send_idle || np_start || write_quiet;
+    assign host_empty  = 1'b1;
+    assign purge_hold  = 1'b0;
+    assign purge_go    = 1'b0;
+    assign purge_hdr   = '0;
+    assign purge_data  = '0;
+    assign host_purge  = 1'b0;
   end
 
   // Bank 0 serves the crossbar in phases 1 and 2 and bank 1 in phases 3 and 0.
@@ -767,21 +777,32 @@ module wk_voq
     assign mps[j] = credit[j].mps;
   end
 
-  // queued tlps per class, for the count a reinitialization discards
-  always_comb begin
-    logic [1:0] taken_cls;
+  // Queued tlps per class, for the count a reinitialization discards. Units
+  // that left are taken off a cycle late, which keeps the grant decode off
+  // these counters. The flush takes one cell at a time from registers.
+  assign walk_tlps = head_unit[flush_sq].tlps;
+  assign walk_done = flush_take && flush_kind == TAKE_DISCARD && head_left[flush_sq] == CELLS_W'(1);
+  assign moved = flush_take && flush_kind == TAKE_MOVE && head_left[flush_sq] == CELLS_W'(1);
 
-    taken_cls   = 2'(take_sq % SQ_W'(NUM_CLASSES));
-    stored_next = stored_q;
-    if (stored) stored_next[stored_cls] = stored_next[stored_cls] + 1'b1;
-    if (done_valid) stored_next[taken_cls] = stored_next[taken_cls] - TOTAL_W'(done_tlps);
-    if (moved) begin
-      stored_next[CLS_NP]  = stored_next[CLS_NP] - TOTAL_W'(head_unit[take_sq].tlps);
-      stored_next[CLS_CPL] = stored_next[CLS_CPL] + TOTAL_W'(head_unit[take_sq].tlps);
-    end
+  // a tlp that had begun to cross is counted by output p, which drops its partial copy
+  assign walk_count = walk_done && !head_sent[flush_sq];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || reinit) left_q <= 1'b0;
+    else left_q <= done_valid;
+    left_cls_q  <= 2'(take_sq % SQ_W'(NUM_CLASSES));
+    left_tlps_q <= done_tlps;
   end
 
-  assign moved = flush_take && flush_kind == TAKE_MOVE && |completing;
+  always_comb begin
+    stored_next = stored_q;
+    if (stored) stored_next[stored_cls] = stored_next[stored_cls] + 1'b1;
+    if (left_q) stored_next[left_cls_q] = stored_next[left_cls_q] - TOTAL_W'(left_tlps_q);
+    if (moved) begin
+      stored_next[CLS_NP]  = stored_next[CLS_NP] - TOTAL_W'(walk_tlps);
+      stored_next[CLS_CPL] = stored_next[CLS_CPL] + TOTAL_W'(walk_tlps);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || reinit) stored_q <= '0;
@@ -815,14 +836,27 @@ module wk_voq
       report_kind = DISCARD_UNCORR;
     end
 
-    if (done_valid && done_kind == TAKE_DISCARD && walk_port < PORT_W'(NUM_ROOT_PORTS)) begin
-      discard_next[walk_port][take_sq%SQ_W'(NUM_CLASSES)] += TOTAL_W'(done_tlps);
+    if (walk_count && walk_port < PORT_W'(NUM_ROOT_PORTS)) begin
+      discard_next[walk_port][flush_sq%SQ_W'(NUM_CLASSES)] += TOTAL_W'(walk_tlps);
     end
     if (moved && walk_port < PORT_W'(NUM_ROOT_PORTS)) begin
-      discard_next[walk_port][CLS_NP] += TOTAL_W'(head_unit[take_sq].tlps);
+      discard_next[walk_port][CLS_NP] += TOTAL_W'(walk_tlps);
     end
     if (divert_valid && divert_port < PORT_W'(NUM_ROOT_PORTS)) begin
       discard_next[divert_port][divert_cls] += 1'b1;
+    end
+  end
+
+  // A tlp whose first cell has crossed is counted by the output that drops
+  // its partial copy, so a reinitialization leaves it out.
+  logic [NUM_CLASSES-1:0][TOTAL_W-1:0] held_whole;
+
+  always_comb begin
+    held_whole = stored_next;
+    for (int s = 0; s < NUM_SQ; s++) begin
+      if (head_valid[s] && head_sent[s]) begin
+        held_whole[s%NUM_CLASSES] = held_whole[s%NUM_CLASSES] - TOTAL_W'(head_unit[s].tlps);
+      end
     end
   end
 
@@ -831,7 +865,7 @@ module wk_voq
       discard_q <= '0;
     end else if (reinit) begin
       discard_q <= '0;
-      if (INPUT < NUM_ROOT_PORTS) discard_q[INPUT%NUM_ROOT_PORTS] <= stored_q;
+      if (INPUT < NUM_ROOT_PORTS) discard_q[INPUT%NUM_ROOT_PORTS] <= held_whole;
     end else begin
       discard_q <= discard_next;
     end
@@ -841,7 +875,7 @@ module wk_voq
   // counted, each piece of a split tlp as one, and its requests end at the tracker.
   always_ff @(posedge clk) begin
     if (!rst_n) host_lost_q <= '0;
-    else if (INPUT == HOST_PORT && reinit) host_lost_q <= stored_q[CLS_P] + stored_q[CLS_CPL];
+    else if (INPUT == HOST_PORT && reinit) host_lost_q <= stored_next[CLS_P] + stored_next[CLS_CPL];
     else if (report && report_port == PORT_W'(HOST_PORT)) host_lost_q <= host_lost_q - 1'b1;
   end
 

@@ -38,6 +38,7 @@ module wk_voq_head
     output logic     [    NUM_SQ-1:0][VOQ_CELL_W-1:0] head_cur,
     output logic     [    NUM_SQ-1:0][   CELLS_W-1:0] head_left,
     output logic     [    NUM_SQ-1:0]                 head_started,
+    output logic     [    NUM_SQ-1:0]                 head_sent,
     output wk_mps_e  [    NUM_SQ-1:0]                 head_split,
     output logic     [    NUM_SQ-1:0]                 head_corrupt,
     output logic     [    NUM_SQ-1:0]                 head_busy,
@@ -64,7 +65,6 @@ module wk_voq_head
 
     // units that left or were discarded, two of one sub-queue at most
     output logic                      done_valid,
-    output wk_take_e                  done_kind,
     output wk_class_e                 done_cls,
     output logic      [     TLPS_W:0] done_tlps,
     output logic      [     TLPS_W:0] done_hdr,
@@ -89,6 +89,7 @@ module wk_voq_head
   logic      [   NUM_SQ-1:0][VOQ_CELL_W-1:0] cur_q;
   logic      [   NUM_SQ-1:0][   CELLS_W-1:0] left_q;
   logic      [   NUM_SQ-1:0]                 started_q;
+  logic      [   NUM_SQ-1:0]                 sent_q;
   wk_mps_e   [   NUM_SQ-1:0]                 split_q;
   logic      [   NUM_SQ-1:0]                 corrupt_q;
   logic      [   NUM_SQ-1:0]                 link_wait_q;
@@ -182,6 +183,7 @@ module wk_voq_head
   assign head_unit    = unit_q;
   assign head_left    = left_q;
   assign head_started = started_q;
+  assign head_sent    = sent_q;
   assign head_split   = split_q;
   assign unit_count   = units_q;
   assign cells        = cells_q;
@@ -260,7 +262,6 @@ module wk_voq_head
 
   // unit leaving and accounting
   assign done_valid = take_valid && take_last && take_kind != TAKE_MOVE;
-  assign done_kind = take_kind;
   assign done_cls = unit_q[take_sq].ret_cls;
   assign done_tlps = (TLPS_W + 1)'(unit_q[take_sq].tlps) +
       (TLPS_W + 1)'(next_last ? next_unit[take_sq].tlps : '0);
@@ -282,6 +283,7 @@ module wk_voq_head
     if (!rst_n || reinit) begin
       valid_q      <= '0;
       started_q    <= '0;
+      sent_q       <= '0;
       corrupt_q    <= '0;
       link_wait_q  <= '0;
       load_wait_q  <= '0;
@@ -341,6 +343,7 @@ module wk_voq_head
         if (take_here) begin
           left_q[s] <= left_q[s] - take_count;
           started_q[s] <= 1'b1;
+          if (take_kind == TAKE_SEND) sent_q[s] <= 1'b1;
           if (!started_q[s]) split_q[s] <= take_split;
           if (!end_here) link_wait_q[s] <= 1'b1;
         end
@@ -352,12 +355,14 @@ module wk_voq_head
           unit_q[s] <= next_unit[s];
           left_q[s] <= next_unit[s].cells - CELLS_W'(1);
           started_q[s] <= 1'b1;
+          sent_q[s] <= 1'b1;
           split_q[s] <= take_split;
           corrupt_q[s] <= 1'b0;
           link_wait_q[s] <= 1'b1;
         end else if (end_here || (append_here && units_q[s] == '0)) begin
           new_q[s] <= 1'b1;
           started_q[s] <= 1'b0;
+          sent_q[s] <= 1'b0;
           corrupt_q[s] <= 1'b0;
           link_wait_q[s] <= 1'b0;
           if (remaining == '0) begin

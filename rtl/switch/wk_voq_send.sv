@@ -44,6 +44,10 @@ module wk_voq_send
     // a tlp of a non-posted sub-queue starts on lane 0
     output logic np_start,
 
+    // reinitialization and request count of input 8, for the tracker
+    input logic purge,
+    input logic empty,
+
     wk_cell_if.src   cell_out,
     wk_depart_if.voq depart
 );
@@ -234,6 +238,9 @@ module wk_voq_send
 
   // departure check of host requests at input 8, a corrupted header is left to the uerr discard
   logic kill;
+
+  assign depart.purge = purge;
+  assign depart.empty = empty;
 
   if (INPUT == HOST_PORT) begin : g_depart
     logic              beat_sop;
