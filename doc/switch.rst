@@ -598,6 +598,12 @@ rate and cell alignment. ``wk_voq_split_chk`` is bound to every
 credit and exactly the data credits given by the TLP's own Length, and that no
 TLP becomes more than five pieces.
 
+Memory errors are injected through ``wk_ram_1rw_upset``, which is bound to
+every RAM of the testbench and flips stored bits of a logical word wherever
+the tiling placed it. The tracker stand-in of input 8 sees ``depart.purge``,
+and the scoreboard then takes every TLP still held as gone: a request is left
+to the tracker, and any other TLP is expected on ``discard`` with port 8.
+
 .. list-table::
    :header-rows: 1
    :widths: 26 54 20
