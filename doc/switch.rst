@@ -784,6 +784,11 @@ Limits
 * The index of a host request whose header beat had a double-bit error at
   input 8 stays out of allocation until input 8 next holds no host request.
   The request itself ends at its timeout.
+* The reinitialization of input 8 waits for every TLP that has started to
+  cross, and input 8 takes no new TLP meanwhile. An output that stops taking
+  cells without being flushed (a full pool behind a partner that returns no
+  credits, with ERR_CREDIT_STALL containment disabled) therefore holds the
+  host input until it moves again.
 * A host request that times out while still queued at input 8 is not removed
   by the store.
 * The registers per sub-queue make the store about 14,600 flip-flops per
