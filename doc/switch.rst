@@ -769,6 +769,31 @@ to the tracker, and any other TLP is expected on ``discard`` with port 8.
      - ``dbe_bank0_beats`` with bank 1
      - Passes
 
+Synthesis
+---------
+
+A root-port input was mapped alone with the stock flow by
+``make synth SYNTH_TOP=wk_voq SYNTH_PARAMS="INPUT 0"`` and timed at the ASAP7
+slow corner before placement, on data pins, at 384 MHz (2604 ps).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 16 16 16 30
+
+   * - Input
+     - Cells
+     - Area (um2)
+     - Worst setup slack
+     - Worst path
+   * - 0 (root port)
+     - 215,383
+     - 44,727
+     - +13.4 ps
+     - Commit register of the write path through the queued counts into the
+       discard counters of a reinitialization (49 levels)
+
+Hold before placement is +61.7 ps at worst, on flops driving output ports.
+
 Limits
 ------
 
