@@ -831,10 +831,10 @@ module wk_voq
     end
 
     if (!report && host_lost_q != '0) begin
-      report = 1'b1;
       report_port = PORT_W'(HOST_PORT);
       report_kind = DISCARD_UNCORR;
     end
+    report = report || host_lost_q != '0;
 
     if (walk_count && walk_port < PORT_W'(NUM_ROOT_PORTS)) begin
       discard_next[walk_port][flush_sq%SQ_W'(NUM_CLASSES)] += TOTAL_W'(walk_tlps);
