@@ -772,8 +772,9 @@ to the tracker, and any other TLP is expected on ``discard`` with port 8.
 Synthesis
 ---------
 
-A root-port input was mapped alone with the stock flow by
-``make synth SYNTH_TOP=wk_voq SYNTH_PARAMS="INPUT 0"`` and timed at the ASAP7
+Each input kind was mapped alone with the stock flow by
+``make synth SYNTH_TOP=wk_voq SYNTH_PARAMS="INPUT 0"`` and
+``make synth SYNTH_TOP=wk_voq SYNTH_PARAMS="INPUT 8"`` and timed at the ASAP7
 slow corner before placement, on data pins, at 384 MHz (2604 ps).
 
 .. list-table::
@@ -791,8 +792,15 @@ slow corner before placement, on data pins, at 384 MHz (2604 ps).
      - +13.4 ps
      - Commit register of the write path through the queued counts into the
        discard counters of a reinitialization (49 levels)
+   * - 8 (host)
+     - 212,282
+     - 44,257
+     - +206.9 ps
+     - Grant through the posted departure count of the ordering engine (39
+       levels)
 
-Hold before placement is +61.7 ps at worst, on flops driving output ports.
+Hold before placement is +61.7 ps at worst in both, on flops driving output
+ports.
 
 Limits
 ------
