@@ -379,6 +379,8 @@ cycles other than phase 0, while weights toward p stay zero and grants to VOQ
 
 * Posted TLPs and completions are discarded. Their cells are freed one at a
   time along their links, their credits are returned and each TLP is counted.
+  A TLP whose first cell has already crossed is not counted here, because
+  output p drops and counts its partial copy.
 * At inputs 0 to 7 each non-posted unit is rewritten in place. Both bank
   words of its cell are read and every request header in it is replaced by a
   UR completion (completer ID bus 0, device p + 1, requester ID, tag,
@@ -395,9 +397,11 @@ input i for a blocked port meets the same fate at its verdict.
 
 When p is input i itself, the input reinitializes. Every sub-queue, the free
 list (a stack pointer and a counter of never-used cells) and the ordering
-state are reset in one cycle, and no link is walked. The TLPs held are counted
-as discards of port p by class. A TLP arriving at that moment is dropped up to
-its last beat, and a grant arriving in that cycle is ignored.
+state are reset in one cycle, and no link is walked. The TLPs held, including
+one committed in that cycle, are counted as discards of port p by class. A TLP
+whose first cell has crossed is left to the output that drops its partial
+copy, which counts it. A TLP arriving at that moment is dropped up to its last
+beat, and a grant arriving in that cycle is ignored.
 
 ``flush_done[INPUT]`` rises when the walk or the reinitialization has ended and
 every discard has been reported, and stays high while ``flush_valid`` is held
@@ -594,6 +598,12 @@ rate and cell alignment. ``wk_voq_split_chk`` is bound to every
 credit and exactly the data credits given by the TLP's own Length, and that no
 TLP becomes more than five pieces.
 
+Memory errors are injected through ``wk_ram_1rw_upset``, which is bound to
+every RAM of the testbench and flips stored bits of a logical word wherever
+the tiling placed it. The tracker stand-in of input 8 sees ``depart.purge``,
+and the scoreboard then takes every TLP still held as gone: a request is left
+to the tracker, and any other TLP is expected on ``discard`` with port 8.
+
 .. list-table::
    :header-rows: 1
    :widths: 26 54 20
@@ -740,6 +750,14 @@ TLP becomes more than five pieces.
    * - ``two_cell_host_reinit``
      - ``host_reinit_link`` with 60% of the offered second cells granted
      - Passes
+   * - ``flush_stress``
+     - Sixteen rounds of 60 small, split and packed TLPs with 60% of the
+       offered second cells granted, each ended by a flush of a random port or
+       a reinitialization of this input, half of them with a grant in the
+       first cycle of the flush. Contents, order, cells handed out and
+       returned, and the discards by port and class, where a TLP half across
+       is counted by the output and not by the input
+     - Passes
    * - ``dbe_bank0_beats``
      - Two check bits flipped in every bank 0 word of both inputs under
        mixed traffic with 60% of the offered second cells granted. Each beat
@@ -750,6 +768,39 @@ TLP becomes more than five pieces.
    * - ``dbe_bank1_beats``
      - ``dbe_bank0_beats`` with bank 1
      - Passes
+
+Synthesis
+---------
+
+Each input kind was mapped alone with the stock flow by
+``make synth SYNTH_TOP=wk_voq SYNTH_PARAMS="INPUT 0"`` and
+``make synth SYNTH_TOP=wk_voq SYNTH_PARAMS="INPUT 8"`` and timed at the ASAP7
+slow corner before placement, on data pins, at 384 MHz (2604 ps).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 16 16 16 30
+
+   * - Input
+     - Cells
+     - Area (um2)
+     - Worst setup slack
+     - Worst path
+   * - 0 (root port)
+     - 215,383
+     - 44,727
+     - +13.4 ps
+     - Commit register of the write path through the queued counts into the
+       discard counters of a reinitialization (49 levels)
+   * - 8 (host)
+     - 212,282
+     - 44,257
+     - +206.9 ps
+     - Grant through the posted departure count of the ordering engine (39
+       levels)
+
+Hold before placement is +61.7 ps at worst in both, on flops driving output
+ports.
 
 Limits
 ------
@@ -766,6 +817,11 @@ Limits
 * The index of a host request whose header beat had a double-bit error at
   input 8 stays out of allocation until input 8 next holds no host request.
   The request itself ends at its timeout.
+* The reinitialization of input 8 waits for every TLP that has started to
+  cross, and input 8 takes no new TLP meanwhile. An output that stops taking
+  cells without being flushed (a full pool behind a partner that returns no
+  credits, with ERR_CREDIT_STALL containment disabled) therefore holds the
+  host input until it moves again.
 * A host request that times out while still queued at input 8 is not removed
   by the store.
 * The registers per sub-queue make the store about 14,600 flip-flops per
