@@ -1158,10 +1158,10 @@ HOST_WRITE_ERRORS and otherwise ignored, because the write was posted.
 
 A memory read becomes one AR burst with ARID 16 + i for a read from root port
 i. A read cannot cross a 4 KB boundary (that would be malformed), so it never
-needs more than 256 beats and is not split. Reads of one root port may be
-outstanding together, but a read from another port is sent on AR only after
-every earlier read has returned its last beat. A subordinate may therefore
-return different ARIDs in any order. The data returns as completions
+needs more than 256 beats and is not split. Reads of all root ports are
+outstanding together, up to 32 reads and 16 KB of read data in all, and a
+read never waits for the reads of another port. The data returns as
+completions
 with completer ID 0000h, the request's requester ID, tag, TC and RO, and IDO
 set when the request had IDO set and IDO Completion Enable of the requester's
 port is set. A read whose data fits within the MPS of the requester's port,
@@ -1169,6 +1169,52 @@ counted from its first DW, is answered with one completion. A longer read is
 answered with completions cut as `Splitting`_ cuts a completion larger than
 the MPS. A zero-length read (one DW with no byte enabled) reads one beat
 and is answered with one DW of that data and Byte Count 1.
+
+The manager keeps and frees these orders:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Order
+     - Rule
+   * - R responses of different ARIDs
+     - Free. The subordinate may return reads of different root ports in any
+       order and interleave their beats. RREADY is never low after
+       initialization
+   * - Completions of one read
+     - Kept. They leave in address order
+   * - Completions of different reads of one root port
+     - Kept. They leave in request order
+   * - Completions of reads of different root ports
+     - Free. They interleave by whole TLPs
+   * - Posted writes of one root port
+     - Kept. They are issued in order on one AWID
+   * - A read, or a completion of a CPU request, behind earlier posted writes
+       of its root port
+     - Kept, except as `Ordering`_ relaxes it. The read is issued on AR only
+       after those writes have their B responses
+
+The read data is staged in a 16 KB buffer whose space a read reserves when it
+issues on AR. Input 8 takes one cell per timeslot, and a 128-byte completion
+at MPS 128 takes three cells, so inbound read data can enter input 8 at up to
+about 4.1 GB/s (4.9 and 5.5 GB/s at MPS 256 and 512). The buffer holds about
+1,500 cycles (4 us) of data at 4.1 GB/s. A read holds its space from AR until
+its last completion has been read out, so input 8 stays busy with inbound
+read data while the host memory latency from AR to the first R beat, plus the
+time a read spends in the buffer, stays below that. With 4 KB reads the time
+in the buffer is about 400 cycles, which leaves about 1,100 cycles (2.9 us) of
+host memory latency. A slower memory reduces inbound read data in
+proportion. Short reads are limited by the 32 read slots instead. This sizing
+is derived, not measured in the block.
+
+If root port p is contained or reset while its reads or writes are outstanding
+on the manager, their responses are stale. R beats and B responses of stale
+transactions are consumed without effect and counted in HOST_STALE, and never
+produce a completion. A read still queued in the bridge, and a completion
+built before the closure that has not yet entered input 8, are dropped and
+counted there too. New requests of port p may be
+issued on the same IDs behind them.
 
 An R beat with SLVERR ends the request with a completer abort completion (CA)
 and one with DECERR ends it with an unsupported request completion (UR). That
@@ -1600,7 +1646,10 @@ layout of the error registers is that of ``wk_err_e`` and is given in
      - 0
      - Bit 0 CONTAINED (RW1C, the write releases the port), bit 1
        SEQUENCE_ACTIVE, bits 6:4 STEP (``wk_contain_step_e``), bits 12:8
-       REASON (error class, 1Fh for TRIGGER), bit 16 LINK_DISABLED
+       REASON (error class, 1Fh for TRIGGER), bit 16 LINK_DISABLED, bits
+       23:20 FORCED (RO, a containment stage of the last sequence reached its
+       bound: bit 20 FLUSH, 21 REASM, 22 TAGS, 23 ANSWER), bit 24 INCOMPLETE
+       (RO, a stage of the last sequence ended before its units were done)
    * - 120h
      - HDR_LOG_STATUS
      - RO, RW1C
@@ -1822,6 +1871,13 @@ are 32 bits wide. Counters (CNT) follow the access type table above.
      - The last entry freed by ageing: bit 31 VALID, bits 26:24 root port,
        bits 23:8 requester ID, bits 7:0 tag. When entries of several ports age
        in one cycle, the lowest port is kept. Writing 1 to VALID clears it
+   * - 0B0h
+     - HOST_STALE
+     - CNT
+     - 0
+     - Stale transactions of the AXI manager after a containment or reset of
+       their root port: R beats and B responses consumed without effect, reads
+       dropped before AR, and completions dropped before they entered input 8
 
 A scrub pass ends when each word of each memory has been scrubbed since the
 previous pass ended.
