@@ -452,7 +452,7 @@ module wk_host_dmard
         f_ido_q       <= ur_plan.ido && (ur_plan.port < PORT_W'(NUM_ROOT_PORTS)) &&
             ido_cpl_en[ur_plan.port[2:0]];
         f_port_q <= ur_plan.port;
-        f_epoch_q <= epoch[ur_plan.port];
+        f_epoch_q <= ur_plan.epoch;
         f_split_q <= (ur_plan.port < PORT_W'(NUM_ROOT_PORTS)) ? mps[ur_plan.port[2:0]] : MPS_128;
       end else begin
         f_requester_q <= slot_requester_q[slot];

@@ -547,6 +547,7 @@ module wk_host_mgr
     plan.port         = np.port;
     plan.ur           = np.ur;
     plan.beats        = BEATS_W'(chunks);
+    plan.epoch        = np.epoch;
   end
 
 endmodule

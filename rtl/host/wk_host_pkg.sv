@@ -48,6 +48,7 @@ package wk_host_pkg;
     logic [PORT_W-1:0]  port;
     logic               ur;
     logic [BEATS_W-1:0] beats;
+    logic [EPOCH_W-1:0] epoch;
   } wk_dma_plan_t;
 
   // one completion toward the host input
