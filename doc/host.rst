@@ -83,7 +83,8 @@ Ports
    * - ``stale_count``
      - out
      - Stale R beats, stale B responses, stale reads dropped before AR and
-       stale completions dropped in this cycle, 3 bits (see `Epochs`_)
+       stale completions dropped in the previous cycle, 3 bits, registered
+       (see `Epochs`_)
 
 Address map
 -----------
@@ -745,7 +746,9 @@ path, which had room for 16 beats. The bench has no upset injection into
 either buffer, so the poisoned completion of a double-bit error in the DMA
 read-data buffer is not tested.
 
-``make synth SYNTH_TOP=wk_host_bridge`` on the concurrent read path, before
-the completion path's epoch check was added, gave 265,055 cells and
-48,639 um2 with a worst setup slack of +724 ps at 384 MHz (slow corner,
-before placement).
+``make synth SYNTH_TOP=wk_host_bridge`` on the concurrent read path gave
+265,563 cells and 48,710 um2 with a worst setup slack of +719 ps at 384 MHz
+(slow corner, before placement, no failing path). The worst path then ran
+from ``m_axi_bid`` to ``stale_count``, which has since been registered. The
+read tracker's and completion path's own worst paths had +1,053 ps and
++973 ps.

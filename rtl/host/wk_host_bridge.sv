@@ -524,7 +524,10 @@ module wk_host_bridge
   );
 
   // stale responses, r beats of no read, reads dropped before ar and completions dropped
-  assign stale_count = 3'(stale_beat || stray_beat) + 3'(stale_b) + 3'(stale_read) + 3'(stale_cpl);
+  always_ff @(posedge clk) begin
+    if (!rst_n) stale_count <= '0;
+    else stale_count <= 3'(stale_beat || stray_beat) + 3'(stale_b) + 3'(stale_read) + 3'(stale_cpl);
+  end
 
   // completions of cpu requests
   logic                    st_valid;
