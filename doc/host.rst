@@ -749,6 +749,6 @@ read-data buffer is not tested.
 ``make synth SYNTH_TOP=wk_host_bridge`` on the concurrent read path gave
 265,563 cells and 48,710 um2 with a worst setup slack of +719 ps at 384 MHz
 (slow corner, before placement, no failing path). The worst path then ran
-from ``m_axi_bid`` to ``stale_count``, which has since been registered. The
-read tracker's and completion path's own worst paths had +1,053 ps and
-+973 ps.
+from ``m_axi_bid`` to ``stale_count``, which has since been registered.
+Every path ending in the read tracker or the completion path had at least
++973 ps. The bridge has not been synthesized since that change.
