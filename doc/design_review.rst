@@ -406,20 +406,22 @@ the concurrent DMA read path with its epochs were added.
        when it issues on AR, takes every R beat by its ARID and hands input 8
        whole completions in each port's request order. RREADY stays high
      - Built. host bench, tests ``in_interleave``, ``in_reorder`` and
-       ``in_error_one`` (pass), with the bound checker's ``a_rready``. The top
-       test of eight concurrent 4 KB reads under an interleaving memory is not
-       built yet
+       ``in_error_one`` (pass), with the bound checker's ``a_rready``. top
+       bench, test ``dma_read_interleave`` (not run on this RTL, listed as a
+       known failure)
    * - Port 3 has two reads outstanding on ARID 19 when its link goes down. The
        endpoint returns and reuses tag 0, and the old read's data arrives
        first on ARID 19 and completes the new read
      - Serious
      - Each input has an epoch. The rising edge of ``blocked`` of port p makes
        every read and write of input p outstanding on the manager stale. Their
-       R beats and B responses are consumed and counted without completions,
-       and reads still queued in the bridge are dropped
-     - Built. host bench, tests ``in_stale_contain`` and ``in_stale_reset``
-       (pass). The top tests of link down and of containment with reads
-       outstanding on AXI are not built yet
+       R beats and B responses are consumed without completions and counted
+       in HOST_STALE, and reads still queued in the bridge and completions
+       built but not yet sent are dropped
+     - Built. host bench, tests ``in_stale_contain``, ``in_stale_reset`` and
+       ``in_stale_random`` (pass). top bench, tests ``dma_stale_link_down``
+       and ``dma_stale_contain`` (not run on this RTL, listed as known
+       failures)
    * - A 128-byte completion at MPS 128 takes three cells, and input 8 takes
        one cell per timeslot, so inbound read data cannot exceed about
        4.1 GB/s (minor)
