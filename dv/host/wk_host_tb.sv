@@ -2664,6 +2664,40 @@ module wk_host_tb;
     if (in_reads_open != 0) fail($sformatf("%0d reads never answered", in_reads_open));
   endtask
 
+  // the top bench's dma pattern: writes then reads of eight sizes at a dword
+  // offset, a long unaligned read, a one-byte and a zero-length read, with RCB 128
+  task automatic test_in_dma_pattern();
+    int sizes[] = '{1, 2, 15, 16, 32, 50, 64, 128};
+    mem_reorder = 1'b1;
+    mem_r_rate  = 60;
+    mem_b_rate  = 70;
+    for (int round = 0; round < 2; round++) begin
+      for (int port = 0; port < NUM_ROOT_PORTS; port++) begin
+        port_rcb128[port] = 1'(round);
+        port_mps[port]    = MPS_256;
+      end
+      for (int port = 0; port < NUM_ROOT_PORTS; port++) begin
+        logic [63:0] base;
+        logic [15:0] rid;
+        base = 64'h0000_000A_0000_0000 + 64'(port) * 64'h10_0000;
+        rid  = {sec_bus_of(port), 8'h00};
+        foreach (sizes[i]) begin
+          dma_write(port, base + 64'(1024 * i + 4 * round), sizes[i], 4'hF,
+                    (sizes[i] == 1) ? 4'h0 : 4'hF, rid, 1'b0);
+        end
+        foreach (sizes[i]) begin
+          dma_read(port, base + 64'(1024 * i + 4 * round), sizes[i], 4'hF,
+                   (sizes[i] == 1) ? 4'h0 : 4'hF, rid, 8'(11 + i + 16 * round), 1'b0);
+        end
+        dma_read(port, base + 64'h200C, 751, 4'hE, 4'h1, rid, 8'(19 + 16 * round), 1'b0);
+        dma_read(port, base + 64'h4000, 1, 4'h8, 4'h0, rid, 8'(20 + 16 * round), 1'b0);
+        dma_read(port, base + 64'h5000, 1, 4'h0, 4'h0, rid, 8'(21 + 16 * round), 1'b0);
+      end
+      drain();
+    end
+    if (in_reads_open != 0) fail($sformatf("%0d reads never answered", in_reads_open));
+  endtask
+
   task automatic test_in_stale_contain();
     stale_case(600);
   endtask
@@ -2866,6 +2900,7 @@ module wk_host_tb;
       "in_stale_contain": test_in_stale_contain();
       "in_stale_reset": test_in_stale_reset();
       "in_stale_random": test_in_stale_random();
+      "in_dma_pattern": test_in_dma_pattern();
       "in_error_one": test_in_error_one();
       "reset": test_reset();
       default: fail($sformatf("unknown test %s", test_name));
