@@ -710,6 +710,10 @@ input 8 and the tag protocol.
    * - ``in_error_one``
      - Eight 1 KB reads outstanding together, one of which runs into an
        SLVERR page. Only that read ends, with one CA completion
+   * - ``in_dma_pattern``
+     - Writes, then reads, of eight sizes up to 512 bytes at a dword offset
+       from every port, a 3,004-byte unaligned read, a one-byte and a
+       zero-length read, with RCB 64 and then 128
    * - ``r_stall``
      - Eight 4 KB CPU reads, answered with completions of up to 512 bytes
        that output 8 starts on ``host_ready`` as it was 10 cycles earlier,

@@ -772,6 +772,10 @@ Host bridge (host)
    * - ``in_error_one``
      - SLVERR ends one read among eight outstanding, and only that read
      - Exists
+   * - ``in_dma_pattern``
+     - The top bench's DMA pattern of writes and reads at a dword offset,
+       with RCB 64 and 128
+     - Exists
 
 Completion tracker (tracker)
 ----------------------------
