@@ -712,7 +712,7 @@ input 8 and the tag protocol.
        SLVERR page. Only that read ends, with one CA completion
    * - ``in_dma_pattern``
      - Writes, then reads, of eight sizes up to 512 bytes at a dword offset
-       from every port, a 3,004-byte unaligned read, a one-byte and a
+       from every port, a 3,000-byte unaligned read, a one-byte and a
        zero-length read, with RCB 64 and then 128
    * - ``r_stall``
      - Eight 4 KB CPU reads, answered with completions of up to 512 bytes
