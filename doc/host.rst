@@ -83,7 +83,8 @@ Ports
    * - ``stale_count``
      - out
      - Stale R beats, stale B responses, stale reads dropped before AR and
-       stale completions dropped in this cycle, 3 bits (see `Epochs`_)
+       stale completions dropped in the previous cycle, 3 bits, registered
+       (see `Epochs`_)
 
 Address map
 -----------
@@ -709,6 +710,10 @@ input 8 and the tag protocol.
    * - ``in_error_one``
      - Eight 1 KB reads outstanding together, one of which runs into an
        SLVERR page. Only that read ends, with one CA completion
+   * - ``in_dma_pattern``
+     - Writes, then reads, of eight sizes up to 512 bytes at a dword offset
+       from every port, a 3,000-byte unaligned read, a one-byte and a
+       zero-length read, with RCB 64 and then 128
    * - ``r_stall``
      - Eight 4 KB CPU reads, answered with completions of up to 512 bytes
        that output 8 starts on ``host_ready`` as it was 10 cycles earlier,
@@ -745,7 +750,9 @@ path, which had room for 16 beats. The bench has no upset injection into
 either buffer, so the poisoned completion of a double-bit error in the DMA
 read-data buffer is not tested.
 
-``make synth SYNTH_TOP=wk_host_bridge`` on the concurrent read path, before
-the completion path's epoch check was added, gave 265,055 cells and
-48,639 um2 with a worst setup slack of +724 ps at 384 MHz (slow corner,
-before placement).
+``make synth SYNTH_TOP=wk_host_bridge`` on the concurrent read path gave
+265,563 cells and 48,710 um2 with a worst setup slack of +719 ps at 384 MHz
+(slow corner, before placement, no failing path). The worst path then ran
+from ``m_axi_bid`` to ``stale_count``, which has since been registered.
+Every path ending in the read tracker or the completion path had at least
++973 ps. The bridge has not been synthesized since that change.
