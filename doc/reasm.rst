@@ -444,7 +444,15 @@ drops.
 
 Both bounds assume that ``reasm_valid`` rises no earlier than 13 cycles after
 the last grant toward the output from p, which the sequencer's 64-cycle wait
-after step 2 ensures. Peer requests dropped at output p were entered in the
+after step 2 ensures.
+
+When the sequencer raises ``reasm_force`` because the step has run past its
+own bound, an output that is not yet done acts in the next phase 3 without
+waiting for cells still on their way, output p drops a beat that its egress
+has not taken and ends its FIFO without the nullified beat, and done rises
+within 24 cycles while any discards still waiting are reported afterwards. An
+output whose ``reasm_valid`` falls before it is done returns to idle and takes
+the next request. Peer requests dropped at output p were entered in the
 forwarded-request table when their cells arrived, so step 4 answers them.
 
 Double-bit errors
@@ -600,6 +608,11 @@ within 48 cycles plus one per discard the output reports meanwhile.
        then port 2 is contained. Step 3 ends within 40 + N cycles of
        ``reasm_valid`` for N dropped TLPs, and every TLP is counted
      - Passes (215 TLPs in 216 cycles)
+   * - ``contain_forced``
+     - The same, with ``reasm_force`` raised 20 cycles into the step. Every
+       output is done within 64 cycles of the force, and the discards still
+       waiting are counted afterwards
+     - Passes
 
 Every test ends with every pool empty, every reservation returned, every ledger
 at the partner's initial credits and every quota full. In the tests that block

@@ -34,7 +34,8 @@ module wk_reasm_chk
     input logic                   scrub_req,
     input logic                   scrub_ack,
     input logic                   scrub_ready,
-    input logic                   discard_valid
+    input logic                   discard_valid,
+    input logic                   force_abort
 );
 
   localparam int ARRIVE = XBAR_SEL_DELAY + 1;
@@ -105,8 +106,9 @@ module wk_reasm_chk
   else $error("wk_reasm %0d: cell arrived with an empty free list", OUTPUT);
 
   // output stream
+  // a forced step drops a beat that the egress has not taken
   a_out_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || force_abort)
       out_valid && !out_ready |=> out_valid && $stable(
       out_data
   ) && $stable(
@@ -130,7 +132,7 @@ module wk_reasm_chk
   logic open_q;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) open_q <= 1'b0;
+    if (!rst_n || force_abort) open_q <= 1'b0;
     else if (out_valid && out_ready) open_q <= !out_eop;
   end
 

@@ -32,5 +32,6 @@ bind wk_reasm wk_reasm_chk #(
     .scrub_req     (scrub[0].req),
     .scrub_ack     (scrub[0].ack),
     .scrub_ready   (scrub[0].init_done),
-    .discard_valid (discard.valid)
+    .discard_valid (discard.valid),
+    .force_abort   (force_abort)
 );

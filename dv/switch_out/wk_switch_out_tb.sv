@@ -542,6 +542,7 @@ module wk_switch_out_tb;
     contain.flush_port = '0;
     contain.flush_done = '0;
     contain.reasm_valid = 1'b0;
+    contain.reasm_force = 1'b0;
     contain.reasm_port = '0;
     contain.tags_valid = 1'b0;
     contain.tags_port = '0;
@@ -1936,6 +1937,65 @@ module wk_switch_out_tb;
     check_errors(uncorr, none);
   endtask
 
+  // The same stalled output, with the step forced 20 cycles after it starts, as the sequencer
+  // does at its bound. Every output must then be done within 64 cycles, and the discards still
+  // waiting are reported after done.
+  task automatic test_contain_forced();
+    localparam int PORT = 2;
+    int waited;
+    ready_percent[PORT] = 0;
+    hdr_inf[PORT] = '1;
+    data_inf[PORT] = '1;
+    reset_dut();
+    for (int k = 0; k < 2000 && pool_left[PORT] > 4; k++) begin
+      for (int src = 0; src < NUM_PORTS; src++) begin
+        if (src == PORT || voq[src][PORT].size() > 8) continue;
+        void'(generate_tlp(src, PORT, (k % 3 == 0) ? KIND_MRD : KIND_MWR, 1, 0, 0, urand(0, 1000)));
+      end
+      wait_cycles(2);
+    end
+    wait_cycles(400);
+
+    contain.blocked[PORT] = 1'b1;
+    in_block[PORT] = 1;
+    out_block[PORT] = 1;
+    wait_cycles(8);
+    flush_stores(PORT);
+    mark_toward(PORT);
+    contain.reasm_valid = 1'b1;
+    contain.reasm_port  = PORT_W'(PORT);
+    wait_cycles(20);
+    contain.reasm_force = 1'b1;
+    waited = 0;
+    while (reasm_done_seen != '1 && waited <= 64) begin
+      wait_cycles(1);
+      waited++;
+    end
+    $display("contain_forced: every output done %0d cycles after the force", waited);
+    if (waited > 64)
+      sb.fail($sformatf("outputs %b not done 64 cycles after the force", reasm_done_seen));
+    contain.reasm_valid = 1'b0;
+    contain.reasm_force = 1'b0;
+    wait_cycles(2);
+    if (reasm_done_seen != '0) sb.fail("reasm_done held after reasm_valid dropped");
+    wait_cycles(600);
+
+    link_up[PORT] = 1'b0;
+    wait_cycles(20);
+    ready_percent[PORT] = 100;
+    link_up[PORT] = 1'b1;
+    while (!fc[PORT].init_done) wait_cycles(1);
+    contain.blocked[PORT] = 1'b0;
+    in_block[PORT] = 0;
+    out_block[PORT] = 0;
+    traffic(300, '1, '1);
+    drain();
+    check_idle();
+    merge_egress_counts(PORT);
+    check_discards();
+    no_errors();
+  endtask
+
   task automatic test_reset();
     for (int port = 0; port < NUM_ROOT_PORTS; port++) ready_percent[port] = urand(50, 100);
     reset_dut();
@@ -2036,6 +2096,7 @@ module wk_switch_out_tb;
       "link_down": test_link_down();
       "contain_stalled": test_contain_stalled();
       "pool_dbe_second": test_pool_dbe_second();
+      "contain_forced": test_contain_forced();
       default: $fatal(1, "TEST FAILED: unknown test %0s", test);
     endcase
     finish_test();

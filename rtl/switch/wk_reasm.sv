@@ -313,6 +313,7 @@ module wk_reasm
   logic                        dbe0;
   logic                        dbe1;
   logic                        reader_stop;
+  logic                        force_abort;
   logic                        abort;
   logic                        reader_idle;
   logic                        abort_busy;
@@ -367,6 +368,7 @@ module wk_reasm
       .left_cls       (ledger.left_cls),
       .hold           (contain.blocked[OUTPUT]),
       .stop           (reader_stop),
+      .force_abort    (force_abort),
       .abort          (abort),
       .idle           (reader_idle),
       .abort_busy     (abort_busy),
@@ -482,6 +484,13 @@ module wk_reasm
     end
   end
 
+  // The sequencer forces a step that has not ended in its time. A forced output acts
+  // without waiting for cells still on their way, drops a beat its egress has not
+  // taken, and raises done while its discards are still being reported.
+  logic force_step;
+
+  assign force_step = contain.reasm_force && contain.reasm_valid;
+
   // containment step 3
   typedef enum logic [2:0] {
     C_IDLE,
@@ -504,13 +513,14 @@ module wk_reasm
     end
   end
 
-  assign act = contain_q == C_SETTLE && settled && phase_q == 2'd3 &&
+  assign act = contain_q == C_SETTLE && (settled || force_step) && phase_q == 2'd3 &&
       (own_q ? reader_idle : !drop_pending);
   assign reinit = act && own_q;
   assign abort = reinit;
   assign context_drop = act && !own_q;
   assign context_port = port_q;
   assign reader_stop = contain_q != C_IDLE && own_q;
+  assign force_abort = force_step && own_q;
 
   assign ledger.clear = reinit;
   assign ledger.purge_valid = context_drop;
@@ -649,13 +659,20 @@ module wk_reasm
             own_q     <= contain.reasm_port == PORT_W'(OUTPUT);
           end
         end
-        C_SETTLE: if (act) contain_q <= C_WAIT;
-        C_WAIT: begin
-          if (own_q ? !abort_busy : !ledger.purge_busy) contain_q <= C_COUNT;
+        C_SETTLE: begin
+          if (!contain.reasm_valid) contain_q <= C_IDLE;
+          else if (act) contain_q <= C_WAIT;
         end
-        C_COUNT:  if (!pending && !reinit) contain_q <= C_DONE;
-        C_DONE:   if (!contain.reasm_valid) contain_q <= C_IDLE;
-        default:  contain_q <= C_IDLE;
+        C_WAIT: begin
+          if (!contain.reasm_valid) contain_q <= C_IDLE;
+          else if (own_q ? !abort_busy : !ledger.purge_busy) contain_q <= C_COUNT;
+        end
+        C_COUNT: begin
+          if (!contain.reasm_valid) contain_q <= C_IDLE;
+          else if ((!pending || force_step) && !reinit) contain_q <= C_DONE;
+        end
+        C_DONE:  if (!contain.reasm_valid) contain_q <= C_IDLE;
+        default: contain_q <= C_IDLE;
       endcase
     end
   end

@@ -67,6 +67,7 @@ module wk_reasm_read
     // containment, and a blocked port that takes nothing
     input  logic hold,
     input  logic stop,
+    input  logic force_abort,
     input  logic abort,
     output logic idle,
     output logic abort_busy,
@@ -549,7 +550,9 @@ module wk_reasm_read
     tlp_out.nullify = bad_q || head.bad;
     tlp_out.meta = head.sop ? meta_of(head.data, head.split, head.src) : meta_q;
     head_ready = 1'b0;
-    if (abort_q && !offered_q) begin
+    if (abort_q && force_abort) begin
+      head_ready = 1'b1;
+    end else if (abort_q && !offered_q) begin
       tlp_out.valid = open_q;
       tlp_out.data = '0;
       tlp_out.sop = 1'b0;
@@ -586,11 +589,13 @@ module wk_reasm_read
       offered_q <= tlp_out.valid && !tlp_out.ready && !(abort_q && !offered_q);
 
       if (abort) abort_q <= 1'b1;
-      else if (abort_q && !head_valid && fifo_count == '0 && !open_q && pending_q == '0) begin
+      else if (abort_q && !head_valid && fifo_count == '0 && (!open_q || force_abort) &&
+               pending_q == '0) begin
         abort_q <= 1'b0;
       end
 
       if (sent) open_q <= !tlp_out.eop;
+      else if (abort_q && force_abort) open_q <= 1'b0;
 
       if (abort_q) drop_q <= 1'b0;
       else if (head_valid && dropping) drop_q <= !head.eop;

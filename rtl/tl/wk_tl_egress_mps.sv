@@ -80,8 +80,10 @@ module wk_tl_egress_mps
   logic block_end;
   logic withdraw;
 
+  // Every sop starts a tlp, because a forced containment step can leave the one
+  // before without its last beat.
   assign out_take = !out_valid || out_ready;
-  assign first = state_q == S_IDLE && in_sop;
+  assign first = in_sop;
   assign drop_first = first && oversize && !block;
   assign pass_beat = in_valid && in_ready && !block && ((first && !oversize) || state_q == S_PASS);
 
@@ -89,32 +91,28 @@ module wk_tl_egress_mps
   // the reassembly ends it nullified, because then the reassembly counts it.
   assign block_beat = block && (first || state_q == S_PASS || state_q == S_BLOCK);
   assign block_end = in_valid && in_eop && !in_nullify &&
-      (block_beat || (state_q == S_BLOCK && !block));
+      (block_beat || (state_q == S_BLOCK && !first));
   assign withdraw = block && out_valid && !out_ready && out_eop && !out_nullify;
 
   always_comb begin
-    if (block) begin
-      in_ready = 1'b1;
-    end else begin
-      unique case (state_q)
-        S_IDLE:  in_ready = drop_first || !in_sop || out_take;
-        S_PASS:  in_ready = out_take;
-        default: in_ready = 1'b1;
-      endcase
-    end
+    if (block) in_ready = 1'b1;
+    else if (in_sop) in_ready = drop_first || out_take;
+    else if (state_q == S_PASS) in_ready = out_take;
+    else in_ready = 1'b1;
   end
 
   // state
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state_q <= S_IDLE;
+    end else if (in_valid && in_ready && first) begin
+      if (in_eop) state_q <= S_IDLE;
+      else if (block_beat) state_q <= S_BLOCK;
+      else if (drop_first) state_q <= S_DROP;
+      else state_q <= in_nullify ? S_FLUSH : S_PASS;
     end else if (in_valid && in_ready) begin
       unique case (state_q)
-        S_IDLE: begin
-          if (block_beat && !in_eop) state_q <= S_BLOCK;
-          else if (drop_first && !in_eop) state_q <= S_DROP;
-          else if (pass_beat && !in_eop) state_q <= in_nullify ? S_FLUSH : S_PASS;
-        end
+        S_IDLE:  state_q <= S_IDLE;
         S_PASS: begin
           if (in_eop) state_q <= S_IDLE;
           else if (block) state_q <= S_BLOCK;
@@ -122,6 +120,8 @@ module wk_tl_egress_mps
         end
         default: if (in_eop) state_q <= S_IDLE;
       endcase
+    end else if (block && state_q == S_PASS) begin
+      state_q <= S_BLOCK;
     end
   end
 
