@@ -1055,6 +1055,10 @@ Crossbar, reassembly and egress (switch_out)
    * - ``pool_dbe_second``
      - A double-bit error in a second short cell's word drops only its TLP
      - Exists
+   * - ``contain_forced``
+     - A step 3 forced by the sequencer ends at every output within 64
+       cycles, and its late discards are still counted
+     - Exists
 
 Link partner models (partner)
 -----------------------------
