@@ -188,8 +188,15 @@ Minor findings
        were dropped without a completion
      - Minor
      - First documented and counted. Since the second review they are
-       answered from the forwarded-request table
-     - top bench, test ``contain_peer_table`` (not run on the final RTL)
+       answered from the forwarded-request table. An output whose link takes
+       no packet cannot hold the containment, because every step of the
+       sequence has a bound and the reassembly step is forced before it ends
+     - top bench, tests ``contain_peer_table`` (passes) and
+       ``contain_peer_released`` (fails: the sequence ends, but output 1 does
+       not yet drop the TLPs held behind its blocked link, listed in the known
+       issues). contain bench, tests ``bound_steps`` and ``two_ports_stuck``
+       (pass). ``make formal``, proofs ``contain_seq/bounds`` and
+       ``contain_seq/turns`` (pass)
    * - One-beat TLPs arriving every cycle oversubscribed the one-port queue
        memories of the host input
      - Minor
@@ -445,10 +452,11 @@ the concurrent DMA read path with its epochs were added.
        and columns after the grant, in series with the request and grant
        reductions, which breaks the budget of one draw and one sum in A1 to A3
      - Serious
-     - Stage A saturates its weights at 7, which costs nothing in the model.
-       The request and grant select bits of difference codes prepared in A0,
-       and the retention test compares the 3-bit weights of the drawn edges,
-       which is no deeper than selecting prepared bits
+     - Stage A saturates its weights at 7, which leaves the uniform figures of
+       the model unchanged and costs 0.02 of diagonal occupancy ratio. The
+       request and grant select bits of difference codes prepared in A0, and
+       the retention test compares the 3-bit weights of the drawn edges, which
+       is about as deep as selecting prepared bits
      - Built. ``make synth SYNTH_TOP=wk_sched``: A1 to A3 iteration path
        +715 ps, no failing path before placement. ``make sched-perf``
        variants ``bits-10`` and ``bits-2`` against ``wk_sched``. sched bench,
