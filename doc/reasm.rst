@@ -258,6 +258,37 @@ cycles, which visits the 128 words of a pool bank in 32,768 cycles. At the
 scrubber's pace of one word per 1,024 cycles a stream of short cells loses one
 second read in 256 timeslots, or two when the word needs a write-back.
 
+With the second read, ``make link-util`` measures a stream of 16-byte TLPs at
+100% on every link (worst link), where one cell per timeslot had given 91.5%.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Run of ``make link-util``
+     - Worst link busy
+   * - 16, 32, 64 and 128-byte TLPs
+     - 100%
+   * - 76, 140 and 268-byte TLPs
+     - 99.9%
+   * - 524-byte TLPs
+     - 99.8%
+   * - Alternating 76 and 16-byte TLPs
+     - 99.8%
+   * - Alternating 20 and 36-byte TLPs
+     - 100%
+   * - 68-byte TLPs
+     - 95.9%
+   * - 12-byte reads with alternating RO from three ports (ports 3 and 7)
+     - 44.5% (missed)
+
+The reads run is held by the forwarded-request table rather than by the pool.
+Its 32 entries each hold a peer read from its arrival at the output until its
+completion leaves the target's input, so at most 32 reads are in that loop,
+and its round trip is longer than 32 reads' worth of link time (62 cycles).
+The run counts those cycles as cycles with traffic, although the output then
+offers no non-posted credit.
+
 ``tlp_out`` carries whole TLPs with ``valid`` and ``ready``. ``meta`` is set
 from the header on every beat: ``dest`` is the output, ``cls`` the class,
 ``split`` the split size of the cell that holds the TLP's first beat, and

@@ -1554,5 +1554,6 @@ Known issues
 
 Failing tests, missed targets and features not yet built are kept in the known
 issues of the README. Several tests of this plan wait for features that are not
-built. In ``make link-util`` the three mixes meet the 95% target on every
-link and 16-byte TLPs miss it (91.5% on the worst link).
+built. In ``make link-util`` every TLP size and the three mixes meet the 95%
+target on every link, and 12-byte reads with alternating RO miss it (44.5% on
+the worst link).

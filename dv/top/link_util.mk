@@ -1,8 +1,8 @@
 # egress link utilization under full peer-to-peer load, against the target of 95% on every link,
 # over a sweep of tlp sizes, three mixes that leave cells partly empty, and 12-byte reads with
 # alternating ro from three ports
-# set to yes while a size or mix misses the target, as the README known issues say
-TOP_LINK_UTIL_KNOWN_FAIL ?= yes
+# runs that miss the target, each listed in the README known issues
+TOP_LINK_UTIL_KNOWN_FAIL ?= link_util_reads
 TOP_LINK_UTIL_TIMEOUT ?= 900
 
 # the run takes several minutes, so it belongs to the full test run rather than to ci
@@ -15,7 +15,7 @@ link-util: $(BUILD)/top/V$(top_TOP)
 	  if timeout $(TOP_LINK_UTIL_TIMEOUT) $(BUILD)/top/V$(top_TOP) +test=$$t +verilator+rand+reset+2 \
 	       +verilator+seed+$(top_SEED) > $$log 2>&1 && grep -q '^TEST PASSED' $$log; then \
 	    grep '^LINK_UTIL' $$log; echo "PASS top $$t"; \
-	  elif [ "$(TOP_LINK_UTIL_KNOWN_FAIL)" = yes ]; then grep '^LINK_UTIL' $$log || true; \
+	  elif echo " $(TOP_LINK_UTIL_KNOWN_FAIL) " | grep -q " $$t "; then grep '^LINK_UTIL' $$log || true; \
 	    echo "KNOWN FAIL top $$t (listed in the README known issues, log $$log)"; \
 	  else grep '^LINK_UTIL' $$log || true; echo "FAIL top $$t (log $$log)"; tail -n 15 $$log; fail=1; fi; \
 	done; exit $$fail
