@@ -282,12 +282,13 @@ With the second read, ``make link-util`` measures a stream of 16-byte TLPs at
    * - 12-byte reads with alternating RO from three ports (ports 3 and 7)
      - 44.5% (missed)
 
-The reads run is held by the forwarded-request table rather than by the pool.
-Its 32 entries each hold a peer read from its arrival at the output until its
-completion leaves the target's input, so at most 32 reads are in that loop,
-and its round trip is longer than 32 reads' worth of link time (62 cycles).
-The run counts those cycles as cycles with traffic, although the output then
-offers no non-posted credit.
+The cause of the reads figure has not been measured. By reasoning it is the
+forwarded-request table rather than the pool. Each of its 32 entries holds a
+peer read from its arrival at the output until the read's completion leaves
+the target's input, so at most 32 reads are in that loop, and a round trip
+longer than 32 reads' worth of link time (62 cycles) leaves the link idle. The
+run counts such cycles as cycles with traffic, although the output then offers
+no non-posted credit.
 
 ``tlp_out`` carries whole TLPs with ``valid`` and ``ready``. ``meta`` is set
 from the header on every beat: ``dest`` is the output, ``cls`` the class,
