@@ -1065,6 +1065,10 @@ Crossbar, reassembly and egress (switch_out)
    * - ``pool_dbe_second``
      - A double-bit error in a second short cell's word drops only its TLP
      - Exists
+   * - ``contain_forced``
+     - A step 3 forced by the sequencer ends at every output within 64
+       cycles, and its late discards are still counted
+     - Exists
 
 Link partner models (partner)
 -----------------------------
@@ -1560,5 +1564,6 @@ Known issues
 
 Failing tests, missed targets and features not yet built are kept in the known
 issues of the README. Several tests of this plan wait for features that are not
-built. In ``make link-util`` the three mixes meet the 95% target on every
-link and 16-byte TLPs miss it (91.5% on the worst link).
+built. In ``make link-util`` every TLP size and the three mixes meet the 95%
+target on every link, and 12-byte reads with alternating RO miss it (44.5% on
+the worst link).
