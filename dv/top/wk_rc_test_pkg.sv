@@ -1186,6 +1186,9 @@ package wk_rc_test_pkg;
       if (!worst.exists(k)) error($sformatf("no ram of kind %s was measured", kind_name(k)));
       $display("scrub_pass: %0d cycles of traffic, %0d tlps delivered", cycle - start,
                ref_model.delivered);
+
+      // the queues of the saturated host port take a long time to drain
+      wait_idle(400000);
     endtask
 
     // cycle budget of each test for the watchdog
