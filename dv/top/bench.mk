@@ -8,7 +8,7 @@ top_TESTS := reset_first_access smoke enumerate cpu_mem cpu_cfg dma peer reset_m
   contain_cpl_race peer_table_full contain_host_read ordering packed_relaxation mps_change \
   mps_split_credits continuation_credits claim_starvation credit_stall host_read_stall \
   host_r_stall host_arbitration host_quota cpu_read_buffer fixed_wrap intx_msg seq_wrap_replay \
-  nak_scrub_replay upset_tmr ecc_single ecc_double random_all scrub_pass peer_age \
+  nak_scrub_replay upset_tmr ecc_single ecc_double random_all peer_age \
   dma_read_interleave dma_stale_link_down dma_stale_contain
 # ci runs every top test that has passed
 top_CI_TESTS := reset_first_access smoke enumerate cpu_cfg peer intx_msg link_faults \
@@ -24,7 +24,7 @@ top_TIMEOUT := 900
 top_KNOWN_FAIL := link_down_mid hot_reset link_disable_mid timeout timeout_cfg_credits \
   timeout_departure contain_uncorr contain_half_xbar contain_peer_released contain_peer_half \
   peer_table_full contain_host_read mps_change credit_stall host_read_stall host_r_stall host_quota \
-  cpu_read_buffer upset_tmr ecc_single ecc_double scrub_pass peer_age \
+  cpu_read_buffer upset_tmr ecc_single ecc_double peer_age \
   contain_cpl_race host_arbitration dma_read_interleave dma_stale_link_down dma_stale_contain
 # these waivers cover the whole bench build, while make lint still checks the rtl without them:
 # the bench packages hold several classes each, which verilator takes for a file naming fault,
@@ -38,3 +38,4 @@ top_VFLAGS := -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL -Wno-UNDRIVEN -Wno-BLKSEQ -Wno
 
 include dv/top/latency.mk
 include dv/top/link_util.mk
+include dv/top/scrub_interval.mk

@@ -1177,7 +1177,7 @@ package wk_rc_test_pkg;
         if (interval > worst[kind]) worst[kind] = interval;
       end
       foreach (worst[kind]) begin
-        $display("scrub interval %-15s longest %8d cycles over %2d rams (target %0d)",
+        $display("SCRUB_INTERVAL %-15s longest %8d cycles over %2d rams, target %0d",
                  kind < 0 ? "unknown" : kind_name(kind), worst[kind], rams[kind], SCRUB_TARGET);
         if (worst[kind] > SCRUB_TARGET)
           error($sformatf("a %s word went %0d cycles unscrubbed", kind_name(kind), worst[kind]));
