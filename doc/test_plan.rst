@@ -212,6 +212,22 @@ as well. The last column names them.
      - Full, k-induction of depth 6
      - ``wk_voq_chk``: ``a_after_posted`` for every VOQ, and
        ``a_head_phase`` for the proof's assumption
+   * - ``contain_seq/bounds``
+     - ``wk_contain_seq`` with bounds of 3 to 5 cycles and a raise bound of
+       6, every done input, request, link, reset and release free
+     - Every valid is high for at most its stage bound, and every stage is
+       held for at most its raise bound plus its valid bound.
+       ``reasm_force`` only with ``reasm_valid``
+     - Full, k-induction of depth 20
+     - ``wk_contain_chk``: ``a_flush_bound``, ``a_reasm_bound``,
+       ``a_tags_bound``, ``a_answer_bound``, ``a_force_valid``
+   * - ``contain_seq/turns``
+     - As ``contain_seq/bounds``
+     - A port waiting for a stage sees at most seven grants of it to other
+       ports. With the stage bounds this gives the sequence bound, which
+       ``a_sequence_bound`` checks in simulation
+     - Bounded, 28 cycles
+     - ``wk_contain_chk``: ``a_sequence_bound``
    * - ``voq_free``
      - ``wk_voq_free`` at its full 512 cells, with its SECDED memory replaced
        by a model of the same read timing in which any read may be
@@ -580,6 +596,18 @@ VOQ and ordering engine (voq)
    * - ``random``
      - Random TLPs with bad ones, MPS changes and credit starvation
      - Exists
+   * - ``host_reinit_link``, ``host_reinit_desc``, ``host_reinit_free``,
+       ``two_cell_host_reinit``
+     - A double-bit error in a queue memory of input 8 reinitializes it once
+       the started TLPs have crossed. Queued requests are left to the
+       tracker, other TLPs are counted, no cell is leaked and every credit
+       returns
+     - Exists
+   * - ``dbe_bank0_beats``, ``dbe_bank1_beats``
+     - Every beat read from a bank word with a double-bit error carries
+       ``uerr`` on either lane and no other beat does, and input 8 stops
+       counting a request whose header was flagged
+     - Exists
 
 Cover points: a cell packed full, a packed cell sealed by a grant in the
 commit cycle, each relaxation passing, a claim held and released, a flush with
@@ -617,9 +645,28 @@ Scheduler (sched)
    * - ``reset_mid``
      - Reset in mid-run and a grant in the first timeslot after it
      - Exists
+   * - ``full_tie``
+     - With every draw weight equal, iteration 1 draws the permutation's
+       matching, input i to p_1(i)
+     - Exists
+   * - ``zero_input``
+     - An input whose weights are all zero is never drawn
+     - Exists
+   * - ``heavier_request``
+     - Of two requests for one output, the heavier is granted in the draw
+     - Exists
+   * - ``emptied_edge``
+     - Iterations 2 to 4 never draw an edge whose last cell the merged S(t-1)
+       takes
+     - Exists
+   * - ``saturation``
+     - Weights held at the 10-bit saturation are matched and granted every
+       timeslot
+     - Exists
    * - ``sched-perf`` (make target)
      - 100,000 timeslots each of uniform and diagonal traffic at 0.9 load,
-       against the targets of the interface specification
+       against the targets of the interface specification, and the model's
+       variants of the algorithm on the same arrivals
      - Exists
 
 Host bridge (host)
@@ -698,6 +745,33 @@ Host bridge (host)
      - MSI writes enter input 8 unchanged among CPU requests and completions,
        and reach host memory from output 8
      - Exists
+   * - ``in_ar_many``
+     - 192 short reads of eight ports wait behind a held AR and are all
+       answered after it opens
+     - Exists
+   * - ``in_interleave``
+     - 4 KB reads of eight ports with reads of at least four on AR together,
+       then short reads of at least six, under a memory that answers after
+       300 to 500 cycles, reorders IDs and interleaves beats. RREADY never
+       drops and the buffer's scrubber is served within 16 cycles
+     - Exists
+   * - ``in_stale_random``
+     - Random closures of random ports in mid-traffic and after the bridge
+       has settled, with the exact stale count of the settled ones
+     - Exists
+   * - ``rd_many_large``
+     - Sixty-four 4 KB CPU reads answered with 512-byte completions on a late
+       ``host_ready``
+     - Exists
+   * - ``in_stale_contain``, ``in_stale_reset``
+     - Reads and writes of a port outstanding when it closes for 600, 40 or 5
+       cycles, and a read taken while it is closed, are consumed and counted
+       without completions. Reads reusing the tags afterwards get their own
+       data
+     - Exists
+   * - ``in_error_one``
+     - SLVERR ends one read among eight outstanding, and only that read
+     - Exists
 
 Completion tracker (tracker)
 ----------------------------
@@ -764,6 +838,15 @@ Completion tracker (tracker)
        through five more timeouts and an upset in one copy of its held bit,
        until its departure check kills it, and requests still in input 8 are
        released by the flush of their port
+     - Exists
+   * - ``purge_queued``
+     - A reinitialization of input 8 ends each request queued there with an
+       error within a pass, ends no request that left or never entered, and
+       frees the index of a request that timed out while queued
+     - Exists
+   * - ``empty_frees_queued``
+     - The index of a request that left input 8 without a departure check is
+       offered again once input 8 holds no request
      - Exists
 
 Configuration (cfg)
@@ -836,7 +919,17 @@ Containment and scrubbing (contain)
      - Port reset runs steps 2 to 4 only
      - Exists
    * - ``two_ports``
-     - Two ports contained together are served one at a time
+     - Two ports contained together take each stage in turn
+     - Exists
+   * - ``bound_steps``
+     - A unit that never answers one stage of a port: the stage ends at its
+       bound, REASM is forced first, FORCED and INCOMPLETE are logged and
+       cleared by the next sequence
+     - Exists
+   * - ``two_ports_stuck``
+     - The first port's reassembly never answers, a second port contained a
+       few cycles later flushes meanwhile, both sequences end within their
+       bounds
      - Exists
    * - ``credit_stall_contain``
      - A stall event contains its port
@@ -946,6 +1039,21 @@ Crossbar, reassembly and egress (switch_out)
    * - ``kill``
      - Killed host requests, alone and packed with live TLPs, are dropped,
        counted against port 8, and return their credits and pool cells
+     - Exists
+   * - ``short_cells``
+     - A root-port output drains two short cells per timeslot, and a waiting
+       scrub request of pool bank 0 is answered within 12 cycles
+     - Exists
+   * - ``link_down``
+     - Link down in mid-traffic: every TLP toward the port that missed the
+       partner counted once, and the ledger back to the new initial credits
+     - Exists
+   * - ``contain_stalled``
+     - Containment of a port whose link takes nothing, with a full pool,
+       ends step 3 within its bound in cycles
+     - Exists
+   * - ``pool_dbe_second``
+     - A double-bit error in a second short cell's word drops only its TLP
      - Exists
 
 Link partner models (partner)
@@ -1154,6 +1262,11 @@ copy, at the next falling clock edge.
      - The same for alternating 76-byte and 16-byte TLPs, alternating
        20-byte and 36-byte TLPs, and 68-byte TLPs, the smallest that take two
        cells
+     - Exists
+   * - ``link_util_reads`` (make target)
+     - The same for 12-byte reads with alternating RO, so one read to a cell,
+       from ports 0 to 2 to port 3 and from ports 4 to 6 to port 7, measured
+       on the links of ports 3 and 7
      - Exists
    * - ``random_all``
      - Random mixed traffic on all ports with back-pressure on all channels

@@ -12,6 +12,7 @@ dv/chk/wk_dll_chk.sv
 dv/chk/wk_ecc_ram_chk.sv
 dv/chk/wk_fifo_chk.sv
 dv/chk/wk_host_bridge_chk.sv
+dv/chk/wk_host_bridge_chk_dma.sv
 dv/chk/wk_lcrc_beat_chk.sv
 dv/chk/wk_lfsr_chk.sv
 dv/chk/wk_peer_table_chk.sv
@@ -37,6 +38,7 @@ dv/top/wk_rc_util_pkg.sv
 dv/top/wk_rc_corner_pkg.sv
 dv/top/wk_rc_host_stress_pkg.sv
 dv/top/wk_rc_test_pkg.sv
+dv/top/wk_rc_link_util_pkg.sv
 dv/prim/wk_ram_1rw_upset.sv
 dv/top/wk_ram_upset_site.sv
 dv/top/wk_tmr_upset_site.sv

@@ -96,10 +96,11 @@ module wk_rc
 );
 
 
-  localparam int NUM_RAMS = NUM_ROOT_PORTS + 5 * NUM_PORTS + 2 * NUM_PORTS + 1;
+  localparam int NUM_RAMS = NUM_ROOT_PORTS + 5 * NUM_PORTS + 2 * NUM_PORTS + 2;
   localparam int RAM_VOQ = NUM_ROOT_PORTS;
   localparam int RAM_POOL = RAM_VOQ + 5 * NUM_PORTS;
   localparam int RAM_RDBUF = RAM_POOL + 2 * NUM_PORTS;
+  localparam int RAM_DMABUF = RAM_RDBUF + 1;
   localparam int NUM_UPSET_SRC = 2 * NUM_ROOT_PORTS + 1;
   localparam int NUM_DISCARD_SRC = 2 * NUM_ROOT_PORTS + 2 * NUM_PORTS;
   localparam int ERR_SRC = 4;
@@ -110,7 +111,8 @@ module wk_rc
       if (r < RAM_VOQ) ram_last[r] = 9'(REPLAY_WORDS - 1);
       else if (r < RAM_POOL) ram_last[r] = ((r - RAM_VOQ) % 5 == 2) ? 9'd127 : 9'(VOQ_CELLS - 1);
       else if (r < RAM_RDBUF) ram_last[r] = 9'(POOL_CELLS - 1);
-      else ram_last[r] = 9'(RDBUF_WORDS - 1);
+      else if (r == RAM_RDBUF) ram_last[r] = 9'(RDBUF_WORDS - 1);
+      else ram_last[r] = 9'(DMABUF_WORDS - 1);
     end
   endfunction
 
@@ -119,7 +121,8 @@ module wk_rc
       if (r < RAM_VOQ) ram_mem[r] = MEM_REPLAY;
       else if (r < RAM_POOL) ram_mem[r] = 4'(MEM_VOQ_BANK0 + (r - RAM_VOQ) % 5);
       else if (r < RAM_RDBUF) ram_mem[r] = 4'(MEM_POOL_BANK0 + (r - RAM_POOL) % 2);
-      else ram_mem[r] = MEM_RDBUF;
+      else if (r == RAM_RDBUF) ram_mem[r] = MEM_RDBUF;
+      else ram_mem[r] = MEM_DMABUF;
     end
   endfunction
 
@@ -172,6 +175,7 @@ module wk_rc
   wk_err_if tracker_err[NUM_ROOT_PORTS] ();
   wk_err_if host_err ();
   logic [PORT_W-1:0] host_err_port;
+  logic [2:0] host_stale;
   logic [NUM_ROOT_PORTS-1:0] host_unexpected;
   wk_err_if quota_err ();
   wk_upset_if upset[NUM_UPSET_SRC] ();
@@ -476,8 +480,10 @@ module wk_rc
       .route        (port_cfg),
       .contain      (host_contain),
       .scrub        (scrub_ram[RAM_RDBUF]),
+      .dma_scrub    (scrub_ram[RAM_DMABUF]),
       .err          (host_err),
-      .err_port     (host_err_port)
+      .err_port     (host_err_port),
+      .stale_count  (host_stale)
   );
 
   wk_cpl_tracker u_tracker (
@@ -575,18 +581,36 @@ module wk_rc
     end
   end
 
-  // requests dropped by the bridge, and killed requests dropped at the root port outputs
+  // Requests dropped by the bridge, and killed requests dropped at the root
+  // port outputs. Tlps of the host port lost to a double-bit error are
+  // counted apart: those of input 8 dropped at any output, those of output
+  // 8's pool, and those lost when input 8 reinitializes.
   logic [HOST_DISCARD_W-1:0] host_discards;
+  logic [HOST_DISCARD_W-1:0] host_uncorr;
   logic [NUM_ROOT_PORTS-1:0] killed;
+  logic [     NUM_PORTS-1:0] host_lost;
 
-  for (genvar j = 0; j < NUM_ROOT_PORTS; j++) begin : g_killed
-    assign killed[j] = discard[2*NUM_ROOT_PORTS+NUM_PORTS+j].valid &&
-        discard[2*NUM_ROOT_PORTS+NUM_PORTS+j].port == PORT_W'(HOST_PORT);
+  for (genvar j = 0; j < NUM_PORTS; j++) begin : g_host_lost
+    localparam int S = 2 * NUM_ROOT_PORTS + NUM_PORTS + j;
+
+    if (j < NUM_ROOT_PORTS) begin : g_killed
+      assign killed[j] = discard[S].valid && discard[S].port == PORT_W'(HOST_PORT) &&
+          discard[S].kind != DISCARD_UNCORR;
+    end
+
+    assign host_lost[j] = discard[S].valid && discard[S].port == PORT_W'(HOST_PORT) &&
+        discard[S].kind == DISCARD_UNCORR;
   end
 
   always_comb begin
     host_discards = HOST_DISCARD_W'(host_contain.discard_pulse[HOST_PORT]);
     for (int j = 0; j < NUM_ROOT_PORTS; j++) host_discards += HOST_DISCARD_W'(killed[j]);
+
+    host_uncorr = HOST_DISCARD_W'(host_err.event_pulse[ERR_UNCORR_INTERNAL]) +
+        HOST_DISCARD_W'(discard[2*NUM_ROOT_PORTS+HOST_PORT].valid &&
+                        discard[2*NUM_ROOT_PORTS+HOST_PORT].port == PORT_W'(HOST_PORT) &&
+                        discard[2*NUM_ROOT_PORTS+HOST_PORT].kind == DISCARD_UNCORR);
+    for (int j = 0; j < NUM_PORTS; j++) host_uncorr += HOST_DISCARD_W'(host_lost[j]);
   end
 
   assign blk_stat.timeslot = sched[0].phase == PHASE_W'(CELL_BEATS - 1);
@@ -597,7 +621,8 @@ module wk_rc
   assign blk_stat.host_discard = host_discards;
   assign blk_stat.host_timeout = tag.end_valid && tag.end_ready && tag.end_timeout;
   assign blk_stat.host_write_error = m_axi_bvalid && m_axi_bready && m_axi_bresp != 2'b00;
-  assign blk_stat.host_uncorr = port_err[HOST_PORT].event_pulse[ERR_UNCORR_INTERNAL];
+  assign blk_stat.host_stale = host_stale;
+  assign blk_stat.host_uncorr = host_uncorr;
 
   // aged peer requests, the lowest port of the cycle for the log
   always_comb begin
