@@ -608,8 +608,9 @@ package wk_rc_corner_pkg;
 
     // the kind of a secded ram (wk_mem_e) from its instance path, or -1
     static function int mem_kind(string path);
-      if (path_has(path, "dmabuf")) return int'(MEM_DMABUF);
       if (path_has(path, "rdbuf")) return int'(MEM_RDBUF);
+      // the host bridge's other ram is the dma read-data buffer
+      if (path_has(path, "u_host.")) return int'(MEM_DMABUF);
       if (path_has(path, "replay")) return int'(MEM_REPLAY);
       if (path_has(path, "reasm")) begin
         if (path_has(path, "bank0") || path_has(path, "bank[0]")) return int'(MEM_POOL_BANK0);
@@ -800,23 +801,14 @@ package wk_rc_corner_pkg;
         error($sformatf("port %0d took packets while held", dst));
     endtask
 
-    // After a containment the reference model keeps the tlps it discarded as possibly dropped,
-    // so the test waits until nothing else is in flight and then lets the model settle them.
+    // Once the flush of a containment is over and nothing else is in flight, the tlps the model
+    // still holds as possibly dropped were dropped, and a late delivery of one is an error.
     static task wait_flushed(int limit, string what);
       longint unsigned start = cycle;
-      int quiet = 0;
-      while (quiet < 256) begin
-        if (ref_model.pending_count() == ref_model.undecided_count() && cpu.ar_q.size() == 0 &&
-            cpu.aw_q.size() == 0 && cpu.w_q.size() == 0)
-          quiet++;
-        else quiet = 0;
-        if (cycle - start > longint'(limit)) begin
-          error($sformatf("%s: traffic did not settle within %0d cycles (%0d pending, %0d of them possibly dropped)",
-                          what, limit, ref_model.pending_count(), ref_model.undecided_count()));
-          break;
-        end
-        @(tick);
-      end
+      wait_idle(limit, 1'b0);
+      if (cycle - start > longint'(limit))
+        error($sformatf("%s: traffic did not settle within %0d cycles (%0d pending)", what, limit,
+                        ref_model.pending_count()));
       ref_model.settle_dropped();
     endtask
 

@@ -84,10 +84,12 @@ package wk_rc_host_stress_pkg;
       wk_ep_req new_reads[$];
       int tags[$];
       int seen;
+      logic [31:0] stale_start;
       string what = contain ? "dma_stale_contain" : "dma_stale_link_down";
       setup(0);
       ref_model.stale_axi_reads = 1'b1;
       reorder_memory(HOST_LATENCY, 0);
+      cpu.reg_read('h0B0, stale_start);
       seen = mem.reads_started.exists(16 + port) ? mem.reads_started[16+port] : 0;
       for (int i = 0; i < 2; i++) begin
         old_reads.push_back(ep[port].mem_read(host_addr(port, 'h2_0040 + 'h1000 * i), 512));
@@ -130,11 +132,19 @@ package wk_rc_host_stress_pkg;
       if (ref_model.stale_reads[port] != 2)
         error($sformatf("%s: %0d reads were outstanding on AXI at the cut, expected 2", what,
                         ref_model.stale_reads[port]));
-      check_stale_count(port, what);
+      check_stale_count(port, stale_start, what);
     endtask
 
-    static task check_stale_count(int port, string what);
-      error($sformatf("%s: the specification names no register for stale AXI responses", what));
+    // HOST_STALE counts each stale R beat, and the test has no write or queued read of the port
+    // that a closure could also make stale
+    static task check_stale_count(int port, logic [31:0] count_start, string what);
+      logic [31:0] value;
+      cpu.reg_read('h0B0, value);
+      $display("%s: HOST_STALE rose by %0d, %0d stale beats expected", what, value - count_start,
+               ref_model.stale_beats[port]);
+      if (int'(value - count_start) != ref_model.stale_beats[port])
+        error($sformatf("%s: HOST_STALE rose by %0d, expected %0d", what, value - count_start,
+                        ref_model.stale_beats[port]));
     endtask
 
     static task test_dma_stale_link_down();
