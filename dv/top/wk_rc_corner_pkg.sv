@@ -997,7 +997,7 @@ package wk_rc_corner_pkg;
       if (path_has(path, "u_ticks") || path_has(path, "u_sweep.")) return int'(UPSET_TIME_BASE);
       if (path_has(path, "u_stamp")) return int'(UPSET_EXPIRY_STAMP);
       if (path_has(path, "u_state") || path_has(path, "u_departed") || path_has(path, "u_queued") ||
-          path_has(path, "u_pick"))
+          path_has(path, "u_purged") || path_has(path, "u_pick"))
         return int'(UPSET_TAG_STATE);
       return -1;
     endfunction
