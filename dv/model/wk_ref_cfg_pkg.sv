@@ -127,6 +127,7 @@ package wk_ref_cfg_pkg;
     space.define('h0A0, 32'h0001_86A0, 32'h00FF_FFFF);
     space.dynamic('h0A4);
     space.dynamic('h0A8);
+    space.dynamic('h0B0);
     return space;
   endfunction
 
