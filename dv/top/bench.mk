@@ -15,7 +15,7 @@ top_CI_TESTS := reset_first_access smoke enumerate cpu_cfg peer intx_msg link_fa
   continuation_credits ordering mps_split_credits cpu_mem timeout_race packed_relaxation \
   claim_starvation timer_upset_expiry retrain_width contain_peer_table \
   contain_peer_sent contain_cpl_held reset_mid_traffic dma fixed_wrap random_all \
-  seq_wrap_replay nak_scrub_replay dma_read_interleave
+  seq_wrap_replay nak_scrub_replay dma_read_interleave upset_tmr
 top_SEED := 1
 # the block simulates at about a thousand cycles a second, and a main-path test runs for tens of
 # thousands of cycles after its setup
@@ -24,7 +24,7 @@ top_TIMEOUT := 900
 top_KNOWN_FAIL := link_down_mid hot_reset link_disable_mid timeout timeout_cfg_credits \
   timeout_departure contain_uncorr contain_half_xbar contain_peer_released contain_peer_half \
   peer_table_full contain_host_read mps_change credit_stall host_read_stall host_r_stall host_quota \
-  cpu_read_buffer upset_tmr ecc_single ecc_double peer_age \
+  cpu_read_buffer ecc_single ecc_double peer_age \
   contain_cpl_race host_arbitration dma_stale_link_down dma_stale_contain
 # these waivers cover the whole bench build, while make lint still checks the rtl without them:
 # the bench packages hold several classes each, which verilator takes for a file naming fault,
