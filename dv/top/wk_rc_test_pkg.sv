@@ -1177,7 +1177,7 @@ package wk_rc_test_pkg;
         if (interval > worst[kind]) worst[kind] = interval;
       end
       foreach (worst[kind]) begin
-        $display("scrub interval %-15s longest %8d cycles over %2d rams (target %0d)",
+        $display("SCRUB_INTERVAL %-15s longest %8d cycles over %2d rams, target %0d",
                  kind < 0 ? "unknown" : kind_name(kind), worst[kind], rams[kind], SCRUB_TARGET);
         if (worst[kind] > SCRUB_TARGET)
           error($sformatf("a %s word went %0d cycles unscrubbed", kind_name(kind), worst[kind]));
@@ -1186,6 +1186,9 @@ package wk_rc_test_pkg;
       if (!worst.exists(k)) error($sformatf("no ram of kind %s was measured", kind_name(k)));
       $display("scrub_pass: %0d cycles of traffic, %0d tlps delivered", cycle - start,
                ref_model.delivered);
+
+      // the queues of the saturated host port take a long time to drain
+      wait_idle(400000);
     endtask
 
     // cycle budget of each test for the watchdog
