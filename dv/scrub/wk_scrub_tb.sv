@@ -26,6 +26,7 @@ module wk_scrub_tb;
   wk_scrub_if ram[NUM_RAMS] ();
   wk_upset_if upset[NUM_UPSET_SRC] ();
   wk_scrub_stat_if stat ();
+  wk_err_if port_err[NUM_PORTS] ();
 
   wk_scrub #(
       .NUM_RAMS     (NUM_RAMS),
@@ -41,7 +42,8 @@ module wk_scrub_tb;
       .blk  (blk),
       .ram  (ram),
       .upset(upset),
-      .stat (stat)
+      .stat (stat),
+      .err  (port_err)
   );
 
   `include "wk_scrub_chk_bind.svh"

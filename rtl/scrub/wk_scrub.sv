@@ -15,7 +15,8 @@ module wk_scrub
     wk_blk_cfg_if.unit     blk,
     wk_scrub_if.scrubber   ram  [     NUM_RAMS],
     wk_upset_if.dst        upset[NUM_UPSET_SRC],
-    wk_scrub_stat_if.scrub stat
+    wk_scrub_stat_if.scrub stat,
+    wk_err_if.src          err  [    NUM_PORTS]
 );
 
   localparam int ADDR_W = 9;
@@ -109,6 +110,38 @@ module wk_scrub
   assign sbe_q = scrub_sbe_q | read_sbe_q;
   assign dbe_q = scrub_dbe_q | read_dbe_q;
   assign scrub_found_q = scrub_sbe_q | scrub_dbe_q;
+
+  // Every corrected error counts against the port that owns the memory. A
+  // double-bit error that a functional read finds is raised by the unit that
+  // read it, so only the scrubber's own finds are raised here.
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+    logic [NUM_RAMS-1:0] owned;
+    logic                corrected_q;
+    logic                uncorrectable_q;
+
+    for (genvar r = 0; r < NUM_RAMS; r++) begin : g_owned
+      assign owned[r] = RAM_PORT[r] == 4'(p);
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        corrected_q     <= 1'b0;
+        uncorrectable_q <= 1'b0;
+      end else begin
+        corrected_q     <= |(sbe_q & owned);
+        uncorrectable_q <= |(scrub_dbe_q & owned);
+      end
+    end
+
+    always_comb begin
+      err[p].event_pulse                      = '0;
+      err[p].event_pulse[ERR_CORR_INTERNAL]   = corrected_q;
+      err[p].event_pulse[ERR_UNCORR_INTERNAL] = uncorrectable_q;
+    end
+
+    assign err[p].hdr_valid = 1'b0;
+    assign err[p].hdr       = '0;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) req_q <= '0;

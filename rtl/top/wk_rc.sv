@@ -103,7 +103,7 @@ module wk_rc
   localparam int RAM_DMABUF = RAM_RDBUF + 1;
   localparam int NUM_UPSET_SRC = 2 * NUM_ROOT_PORTS + 1;
   localparam int NUM_DISCARD_SRC = 2 * NUM_ROOT_PORTS + 2 * NUM_PORTS;
-  localparam int ERR_SRC = 4;
+  localparam int ERR_SRC = 5;
 
   // scrub table, one row per memory
   function automatic logic [NUM_RAMS-1:0][8:0] ram_last();
@@ -172,6 +172,7 @@ module wk_rc
   // reports
   wk_err_if port_err[NUM_PORTS] ();
   wk_err_if unit_err[NUM_PORTS * ERR_SRC] ();
+  wk_err_if scrub_err[NUM_PORTS] ();
   wk_err_if tracker_err[NUM_ROOT_PORTS] ();
   wk_err_if host_err ();
   logic [PORT_W-1:0] host_err_port;
@@ -559,8 +560,16 @@ module wk_rc
       .blk  (blk),
       .ram  (scrub_ram),
       .upset(upset),
-      .stat (scrub_stat)
+      .stat (scrub_stat),
+      .err  (scrub_err)
   );
+
+  // memory errors that the scrubber raises at their owning port
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_scrub_err
+    assign unit_err[p*ERR_SRC+4].event_pulse = scrub_err[p].event_pulse;
+    assign unit_err[p*ERR_SRC+4].hdr_valid = scrub_err[p].hdr_valid;
+    assign unit_err[p*ERR_SRC+4].hdr = scrub_err[p].hdr;
+  end
 
   // block counters
   for (genvar j = 0; j < NUM_PORTS; j++) begin : g_claim
