@@ -553,10 +553,15 @@ Claims and credit stalls
 Each head counts the timeslots in which it was eligible but failed the credit
 or claim test. The count restarts when the head changes or its first cell
 crosses. From CLAIM_WAIT timeslots on (and at least one) the input raises
-``claim_req`` of the class at that output. While ``claim_valid`` of a class
-names another input, no head of that class toward that output is selected.
-When the count reaches STALL_LIMIT (0 disables it), ``stall_event`` pulses once
-for the output.
+``claim_req`` of the class at that output. The request stays raised while the
+head is eligible under the ordering rules, also after its credits return, and
+drops when the head changes or its first cell crosses. The scheduler grants a
+selection two timeslots after it is made at the earliest. A request dropped as
+soon as the head fits would hand the claim to another waiting input, whose
+claim would then close this head's weight before the grant. While
+``claim_valid`` of a class names another input, no head of that class toward
+that output is selected. When the count reaches STALL_LIMIT (0 disables it),
+``stall_event`` pulses once for the output.
 
 Interface between store and ordering engine
 -------------------------------------------

@@ -321,8 +321,12 @@ module wk_order
       end else begin
         if (ord.head_new[s] || !ord.head[s].valid || ord.head[s].cont) wait_q[s] <= '0;
         else if (select && waiting[s]) wait_q[s] <= wait_next;
+        // Hold the claim while the head stays eligible, also once it fits. The grant comes
+        // two timeslots after the selection, and a claim dropped earlier passes to another
+        // waiting input, which then closes this head's weight before the match.
         if (select) begin
-          claim_q[s] <= waiting[s] && wait_q[s] != '0 && WAIT_W'(blk.claim_wait) <= wait_q[s];
+          claim_q[s] <= ord.head[s].valid && !ord.head[s].cont && order_ok_q[s] &&
+              wait_q[s] != '0 && WAIT_W'(blk.claim_wait) <= wait_q[s];
         end else if (!ord.head[s].valid || ord.head[s].cont || ord.head_new[s]) begin
           claim_q[s] <= 1'b0;
         end
