@@ -322,6 +322,44 @@ module wk_voq_tb;
     h.check_returns();
   endtask
 
+  // a claimant whose credits came back keeps its claim until its head is granted
+  task automatic t_claim_until_grant();
+    voq_tlp read;
+    int s;
+    h.auto_return = 0;
+    h.claim_wait  = 6;
+    h.set_credits(2, CLS_NP, 0, 0);
+    s = h.next_serial();
+    read = make_mrd(s, addr_of(s), 2);
+    read.dest = 2;
+    h.send(read);
+    repeat (80) @(posedge clk);
+    if (!h.claim_req[2][CLS_NP]) h.fail("no claim after the claim wait");
+
+    // the egress grants the claim, and the scheduler matches nothing toward port 2
+    @(negedge clk);
+    h.claim_valid[2][CLS_NP] = 1;
+    h.claim_src[2][CLS_NP]   = PORT;
+    h.grant_mask[2]          = 0;
+    h.give_credits(2, CLS_NP, 8, 0);
+    for (int n = 0; n < 160; n++) begin
+      @(posedge clk);
+      if (!h.claim_req[2][CLS_NP]) begin
+        h.fail($sformatf("claim dropped %0d cycles after the credits returned", n));
+        break;
+      end
+    end
+    if (!still_queued(2, read)) h.fail("read left while no grant was given");
+
+    h.grant_mask[2] = 1;
+    h.wait_drained();
+    if (h.claim_req[2][CLS_NP]) h.fail("claim still raised after its head crossed");
+    @(negedge clk);
+    h.claim_valid[2][CLS_NP] = 0;
+    h.auto_return = 1;
+    h.check_returns();
+  endtask
+
   // a head stuck on credits reports the stall once, against its egress port
   task automatic t_credit_stall();
     voq_tlp big;
@@ -1288,6 +1326,7 @@ module wk_voq_tb;
       "ido_ro_pass": t_relax();
       "continuation_credits": t_continuation();
       "claim": t_claim();
+      "claim_until_grant": t_claim_until_grant();
       "credit_stall": t_credit_stall();
       "head_split": t_head_split();
       "split_write": t_split_write();
