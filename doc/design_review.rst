@@ -188,8 +188,15 @@ Minor findings
        were dropped without a completion
      - Minor
      - First documented and counted. Since the second review they are
-       answered from the forwarded-request table
-     - top bench, test ``contain_peer_table`` (not run on the final RTL)
+       answered from the forwarded-request table. An output whose link takes
+       no packet cannot hold the containment, because every step of the
+       sequence has a bound and the reassembly step is forced before it ends
+     - top bench, tests ``contain_peer_table`` (passes) and
+       ``contain_peer_released`` (fails: the sequence ends, but output 1 does
+       not yet drop the TLPs held behind its blocked link, listed in the known
+       issues). contain bench, tests ``bound_steps`` and ``two_ports_stuck``
+       (pass). ``make formal``, proofs ``contain_seq/bounds`` and
+       ``contain_seq/turns`` (pass)
    * - One-beat TLPs arriving every cycle oversubscribed the one-port queue
        memories of the host input
      - Minor
@@ -406,20 +413,22 @@ the concurrent DMA read path with its epochs were added.
        when it issues on AR, takes every R beat by its ARID and hands input 8
        whole completions in each port's request order. RREADY stays high
      - Built. host bench, tests ``in_interleave``, ``in_reorder`` and
-       ``in_error_one`` (pass), with the bound checker's ``a_rready``. The top
-       test of eight concurrent 4 KB reads under an interleaving memory is not
-       built yet
+       ``in_error_one`` (pass), with the bound checker's ``a_rready``. top
+       bench, test ``dma_read_interleave`` (not run on this RTL, listed as a
+       known failure)
    * - Port 3 has two reads outstanding on ARID 19 when its link goes down. The
        endpoint returns and reuses tag 0, and the old read's data arrives
        first on ARID 19 and completes the new read
      - Serious
      - Each input has an epoch. The rising edge of ``blocked`` of port p makes
        every read and write of input p outstanding on the manager stale. Their
-       R beats and B responses are consumed and counted without completions,
-       and reads still queued in the bridge are dropped
-     - Built. host bench, tests ``in_stale_contain`` and ``in_stale_reset``
-       (pass). The top tests of link down and of containment with reads
-       outstanding on AXI are not built yet
+       R beats and B responses are consumed without completions and counted
+       in HOST_STALE, and reads still queued in the bridge and completions
+       built but not yet sent are dropped
+     - Built. host bench, tests ``in_stale_contain``, ``in_stale_reset`` and
+       ``in_stale_random`` (pass). top bench, tests ``dma_stale_link_down``
+       and ``dma_stale_contain`` (not run on this RTL, listed as known
+       failures)
    * - A 128-byte completion at MPS 128 takes three cells, and input 8 takes
        one cell per timeslot, so inbound read data cannot exceed about
        4.1 GB/s (minor)
@@ -445,10 +454,11 @@ the concurrent DMA read path with its epochs were added.
        and columns after the grant, in series with the request and grant
        reductions, which breaks the budget of one draw and one sum in A1 to A3
      - Serious
-     - Stage A saturates its weights at 7, which costs nothing in the model.
-       The request and grant select bits of difference codes prepared in A0,
-       and the retention test compares the 3-bit weights of the drawn edges,
-       which is no deeper than selecting prepared bits
+     - Stage A saturates its weights at 7, which leaves the uniform figures of
+       the model unchanged and costs 0.02 of diagonal occupancy ratio. The
+       request and grant select bits of difference codes prepared in A0, and
+       the retention test compares the 3-bit weights of the drawn edges, which
+       is about as deep as selecting prepared bits
      - Built. ``make synth SYNTH_TOP=wk_sched``: A1 to A3 iteration path
        +715 ps, no failing path before placement. ``make sched-perf``
        variants ``bits-10`` and ``bits-2`` against ``wk_sched``. sched bench,

@@ -258,6 +258,38 @@ cycles, which visits the 128 words of a pool bank in 32,768 cycles. At the
 scrubber's pace of one word per 1,024 cycles a stream of short cells loses one
 second read in 256 timeslots, or two when the word needs a write-back.
 
+With the second read, ``make link-util`` measures a stream of 16-byte TLPs at
+100% on every link (worst link), where one cell per timeslot had given 91.5%.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Run of ``make link-util``
+     - Worst link busy
+   * - 16, 32, 64 and 128-byte TLPs
+     - 100%
+   * - 76, 140 and 268-byte TLPs
+     - 99.9%
+   * - 524-byte TLPs
+     - 99.8%
+   * - Alternating 76 and 16-byte TLPs
+     - 99.8%
+   * - Alternating 20 and 36-byte TLPs
+     - 100%
+   * - 68-byte TLPs
+     - 95.9%
+   * - 12-byte reads with alternating RO from three ports (ports 3 and 7)
+     - 44.5% (missed)
+
+The cause of the reads figure has not been measured. By reasoning it is the
+forwarded-request table rather than the pool. Each of its 32 entries holds a
+peer read from its arrival at the output until the read's completion leaves
+the target's input, so at most 32 reads are in that loop, and a round trip
+longer than 32 reads' worth of link time (62 cycles) leaves the link idle. The
+run counts such cycles as cycles with traffic, although the output then offers
+no non-posted credit.
+
 ``tlp_out`` carries whole TLPs with ``valid`` and ``ready``. ``meta`` is set
 from the header on every beat: ``dest`` is the output, ``cls`` the class,
 ``split`` the split size of the cell that holds the TLP's first beat, and
@@ -444,7 +476,15 @@ drops.
 
 Both bounds assume that ``reasm_valid`` rises no earlier than 13 cycles after
 the last grant toward the output from p, which the sequencer's 64-cycle wait
-after step 2 ensures. Peer requests dropped at output p were entered in the
+after step 2 ensures.
+
+When the sequencer raises ``reasm_force`` because the step has run past its
+own bound, an output that is not yet done acts in the next phase 3 without
+waiting for cells still on their way, output p drops a beat that its egress
+has not taken and ends its FIFO without the nullified beat, and done rises
+within 24 cycles while any discards still waiting are reported afterwards. An
+output whose ``reasm_valid`` falls before it is done returns to idle and takes
+the next request. Peer requests dropped at output p were entered in the
 forwarded-request table when their cells arrived, so step 4 answers them.
 
 Double-bit errors
@@ -600,6 +640,11 @@ within 48 cycles plus one per discard the output reports meanwhile.
        then port 2 is contained. Step 3 ends within 40 + N cycles of
        ``reasm_valid`` for N dropped TLPs, and every TLP is counted
      - Passes (215 TLPs in 216 cycles)
+   * - ``contain_forced``
+     - The same, with ``reasm_force`` raised 20 cycles into the step. Every
+       output is done within 64 cycles of the force, and the discards still
+       waiting are counted afterwards
+     - Passes
 
 Every test ends with every pool empty, every reservation returned, every ledger
 at the partner's initial credits and every quota full. In the tests that block

@@ -226,7 +226,7 @@ as well. The last column names them.
      - A port waiting for a stage sees at most seven grants of it to other
        ports. With the stage bounds this gives the sequence bound, which
        ``a_sequence_bound`` checks in simulation
-     - Bounded, 28 cycles
+     - Bounded, 26 cycles
      - ``wk_contain_chk``: ``a_sequence_bound``
    * - ``voq_free``
      - ``wk_voq_free`` at its full 512 cells, with its SECDED memory replaced
@@ -603,6 +603,12 @@ VOQ and ordering engine (voq)
        tracker, other TLPs are counted, no cell is leaked and every credit
        returns
      - Exists
+   * - ``flush_stress``
+     - Flushes of random ports and reinitializations of the input with small,
+       split and packed TLPs and two-cell grants in flight, a grant in the
+       flush cycle in half of them. Each cell is handed out and returned once,
+       and a TLP half across is counted by the output only
+     - Exists
    * - ``dbe_bank0_beats``, ``dbe_bank1_beats``
      - Every beat read from a bank word with a double-bit error carries
        ``uerr`` on either lane and no other beat does, and input 8 stops
@@ -771,6 +777,10 @@ Host bridge (host)
      - Exists
    * - ``in_error_one``
      - SLVERR ends one read among eight outstanding, and only that read
+     - Exists
+   * - ``in_dma_pattern``
+     - The top bench's DMA pattern of writes and reads at a dword offset,
+       with RCB 64 and 128
      - Exists
 
 Completion tracker (tracker)
@@ -1054,6 +1064,10 @@ Crossbar, reassembly and egress (switch_out)
      - Exists
    * - ``pool_dbe_second``
      - A double-bit error in a second short cell's word drops only its TLP
+     - Exists
+   * - ``contain_forced``
+     - A step 3 forced by the sequencer ends at every output within 64
+       cycles, and its late discards are still counted
      - Exists
 
 Link partner models (partner)
@@ -1550,5 +1564,6 @@ Known issues
 
 Failing tests, missed targets and features not yet built are kept in the known
 issues of the README. Several tests of this plan wait for features that are not
-built. In ``make link-util`` the three mixes meet the 95% target on every
-link and 16-byte TLPs miss it (91.5% on the worst link).
+built. In ``make link-util`` every TLP size and the three mixes meet the 95%
+target on every link, and 12-byte reads with alternating RO miss it (44.5% on
+the worst link).
