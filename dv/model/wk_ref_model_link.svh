@@ -481,6 +481,18 @@ function void port_down(int port);
   intx_wires[port] = 4'h0;
 endfunction
 
+// the flush of a port ends before its link returns, so what was held toward it then never leaves,
+// except that a peer request stays open for the ur completion that answers it
+function void flushed_toward(int port);
+  for (int src = 0; src < NUM_PORTS; src++)
+  foreach (pairs[src][port][k]) begin
+    wk_exp entry = pairs[src][port][k];
+    if (!entry.may_drop || entry.done) continue;
+    if (src < NUM_ROOT_PORTS && entry.cls == CLS_NP) continue;
+    entry.dropped = 1'b1;
+  end
+endfunction
+
 function void lost_in_link(int port, wk_tlp tlp);
   for (int other = 0; other < NUM_PORTS; other++)
   foreach (pairs[port][other][k])
@@ -501,6 +513,7 @@ function void take_link_log();
         port_down(item.port);
       end
       EV_LINK_UP: begin
+        flushed_toward(item.port);
         port_blocked[item.port]  = 1'b0;
         settled_after[item.port] = cycle + 64;
       end
