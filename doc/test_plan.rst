@@ -1082,7 +1082,10 @@ copy, at the next falling clock edge.
      - Relaxed and strict completions packed in one cell behind posted writes
      - Exists
    * - ``mps_change``
-     - MPS changes with traffic queued, ledgers back to initial when idle
+     - The MPS of a port is lowered from 512 to 128 bytes while 512-byte
+       writes wait for its partner's credits. Each is dropped at the egress
+       and counted in DISCARD_POSTED, and traffic at MPS 256 afterwards shows
+       that no credit leaked
      - Exists
    * - ``mps_split_credits``
      - Port at MPS 128 whose partner advertises PH 1 and PD 8 receives
@@ -1219,6 +1222,20 @@ copy, at the next falling clock edge.
      - A peer read released at output 1 and not yet sent, because port 1's
        partner takes no packet and a 512-byte write waits at the head of the
        link, gets exactly one UR
+     - Exists
+   * - ``contain_two_held``
+     - Ports 1 and 2 contained six cycles apart while port 1's partner takes
+       no packet and returns no credit, with writes and a peer read released
+       at output 1. Port 1's sequence ends within 4096 cycles of its stop and
+       port 2's within 4096 cycles of the later of its stop and port 1's end.
+       The peer read gets exactly one UR and both ports' discard counters
+       match the model
+     - Exists
+   * - ``contain_link_down_egress``
+     - Port 3's link goes down while a 512-byte write from the block is part
+       way across it, and the port is contained while the link is down. The
+       CPU read gets SLVERR, the forwarded peer read exactly one UR, and the
+       discard counters match the model
      - Exists
    * - ``contain_peer_half``
      - Containment at eight moments after a peer read and a 512-byte

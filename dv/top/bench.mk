@@ -8,23 +8,24 @@ top_TESTS := reset_first_access smoke enumerate cpu_mem cpu_cfg dma peer reset_m
   contain_cpl_race peer_table_full contain_host_read ordering packed_relaxation mps_change \
   mps_split_credits continuation_credits claim_starvation credit_stall host_read_stall \
   host_r_stall host_arbitration host_quota cpu_read_buffer fixed_wrap intx_msg seq_wrap_replay \
-  nak_scrub_replay upset_tmr ecc_single ecc_double random_all scrub_pass peer_age
+  nak_scrub_replay upset_tmr ecc_single ecc_double random_all scrub_pass peer_age \
+  contain_two_held contain_link_down_egress
 # ci runs every top test that has passed
 top_CI_TESTS := reset_first_access smoke enumerate cpu_cfg peer intx_msg link_faults \
   continuation_credits ordering mps_split_credits cpu_mem timeout_race packed_relaxation \
   claim_starvation timer_upset_expiry retrain_width contain_peer_table \
   contain_peer_sent contain_cpl_held reset_mid_traffic dma fixed_wrap random_all \
-  seq_wrap_replay
+  seq_wrap_replay credit_stall timeout_cfg_credits timeout contain_host_read
 top_SEED := 1
 # the block simulates at about a thousand cycles a second, and a main-path test runs for tens of
 # thousands of cycles after its setup
 top_TIMEOUT := 900
 # failing tests, each listed in the README known issues
-top_KNOWN_FAIL := link_down_mid hot_reset link_disable_mid timeout timeout_cfg_credits \
+top_KNOWN_FAIL := link_down_mid hot_reset link_disable_mid \
   timeout_departure contain_uncorr contain_half_xbar contain_peer_released contain_peer_half \
-  peer_table_full contain_host_read mps_change credit_stall host_read_stall host_r_stall host_quota \
+  peer_table_full mps_change host_read_stall host_r_stall host_quota \
   cpu_read_buffer nak_scrub_replay upset_tmr ecc_single ecc_double scrub_pass peer_age \
-  contain_cpl_race host_arbitration
+  contain_cpl_race host_arbitration contain_two_held contain_link_down_egress
 # these waivers cover the whole bench build, while make lint still checks the rtl without them:
 # the bench packages hold several classes each, which verilator takes for a file naming fault,
 # verilator does not follow class members through handles, so it calls them unused or undriven,

@@ -11,6 +11,10 @@ package wk_rc_test_pkg;
   // gen3 x4 link rate in bytes per core cycle
   localparam real LINK_BYTES_PER_CYCLE = 10.256;
 
+  // cycles for the cpu to see a containment end through its CONTAIN_STATUS reads, and for the
+  // writes that wait for credits to reach the head of their queue
+  localparam int CONTAIN_POLL_SLACK = 400;
+
   // top-level tests, one per simulation, selected by name
   class wk_rc_test extends wk_rc_corner;
     // nothing is accepted in reset, and an access presented in the first cycle after it is served
@@ -538,7 +542,7 @@ package wk_rc_test_pkg;
       lp[port].hold_updates[1] = 1'b0;
       wait_idle(50000);
       ref_model.count_discards();
-      cpu.reg_read('h090, value);
+      read_host_discards(ref_model.host_discards_min, 2000, value);
       if (int'(value) < ref_model.host_discards_min || int'(value) > ref_model.host_discards_max)
         error($sformatf(
               "HOST_DISCARDS %0d, expected %0d to %0d",
@@ -844,8 +848,9 @@ package wk_rc_test_pkg;
     // a partner that stops returning posted credits is contained, other ports carry on
     static task test_credit_stall();
       int port = 7;
+      int stall_limit = 200;
       setup(0);
-      cpu.reg_write('h01C, 32'd200);
+      cpu.reg_write('h01C, 32'(stall_limit));
       lp[port].adv_hdr[0] = 4;
       lp[port].adv_data[0] = 16;
       lp[port].hold_updates[0] = 1'b1;
@@ -859,13 +864,181 @@ package wk_rc_test_pkg;
         cpu.start_write_bytes(bar0(port, 'h100 * i), data, i, txns);
       end
       ref_model.raise(port, ERR_CREDIT_STALL);
-      wait_contained(port, 5'(ERR_CREDIT_STALL), 40000);
+
+      // the head waits stall_limit timeslots of four cycles, the port stops within 8 cycles and
+      // its sequence ends within 4096 cycles of the stop
+      wait_contained(port, 5'(ERR_CREDIT_STALL),
+                     4 * stall_limit + 8 + wk_ref::CONTAIN_SEQUENCE_CYCLES + CONTAIN_POLL_SLACK);
       for (int p = 0; p < NUM_ROOT_PORTS; p++) if (p != port) cpu_round_trip(p, 'h600, 32, p);
       wait_idle(50000);
       check_discards(port);
       check_error_status(port, 24'h00_003F);
       lp[port].hold_updates[0] = 1'b0;
       release_port(port);
+    endtask
+
+    // the cycle a port's containment sequence is seen to end, polled through CONTAIN_STATUS
+    static task poll_contained(logic [NUM_ROOT_PORTS-1:0] ports, int limit,
+                               ref longint unsigned ended[NUM_ROOT_PORTS]);
+      longint unsigned start = cycle;
+      logic [NUM_ROOT_PORTS-1:0] waiting = ports;
+      foreach (ended[p]) ended[p] = NEVER;
+      while (waiting != '0) begin
+        for (int p = 0; p < NUM_ROOT_PORTS; p++) begin
+          logic [31:0] status;
+          if (!waiting[p]) continue;
+          cpu.port_read(p, 'h11C, status);
+          if (status[0] && !status[1]) begin
+            ended[p]   = cycle;
+            waiting[p] = 1'b0;
+            if (status[12:8] != 5'h1F || status[6:4] != CONTAIN_HELD || !status[16])
+              error($sformatf("port %0d CONTAIN_STATUS %h after its sequence", p, status));
+          end
+        end
+        if (waiting != '0 && cycle - start > longint'(limit)) begin
+          error($sformatf("containment of ports %b did not end within %0d cycles", waiting, limit));
+          break;
+        end
+      end
+    endtask
+
+    // port 1's partner takes no packet and returns no credit, with writes and a peer read
+    // released at output 1, and port 2 is contained a few cycles after port 1
+    static task test_contain_two_held();
+      int first = 1;
+      int second = 2;
+      int bound = wk_ref::CONTAIN_SEQUENCE_CYCLES;
+      longint unsigned ended[NUM_ROOT_PORTS];
+      longint unsigned stopped[2];
+      wk_axi_txn triggers[2];
+      wk_axi_txn reads[$];
+      wk_ep_req peer;
+      int received;
+      setup(2);
+      ref_model.timeout_bound_check = 1'b1;
+      ref_model.response_slack = 200;
+      lp[first].adv_hdr[0] = 4;
+      lp[first].adv_data[0] = 64;
+      lp[first].adv_hdr[1] = 2;
+      lp[first].adv_data[1] = 2;
+      foreach (lp[first].hold_updates[c]) lp[first].hold_updates[c] = 1'b1;
+      lp[first].train = 1'b0;
+      repeat (50) @(tick);
+      lp[first].train = 1'b1;
+      wait_links();
+      ep[first].drop_requests = 1'b1;
+      lp[first].hold_tx = 1'b1;
+      received = lp[first].tlps_received;
+
+      // writes released at output 1 and more waiting for its credits, then a peer read behind
+      for (int i = 0; i < 3; i++) ep[6].mem_write(bar0(first, 'h1000 + 'h100 * i), pattern(256, i));
+      for (int i = 0; i < 4; i++)
+        ep[3].mem_write(bar0(first, 'h2000 + 'h100 * i), pattern(256, 8 + i));
+      repeat (40) @(tick);
+      peer = ep[0].mem_read(bar0(first, 'h80), 16);
+      for (int i = 0; i < 2; i++)
+        reads.push_back(cpu.start_read(bar0(first, 'h400 + 'h40 * i), 0, 4, 2'd1, 40 + i));
+
+      // port 2 busy both ways
+      for (int i = 0; i < 4; i++) begin
+        ep[4].mem_write(bar0(second, 'h1000 + 'h200 * i), pattern(512, 16 + i));
+        ep[second].mem_write(bar0(5, 'h1000 + 'h200 * i), pattern(512, 24 + i));
+      end
+      reads.push_back(cpu.start_read(bar0(second, 'h400), 15, 4, 2'd1, 42));
+      repeat (400) @(tick);
+      if (lp[first].tlps_received != received || ep[first].peer_reads_taken != 0)
+        error("a tlp left on the held link before containment");
+
+      triggers[0] = start_cfg_write(port_ecam(first, 'h118), 32'h1, 1);
+      repeat (6) @(tick);
+      triggers[1] = start_cfg_write(port_ecam(second, 'h118), 32'h1, 2);
+      foreach (triggers[i]) cpu.wait_txn(triggers[i]);
+      foreach (triggers[i]) stopped[i] = triggers[i].t_resp + 8;
+
+      // the first ends within the bound of its stop, the second within the bound of the later of
+      // its stop and the end of the first, which it may wait for
+      poll_contained((NUM_ROOT_PORTS'(1) << first) | (NUM_ROOT_PORTS'(1) << second), 3 * bound,
+                     ended);
+      if (ended[first] != NEVER && ended[first] > stopped[0] + longint'(bound + CONTAIN_POLL_SLACK))
+        error($sformatf(
+              "port %0d sequence ended %0d cycles after its stop", first, ended[first] - stopped[0]
+              ));
+      if (ended[second] != NEVER && ended[first] != NEVER &&
+          ended[second] > (ended[first] > stopped[1] ? ended[first] : stopped[1]) +
+          longint'(bound + CONTAIN_POLL_SLACK))
+        error(
+            $sformatf(
+            "port %0d sequence ended %0d cycles after its stop", second, ended[second] - stopped[1]
+            ));
+      $display("sequences ended %0d and %0d cycles after the stops", ended[first] - stopped[0],
+               ended[second] - stopped[1]);
+
+      foreach (reads[i]) cpu.wait_txn(reads[i]);
+      wait_idle(50000);
+      check_single_answer(peer, "peer read released at the held output");
+      check_discards(first);
+      check_discards(second);
+
+      lp[first].hold_tx = 1'b0;
+      foreach (lp[first].hold_updates[c]) lp[first].hold_updates[c] = 1'b0;
+      for (int c = 0; c < 3; c++) begin
+        lp[first].adv_hdr[c]  = 64;
+        lp[first].adv_data[c] = 512;
+      end
+      ep[first].drop_requests = 1'b0;
+      release_port(first);
+      release_port(second);
+      cpu_round_trip(first, 'h200, 16, 11);
+      cpu_round_trip(second, 'h200, 16, 12);
+    endtask
+
+    // the link of port 3 goes down while a tlp from the block is part way across it, and the
+    // port is contained while its link is down
+    static task test_contain_link_down_egress();
+      int port = 3;
+      int open_cycles;
+      longint unsigned start;
+      wk_ep_req peer;
+      wk_axi_txn read;
+      setup(2);
+      ref_model.timeout_bound_check = 1'b1;
+      ref_model.response_slack = 200;
+      ep[port].drop_requests = 1'b1;
+      peer = ep[0].mem_read(bar0(port, 'h80), 16);
+      while (ep[port].peer_reads_taken == 0) @(tick);
+      for (int i = 0; i < 8; i++) ep[6].mem_write(bar0(port, 'h1000 + 'h200 * i), pattern(512, i));
+      read = cpu.start_read(bar0(port, 'h400), 15, 4, 2'd1, 43);
+
+      // a 512-byte write takes about 50 cycles on the link, and a packet open for 12 cycles in a
+      // row can only be one of them, so the link goes down in its middle
+      start = cycle;
+      open_cycles = 0;
+      while (open_cycles < 12) begin
+        if (cycle - start > 20000) begin
+          error("no write from the block reached port 3's link");
+          return;
+        end
+        @(tick);
+        open_cycles = lp[port].egress_open ? open_cycles + 1 : 0;
+      end
+      ref_model.head_in_link(6, port);
+      lp[port].train = 1'b0;
+      repeat (20) @(tick);
+      cpu.port_write(port, 'h118, 32'h1);
+      wait_contained(port, 5'h1F);
+      cpu.wait_txn(read);
+      if (read.resp[0] != 2'b10)
+        error($sformatf("read to the contained port got resp %0d", read.resp[0]));
+      wait_idle(50000);
+      check_single_answer(peer, "peer read forwarded before the link went down");
+      check_discards(port);
+      check_error_status(port, 24'h00_003F);
+
+      ep[port].drop_requests = 1'b0;
+      lp[port].train = 1'b1;
+      release_port(port);
+      cpu_round_trip(port, 'h200, 16, 13);
+      start_traffic(14, 2);
     endtask
 
     // ar held off while dma writes and msis reach host memory
@@ -1183,6 +1356,8 @@ package wk_rc_test_pkg;
         "ecc_single": test_ecc_single();
         "ecc_double": test_ecc_double();
         "link_disable_mid": test_link_disable_mid();
+        "contain_two_held": test_contain_two_held();
+        "contain_link_down_egress": test_contain_link_down_egress();
         default: error($sformatf("unknown test %s", name));
       endcase
     endtask

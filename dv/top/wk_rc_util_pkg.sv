@@ -86,12 +86,14 @@ package wk_rc_util_pkg;
         if (models_idle()) quiet++;
         else quiet = 0;
         if (cycle - start > longint'(limit)) begin
-          if (report)
+          if (report) begin
             error($sformatf(
                   "traffic did not drain within %0d cycles (%0d pending)",
                   limit,
                   ref_model.pending_count()
                   ));
+            dump_state();
+          end
           break;
         end
         @(tick);
@@ -152,6 +154,18 @@ package wk_rc_util_pkg;
         error($sformatf(
               "port %0d ERR_STATUS %h, expected %h (free bits %h)", port, status, expected, allowed
               ));
+    endtask
+
+    // a host request whose tag ended in the host input is dropped and counted only when its cell
+    // crosses, which waits for the output's credits, so HOST_DISCARDS is read until it reaches
+    // at least the given count or the limit passes
+    static task read_host_discards(int at_least, int limit, output logic [31:0] value);
+      longint unsigned start = cycle;
+      forever begin
+        cpu.reg_read('h090, value);
+        if (int'(value) >= at_least || cycle - start > longint'(limit)) break;
+        repeat (16) @(tick);
+      end
     endtask
 
     // containment and release through the vendor capability
