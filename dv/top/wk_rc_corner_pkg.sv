@@ -128,9 +128,9 @@ package wk_rc_corner_pkg;
         error($sformatf("configuration write held for credits gave resp %0d", resp));
       lp[port].hold_updates[1] = 1'b0;
       wait_idle(20000);
+      read_host_discards(int'(discards) + 1, 2000, value);
       if (count_received(port, KIND_CFG_WR, mark) != 0 || ep[port].cfg[18] != original)
         error("the timed-out configuration write reached the endpoint");
-      cpu.reg_read('h090, value);
       if (value != discards + 1)
         error($sformatf("HOST_DISCARDS went from %0d to %0d", discards, value));
       cpu.reg_read('h094, value);
@@ -170,8 +170,17 @@ package wk_rc_corner_pkg;
         lp[port].hold_updates[1] = 1'b0;
         cpu.wait_txn(write);
         wait_idle(20000);
-        carried = count_received(port, KIND_CFG_WR, mark) != 0;
-        cpu.reg_read('h090, value);
+
+        // the write is carried out or counted once its cell crosses, which waits for the credit
+        begin
+          longint unsigned start = cycle;
+          forever begin
+            carried = count_received(port, KIND_CFG_WR, mark) != 0;
+            cpu.reg_read('h090, value);
+            if (carried || value != discards || cycle - start > 2000) break;
+            repeat (16) @(tick);
+          end
+        end
         if (write.resp[0] == 2'b00 && !carried)
           error($sformatf("trial %0d: OKAY for a write the endpoint never saw", trial));
         if (carried && value != discards)
