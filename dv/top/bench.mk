@@ -15,14 +15,14 @@ top_CI_TESTS := reset_first_access smoke enumerate cpu_cfg peer intx_msg link_fa
   continuation_credits ordering mps_split_credits cpu_mem timeout_race packed_relaxation \
   claim_starvation timer_upset_expiry retrain_width contain_peer_table \
   contain_peer_sent contain_cpl_held reset_mid_traffic dma fixed_wrap random_all \
-  seq_wrap_replay credit_stall timeout_cfg_credits timeout contain_host_read
+  seq_wrap_replay credit_stall timeout_cfg_credits timeout contain_host_read timeout_departure
 top_SEED := 1
 # the block simulates at about a thousand cycles a second, and a main-path test runs for tens of
 # thousands of cycles after its setup
 top_TIMEOUT := 900
 # failing tests, each listed in the README known issues
 top_KNOWN_FAIL := link_down_mid hot_reset link_disable_mid \
-  timeout_departure contain_uncorr contain_half_xbar contain_peer_released contain_peer_half \
+  contain_uncorr contain_half_xbar contain_peer_released contain_peer_half \
   peer_table_full mps_change host_read_stall host_r_stall host_quota \
   cpu_read_buffer nak_scrub_replay upset_tmr ecc_single ecc_double scrub_pass peer_age \
   contain_cpl_race host_arbitration contain_two_held contain_link_down_egress
