@@ -51,8 +51,8 @@ Serious findings
      - Weights count cells not yet granted. Stage B and revalidation subtract
        every grant issued after their snapshot
      - sched bench, test ``stale_regrant`` (passes). ``make sched-perf``
-       occupancy runs (fail, listed in the known issues, because the occupancy
-       and matched weight targets are missed)
+       occupancy runs (occupancy met for both patterns, the uniform matched
+       weight target missed and listed in the known issues)
    * - Eight ports stream 16-byte TLPs. With one TLP per cell, each output
        moves one cell per four cycles while the link needs 2.34 cycles per TLP,
        so links run 58% busy, or 49% for three-DW reads
@@ -118,10 +118,17 @@ Serious findings
      - Serious
      - An uncorrectable flag per beat on the crossbar, discard at reassembly,
        nullify on the link once transmission has started, and
-       reinitialization of a contained input instead of a walk of its links
+       reinitialization of a contained input instead of a walk of its links.
+       Input 8, which is never contained, reinitializes itself once its
+       started TLPs have crossed, and the tracker ends the requests that were
+       queued in it
      - prim bench, test ``ecc_ram_errors`` (passes). dll bench, test
        ``replay_dbe`` (passes) and test ``egress_nullify`` (passes). voq bench,
-       test ``dbe_uerr`` (passes) and test ``reinit`` (passes). switch_out
+       test ``dbe_uerr`` (passes), tests ``dbe_bank0_beats`` and
+       ``dbe_bank1_beats`` (pass), test ``reinit`` (passes) and tests
+       ``host_reinit_link``, ``host_reinit_desc``, ``host_reinit_free`` and
+       ``two_cell_host_reinit`` (pass). tracker bench, test ``purge_queued``
+       (passes). switch_out
        bench, test ``pool_dbe`` (passes) and test ``discard`` (passes). top
        bench, test ``ecc_double`` (fails, listed in the known issues)
    * - A 512-byte write queued at input 2 reserves PH 1 toward port 5, then
@@ -181,8 +188,15 @@ Minor findings
        were dropped without a completion
      - Minor
      - First documented and counted. Since the second review they are
-       answered from the forwarded-request table
-     - top bench, test ``contain_peer_table`` (not run on the final RTL)
+       answered from the forwarded-request table. An output whose link takes
+       no packet cannot hold the containment, because every step of the
+       sequence has a bound and the reassembly step is forced before it ends
+     - top bench, tests ``contain_peer_table`` (passes) and
+       ``contain_peer_released`` (fails: the sequence ends, but output 1 does
+       not yet drop the TLPs held behind its blocked link, listed in the known
+       issues). contain bench, tests ``bound_steps`` and ``two_ports_stuck``
+       (pass). ``make formal``, proofs ``contain_seq/bounds`` and
+       ``contain_seq/turns`` (pass)
    * - One-beat TLPs arriving every cycle oversubscribed the one-port queue
        memories of the host input
      - Minor
@@ -194,7 +208,7 @@ Minor findings
      - Minor
      - The keep test is the sign of one signed carry-save sum, about 1.8 ns
      - ``make synth SYNTH_TOP=wk_sched``, no failing setup path before
-       placement (+132 ps worst). A pre-placement estimate of each scheduler
+       placement (+636 ps worst). A pre-placement estimate of each scheduler
        module at the slow corner is given in the Crossbar scheduler chapter
        (Measured results)
    * - A prescaled time base can expire a request up to one tick late
@@ -367,11 +381,105 @@ initialization, and the scheduler's retention and fill).
        pair, weight select, compares, sum and marks into one cycle, twice in
        series in A3, which may not meet 384 MHz
      - Serious
-     - The uniform draw is used because it improves both scheduler figures in
-       the model (``make sched-perf`` variants ``uniform-draw`` against
-       ``planned``). Iterations 1 to 3 run in A1 to A3 and iteration 4 moves to
-       B0, so the scheduler stays two timeslots deep
+     - The draw over the unmarked ports is kept, now weighted (see the weighted
+       draw below), with its comparisons prepared in A0. Iterations 1 to 3 run
+       in A1 to A3 and iteration 4 in B0, so the scheduler stays two timeslots
+       deep
      - ``make synth SYNTH_TOP=wk_sched``: no failing setup path, worst slack
-       +132 ps before placement. ``make sched-perf`` (targets missed, known
-       issues)
+       +636 ps before placement, +715 ps on the A1 to A3 iteration
+       path. ``make sched-perf`` variants ``planned``, ``uniform-draw`` and
+       ``independent``
 
+Review of the third change
+--------------------------
+
+One reviewer read the plan after the scheduler's weighted retention draws,
+stage A's weights, the second short-cell read at each reassembly output and
+the concurrent DMA read path with its epochs were added.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 30 28
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Ports 1 and 2 read on ARIDs 17 and 18 and the memory interleaves their
+       R beats. Input 8 takes one whole completion at a time, so holding
+       RREADY until one read's completion is whole stops R for every port
+     - Serious
+     - A 16 KB SECDED DMA read-data buffer, whose space each read reserves
+       when it issues on AR, takes every R beat by its ARID and hands input 8
+       whole completions in each port's request order. RREADY stays high
+     - Built. host bench, tests ``in_interleave``, ``in_reorder`` and
+       ``in_error_one`` (pass), with the bound checker's ``a_rready``. top
+       bench, test ``dma_read_interleave`` (not run on this RTL, listed as a
+       known failure)
+   * - Port 3 has two reads outstanding on ARID 19 when its link goes down. The
+       endpoint returns and reuses tag 0, and the old read's data arrives
+       first on ARID 19 and completes the new read
+     - Serious
+     - Each input has an epoch. The rising edge of ``blocked`` of port p makes
+       every read and write of input p outstanding on the manager stale. Their
+       R beats and B responses are consumed without completions and counted
+       in HOST_STALE, and reads still queued in the bridge and completions
+       built but not yet sent are dropped
+     - Built. host bench, tests ``in_stale_contain``, ``in_stale_reset`` and
+       ``in_stale_random`` (pass). top bench, tests ``dma_stale_link_down``
+       and ``dma_stale_contain`` (not run on this RTL, listed as known
+       failures)
+   * - A 128-byte completion at MPS 128 takes three cells, and input 8 takes
+       one cell per timeslot, so inbound read data cannot exceed about
+       4.1 GB/s (minor)
+     - Minor
+     - The interface specification states the rate (4.1, 4.9 and 5.5 GB/s at
+       MPS 128, 256 and 512), and the buffer and the 32 read slots are sized
+       to it across the host memory latency given there
+     - Derived, not measured in the block. host bench, test
+       ``in_interleave``: R busy 4,096 of 5,279 cycles with 4 KB reads at a
+       latency of 300 to 500 cycles, with input 8 taking a beat every cycle
+   * - Every VOQ holds one cell. Every input requests the output that comes
+       first in the permutation, that output grants one input, and M(t) ends
+       with four edges
+     - Serious
+     - Both sides break ties by d(i, j) = (position of j in the permutation -
+       i) mod 9, smallest first, so a full tie draws exactly the permutation's
+       matching
+     - Built. sched bench, test ``full_tie`` (passes), and every iteration's
+       draw compared with the reference model in every sched test (pass).
+       ``make sched-perf`` (see the Crossbar scheduler chapter)
+   * - The edges of a drawn matching share no row or column, so the
+       heavier-than bits of the retention test need comparisons across rows
+       and columns after the grant, in series with the request and grant
+       reductions, which breaks the budget of one draw and one sum in A1 to A3
+     - Serious
+     - Stage A saturates its weights at 7, which leaves the uniform figures of
+       the model unchanged and costs 0.02 of diagonal occupancy ratio. The
+       request and grant select bits of difference codes prepared in A0, and
+       the retention test compares the 3-bit weights of the drawn edges, which
+       is about as deep as selecting prepared bits
+     - Built. ``make synth SYNTH_TOP=wk_sched``: A1 to A3 iteration path
+       +715 ps, no failing path before placement. ``make sched-perf``
+       variants ``bits-10`` and ``bits-2`` against ``wk_sched``. sched bench,
+       test ``saturation`` (passes)
+   * - Stage A of M(t) plus its merge takes six cycles against the four-cycle
+       period, so moving stage A's window later collides with the next
+       matching's A0
+     - Serious
+     - The window stays. Iterations 2 to 4 take one cell off the edges of the
+       merged S(t-1) that B1 registers, selecting between code bits prepared
+       in A0 for both outcomes. Iteration 1 takes one cell off M(t-1) rather
+       than off S(t-2) again, which measured better in the model
+     - Built. ``make sched-perf`` and its variants ``weighted-again``,
+       ``weighted-merged`` and ``wk_sched``. sched bench, test
+       ``emptied_edge`` (passes). The uniform weight target is still missed
+       (known issues)
+   * - A stream of short cells with one reserved scrub cycle of pool bank 0
+       in every 16 timeslots keeps the link 94% busy
+     - Minor
+     - A root-port output reads a second short cell in the scrub cycle of
+       bank 0 and leaves that cycle to the scrubber whenever a scrub request
+       of the bank waits, which is once in 256 timeslots at the scrubber's
+       pace and never less often than once in 64 timeslots when it asks
+     - switch_out bench, test ``short_cells`` (passes). ``make link-util``

@@ -212,6 +212,22 @@ as well. The last column names them.
      - Full, k-induction of depth 6
      - ``wk_voq_chk``: ``a_after_posted`` for every VOQ, and
        ``a_head_phase`` for the proof's assumption
+   * - ``contain_seq/bounds``
+     - ``wk_contain_seq`` with bounds of 3 to 5 cycles and a raise bound of
+       6, every done input, request, link, reset and release free
+     - Every valid is high for at most its stage bound, and every stage is
+       held for at most its raise bound plus its valid bound.
+       ``reasm_force`` only with ``reasm_valid``
+     - Full, k-induction of depth 20
+     - ``wk_contain_chk``: ``a_flush_bound``, ``a_reasm_bound``,
+       ``a_tags_bound``, ``a_answer_bound``, ``a_force_valid``
+   * - ``contain_seq/turns``
+     - As ``contain_seq/bounds``
+     - A port waiting for a stage sees at most seven grants of it to other
+       ports. With the stage bounds this gives the sequence bound, which
+       ``a_sequence_bound`` checks in simulation
+     - Bounded, 26 cycles
+     - ``wk_contain_chk``: ``a_sequence_bound``
    * - ``voq_free``
      - ``wk_voq_free`` at its full 512 cells, with its SECDED memory replaced
        by a model of the same read timing in which any read may be
@@ -580,6 +596,24 @@ VOQ and ordering engine (voq)
    * - ``random``
      - Random TLPs with bad ones, MPS changes and credit starvation
      - Exists
+   * - ``host_reinit_link``, ``host_reinit_desc``, ``host_reinit_free``,
+       ``two_cell_host_reinit``
+     - A double-bit error in a queue memory of input 8 reinitializes it once
+       the started TLPs have crossed. Queued requests are left to the
+       tracker, other TLPs are counted, no cell is leaked and every credit
+       returns
+     - Exists
+   * - ``flush_stress``
+     - Flushes of random ports and reinitializations of the input with small,
+       split and packed TLPs and two-cell grants in flight, a grant in the
+       flush cycle in half of them. Each cell is handed out and returned once,
+       and a TLP half across is counted by the output only
+     - Exists
+   * - ``dbe_bank0_beats``, ``dbe_bank1_beats``
+     - Every beat read from a bank word with a double-bit error carries
+       ``uerr`` on either lane and no other beat does, and input 8 stops
+       counting a request whose header was flagged
+     - Exists
 
 Cover points: a cell packed full, a packed cell sealed by a grant in the
 commit cycle, each relaxation passing, a claim held and released, a flush with
@@ -617,9 +651,28 @@ Scheduler (sched)
    * - ``reset_mid``
      - Reset in mid-run and a grant in the first timeslot after it
      - Exists
+   * - ``full_tie``
+     - With every draw weight equal, iteration 1 draws the permutation's
+       matching, input i to p_1(i)
+     - Exists
+   * - ``zero_input``
+     - An input whose weights are all zero is never drawn
+     - Exists
+   * - ``heavier_request``
+     - Of two requests for one output, the heavier is granted in the draw
+     - Exists
+   * - ``emptied_edge``
+     - Iterations 2 to 4 never draw an edge whose last cell the merged S(t-1)
+       takes
+     - Exists
+   * - ``saturation``
+     - Weights held at the 10-bit saturation are matched and granted every
+       timeslot
+     - Exists
    * - ``sched-perf`` (make target)
      - 100,000 timeslots each of uniform and diagonal traffic at 0.9 load,
-       against the targets of the interface specification
+       against the targets of the interface specification, and the model's
+       variants of the algorithm on the same arrivals
      - Exists
 
 Host bridge (host)
@@ -698,6 +751,37 @@ Host bridge (host)
      - MSI writes enter input 8 unchanged among CPU requests and completions,
        and reach host memory from output 8
      - Exists
+   * - ``in_ar_many``
+     - 192 short reads of eight ports wait behind a held AR and are all
+       answered after it opens
+     - Exists
+   * - ``in_interleave``
+     - 4 KB reads of eight ports with reads of at least four on AR together,
+       then short reads of at least six, under a memory that answers after
+       300 to 500 cycles, reorders IDs and interleaves beats. RREADY never
+       drops and the buffer's scrubber is served within 16 cycles
+     - Exists
+   * - ``in_stale_random``
+     - Random closures of random ports in mid-traffic and after the bridge
+       has settled, with the exact stale count of the settled ones
+     - Exists
+   * - ``rd_many_large``
+     - Sixty-four 4 KB CPU reads answered with 512-byte completions on a late
+       ``host_ready``
+     - Exists
+   * - ``in_stale_contain``, ``in_stale_reset``
+     - Reads and writes of a port outstanding when it closes for 600, 40 or 5
+       cycles, and a read taken while it is closed, are consumed and counted
+       without completions. Reads reusing the tags afterwards get their own
+       data
+     - Exists
+   * - ``in_error_one``
+     - SLVERR ends one read among eight outstanding, and only that read
+     - Exists
+   * - ``in_dma_pattern``
+     - The top bench's DMA pattern of writes and reads at a dword offset,
+       with RCB 64 and 128
+     - Exists
 
 Completion tracker (tracker)
 ----------------------------
@@ -764,6 +848,15 @@ Completion tracker (tracker)
        through five more timeouts and an upset in one copy of its held bit,
        until its departure check kills it, and requests still in input 8 are
        released by the flush of their port
+     - Exists
+   * - ``purge_queued``
+     - A reinitialization of input 8 ends each request queued there with an
+       error within a pass, ends no request that left or never entered, and
+       frees the index of a request that timed out while queued
+     - Exists
+   * - ``empty_frees_queued``
+     - The index of a request that left input 8 without a departure check is
+       offered again once input 8 holds no request
      - Exists
 
 Configuration (cfg)
@@ -836,7 +929,17 @@ Containment and scrubbing (contain)
      - Port reset runs steps 2 to 4 only
      - Exists
    * - ``two_ports``
-     - Two ports contained together are served one at a time
+     - Two ports contained together take each stage in turn
+     - Exists
+   * - ``bound_steps``
+     - A unit that never answers one stage of a port: the stage ends at its
+       bound, REASM is forced first, FORCED and INCOMPLETE are logged and
+       cleared by the next sequence
+     - Exists
+   * - ``two_ports_stuck``
+     - The first port's reassembly never answers, a second port contained a
+       few cycles later flushes meanwhile, both sequences end within their
+       bounds
      - Exists
    * - ``credit_stall_contain``
      - A stall event contains its port
@@ -946,6 +1049,25 @@ Crossbar, reassembly and egress (switch_out)
    * - ``kill``
      - Killed host requests, alone and packed with live TLPs, are dropped,
        counted against port 8, and return their credits and pool cells
+     - Exists
+   * - ``short_cells``
+     - A root-port output drains two short cells per timeslot, and a waiting
+       scrub request of pool bank 0 is answered within 12 cycles
+     - Exists
+   * - ``link_down``
+     - Link down in mid-traffic: every TLP toward the port that missed the
+       partner counted once, and the ledger back to the new initial credits
+     - Exists
+   * - ``contain_stalled``
+     - Containment of a port whose link takes nothing, with a full pool,
+       ends step 3 within its bound in cycles
+     - Exists
+   * - ``pool_dbe_second``
+     - A double-bit error in a second short cell's word drops only its TLP
+     - Exists
+   * - ``contain_forced``
+     - A step 3 forced by the sequencer ends at every output within 64
+       cycles, and its late discards are still counted
      - Exists
 
 Link partner models (partner)
@@ -1125,18 +1247,26 @@ copy, at the next falling clock edge.
      - FIXED and WRAP reads and writes to a port
      - Exists
    * - ``ecc_double``
-     - A double-bit error in one word of each RAM kind, each in its own
-       port, found by the scrubber: ECC_UNCORRECTABLE,
-       SCRUB_UNCORRECTABLE, HOST_ERROR for the host memories, each owning
-       root port contained with ERR_UNCORR_INTERNAL, then released and
-       carrying traffic
+     - A double-bit error in each RAM kind. First in the word the RAM's
+       scrubber takes next, one root-port kind per port and every kind of
+       the host port: ECC_UNCORRECTABLE up by one, ECC_LAST with the kind,
+       port, word, uncorrectable and scrub bits, SCRUB_UNCORRECTABLE,
+       HOST_ERROR for the host memories, each owning root port contained
+       with ERR_UNCORR_INTERNAL and released. Then in every word that held
+       TLPs occupy in an input's cell banks and descriptor memory, an
+       output's pool banks and a replay buffer: no corrupted TLP delivered,
+       the owning port contained, DISCARD_UNCORRECTABLE above zero and the
+       discards of that port within the model's count
      - Exists
    * - ``intx_msg``
      - INTx and ERR messages from each port
      - Exists
    * - ``scrub_pass``
-     - SCRUB_PASSES, read every 4096 cycles under traffic, advances twice
-       and never goes 2^20 cycles without advancing
+     - Full peer-to-peer, DMA and CPU traffic until every word of every
+       RAM has been scrubbed twice, with each word's scrub visits taken
+       from its RAM's scrub port. The longest interval of each RAM kind
+       is printed and must not pass 2^20 cycles, and SCRUB_PASSES, read
+       every 4096 cycles, must advance in every window of 2^20 cycles
      - Exists
    * - ``link_util`` (make target)
      - Link bytes of each egress over the cycles in which the block holds
@@ -1149,6 +1279,11 @@ copy, at the next falling clock edge.
      - The same for alternating 76-byte and 16-byte TLPs, alternating
        20-byte and 36-byte TLPs, and 68-byte TLPs, the smallest that take two
        cells
+     - Exists
+   * - ``link_util_reads`` (make target)
+     - The same for 12-byte reads with alternating RO, so one read to a cell,
+       from ports 0 to 2 to port 3 and from ports 4 to 6 to port 7, measured
+       on the links of ports 3 and 7
      - Exists
    * - ``random_all``
      - Random mixed traffic on all ports with back-pressure on all channels
@@ -1189,21 +1324,47 @@ copy, at the next falling clock edge.
      - Exists
    * - ``upset_tmr``
      - An upset in one copy of every TMR register of the block in turn
-       under traffic: UPSET_COUNT up by one, UPSET_LAST valid,
-       UPSET_STATUS set, INT_STATUS UPSET, no TLP affected
+       under traffic: UPSET_COUNT up by exactly one (so the copy was
+       resynchronized), UPSET_LAST with the register's group and port,
+       UPSET_STATUS with that group alone, every group logged at least
+       once, INT_STATUS UPSET, no link disabled and no TLP affected
      - Exists
    * - ``ecc_single``
-     - A single-bit error in one word of every RAM while idle, each
-       corrected by the scrubber within 2^20 cycles, then single-bit
-       errors under traffic with every TLP intact and ECC_UNCORRECTABLE
-       zero
+     - A single-bit upset in one word of every RAM, in the word its
+       scrubber takes next: ECC_CORRECTED up by one, ECC_LAST with the
+       kind, port, word and scrub bit, ERR_CORR_INTERNAL at the owning
+       root port, and the stored bit written back. Every RAM kind must be
+       found. Then single-bit upsets in every word that held TLPs occupy
+       in an input's cell banks, link and descriptor memories and an
+       output's pool banks: every TLP delivered intact, ECC_CORRECTED up by
+       at least the number of upset words, no link disabled
      - Exists
    * - ``nak_scrub_replay``
-     - Every replay buffer word of a port corrupted in one bit while the
-       partner rejects its TLPs and Naks every 150 cycles, until the
-       scrubber has been over the whole buffer (one word per 1024 cycles):
-       replays stay bit-identical, no uncorrectable error, ECC_CORRECTED
+     - The replay buffer's next free word is brought within three words of
+       its scrub pointer, six TLPs written there are rejected by the
+       partner and kept replaying by Naks, and every word they occupy gets
+       a single-bit upset. Replays stay bit-identical to the first
+       transmission, every held word is written back by the scrubber,
+       at least one scrub correction falls within 8 cycles of a replay
+       read of the same word, no uncorrectable error, and ECC_CORRECTED
        covers every word
+     - Exists
+   * - ``dma_read_interleave``
+     - Eight 4096-byte DMA reads, one per root port, at once against a
+       host memory that answers each burst 300 to 450 cycles after its AR,
+       in any order between IDs and with the R beats of different IDs
+       interleaved. AR must carry reads of at least two inputs outstanding
+       together, and every completion comes in address order with the
+       data returned. R's busy share from the first AR to the last R beat
+       is printed
+     - Exists
+   * - ``dma_stale_link_down``, ``dma_stale_contain``
+     - Two DMA reads of port 3 wait on R when its link goes down, or when
+       it is contained and released. After the link returns the endpoint
+       sends two reads with the same tags to other addresses, and only
+       then is R let go. The stale bursts get no completion, the new reads
+       get their own data, the endpoint sees no unexpected completion, and
+       the stale responses are counted
      - Exists
    * - ``seq_wrap_replay``
      - 4600 writes through one pair of ports with a Nak from each side
@@ -1420,5 +1581,6 @@ Known issues
 
 Failing tests, missed targets and features not yet built are kept in the known
 issues of the README. Several tests of this plan wait for features that are not
-built. In ``make link-util`` the three mixes meet the 95% target on every
-link and 16-byte TLPs miss it (91.5% on the worst link).
+built. In ``make link-util`` every TLP size and the three mixes meet the 95%
+target on every link, and 12-byte reads with alternating RO miss it (44.5% on
+the worst link).

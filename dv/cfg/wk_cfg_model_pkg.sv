@@ -4,7 +4,7 @@ package wk_cfg_model_pkg;
   localparam int CFG_DWORDS = 1024;
   localparam int BLK_DWORDS = 64;
   localparam int NUM_COUNTERS = 6;
-  localparam int NUM_BLK_COUNTERS = 14;
+  localparam int NUM_BLK_COUNTERS = 15;
   localparam int BLK_COUNTER_OFFSETS[NUM_BLK_COUNTERS] = '{
       'h024,
       'h028,
@@ -19,7 +19,8 @@ package wk_cfg_model_pkg;
       'h094,
       'h098,
       'h09C,
-      'h0A4
+      'h0A4,
+      'h0B0
   };
 
   // access types of the specification
@@ -52,6 +53,8 @@ package wk_cfg_model_pkg;
     bit        seq_active;
     bit [2:0]  step;
     bit [4:0]  reason;
+    bit [3:0]  forced;
+    bit        incomplete;
   } port_state_t;
 
   function automatic bit [31:0] lanes(bit [3:0] be);
@@ -196,6 +199,8 @@ package wk_cfg_model_pkg;
           value[6:4] = state.step;
           value[12:8] = state.reason;
           value[16] = link_disable(port, state);
+          value[23:20] = state.forced;
+          value[24] = state.incomplete;
         end
         'h120: value = {state.log_valid, 22'd0, state.log_has_header, 3'd0, state.log_first};
         'h124, 'h128, 'h12C, 'h130: value = state.log_header[dword-'h124/4];

@@ -63,6 +63,11 @@ package wk_ref_model_pkg;
     bit strict_discard;
     int response_slack;
 
+    // dma reads outstanding on AXI at a containment or port reset end as stale responses
+    bit stale_axi_reads;
+    int stale_reads[NUM_ROOT_PORTS];
+    int stale_beats[NUM_ROOT_PORTS];
+
     // configuration fields
     function logic [31:0] port_reg(int port, int offset);
       return space[port+1].read(offset);
@@ -314,6 +319,8 @@ package wk_ref_model_pkg;
         intx_wires[p] = 4'h0;
         msg_dropped[p] = 0;
         table_answers[p] = 0;
+        stale_reads[p] = 0;
+        stale_beats[p] = 0;
         for (int c = 0; c < DISCARD_CLASSES; c++) begin
           dropped_certain[p][c] = 0;
           dropped_maybe[p][c]   = 0;
@@ -331,6 +338,7 @@ package wk_ref_model_pkg;
     function new();
       timeout_bound_check = 1'b0;
       strict_discard = 1'b0;
+      stale_axi_reads = 1'b0;
       response_slack = 64;
       reset_model();
     endfunction
@@ -392,6 +400,29 @@ package wk_ref_model_pkg;
       return 1'b1;
     endfunction
 
+    // entries still in flight that only a reset, containment or departure check could drop, so
+    // that pending_count() equals this count once nothing else is in flight
+    function int undecided_count();
+      int count = 0;
+      for (int s = 0; s < NUM_PORTS; s++)
+      for (int d = 0; d < NUM_PORTS; d++)
+      foreach (pairs[s][d][k]) begin
+        wk_exp entry = pairs[s][d][k];
+        if (in_flight(entry) && (entry.may_drop || entry.host_discard)) count++;
+      end
+      return count;
+    endfunction
+
+    // Once a flush has ended and nothing else is in flight, an entry that may have been dropped
+    // and was not delivered was dropped. It stays in the discard count, and a delivery of it
+    // from now on matches nothing and is an error.
+    function void settle_dropped();
+      for (int s = 0; s < NUM_PORTS; s++)
+      for (int d = 0; d < NUM_PORTS; d++)
+      foreach (pairs[s][d][k])
+      if (!pairs[s][d][k].done && pairs[s][d][k].may_drop) pairs[s][d][k].dropped = 1'b1;
+    endfunction
+
     // undelivered entries by the port whose reset or containment dropped them
     function void count_discards();
       host_discards_min = 0;
@@ -406,7 +437,7 @@ package wk_ref_model_pkg;
       foreach (pairs[s][d][k]) begin
         wk_exp entry = pairs[s][d][k];
         int port;
-        if (entry.done) continue;
+        if (entry.done || entry.stale) continue;
         if (entry.host_discard) begin
           host_discards_max++;
           if (entry.host.timed_out) host_discards_min++;

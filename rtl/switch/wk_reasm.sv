@@ -246,10 +246,14 @@ module wk_reasm
   logic [    QUEUE_W-1:0]                  release_queue;
   logic                                    discard_valid;
   logic                                    take_valid;
+  logic                                    take_two;
   logic [    QUEUE_W-1:0]                  take_queue;
   logic [POOL_CELL_W-1:0]                  take_cell;
+  logic [POOL_CELL_W-1:0]                  take_last;
   logic [     QUEUES-1:0][POOL_CELL_W-1:0] queue_head;
   logic [     QUEUES-1:0]                  queue_valid;
+  logic [     QUEUES-1:0][POOL_CELL_W-1:0] queue_next;
+  logic [     QUEUES-1:0]                  queue_more;
   logic                                    list_collision;
 
   assign release_valid = done_valid && !done_drop;
@@ -279,14 +283,18 @@ module wk_reasm
       .discard_last (done_last),
       .discard_cells(done_cells),
       .take_valid   (take_valid),
+      .take_two     (take_two),
       .take_queue   (take_queue),
       .take_cell    (take_cell),
+      .take_last    (take_last),
       .drop_valid   (drop_valid),
       .drop_first   (drop_first),
       .drop_last    (drop_last),
       .drop_cells   (drop_cells),
       .queue_head   (queue_head),
       .queue_valid  (queue_valid),
+      .queue_next   (queue_next),
+      .queue_more   (queue_more),
       .collision    (list_collision)
   );
 
@@ -305,6 +313,7 @@ module wk_reasm
   logic                        dbe0;
   logic                        dbe1;
   logic                        reader_stop;
+  logic                        force_abort;
   logic                        abort;
   logic                        reader_idle;
   logic                        abort_busy;
@@ -336,9 +345,14 @@ module wk_reasm
       .release_queue  (release_queue),
       .queue_head     (queue_head),
       .queue_valid    (queue_valid),
+      .queue_next     (queue_next),
+      .queue_more     (queue_more),
+      .keep_scrub     (scrub[0].req),
       .take_valid     (take_valid),
+      .take_two       (take_two),
       .take_queue     (take_queue),
       .take_cell      (take_cell),
+      .take_last      (take_last),
       .read0          (read0),
       .read1          (read1),
       .read_cell      (read_cell),
@@ -352,7 +366,9 @@ module wk_reasm
       .tlp_out        (tlp_out),
       .left_valid     (ledger.left_valid),
       .left_cls       (ledger.left_cls),
+      .hold           (contain.blocked[OUTPUT]),
       .stop           (reader_stop),
+      .force_abort    (force_abort),
       .abort          (abort),
       .idle           (reader_idle),
       .abort_busy     (abort_busy),
@@ -438,7 +454,7 @@ module wk_reasm
   always_comb begin
     freed = '0;
     if (discard_valid) freed = done_cells;
-    if (take_valid) freed = freed + CELLS_W'(1);
+    if (take_valid) freed = freed + CELLS_W'(take_two) + CELLS_W'(1);
     else if (drop_valid) freed = freed + drop_cells;
   end
 
@@ -468,6 +484,13 @@ module wk_reasm
     end
   end
 
+  // The sequencer forces a step that has not ended in its time. A forced output acts
+  // without waiting for cells still on their way, drops a beat its egress has not
+  // taken, and raises done while its discards are still being reported.
+  logic force_step;
+
+  assign force_step = contain.reasm_force && contain.reasm_valid;
+
   // containment step 3
   typedef enum logic [2:0] {
     C_IDLE,
@@ -490,13 +513,14 @@ module wk_reasm
     end
   end
 
-  assign act = contain_q == C_SETTLE && settled && phase_q == 2'd3 &&
+  assign act = contain_q == C_SETTLE && (settled || force_step) && phase_q == 2'd3 &&
       (own_q ? reader_idle : !drop_pending);
   assign reinit = act && own_q;
   assign abort = reinit;
   assign context_drop = act && !own_q;
   assign context_port = port_q;
   assign reader_stop = contain_q != C_IDLE && own_q;
+  assign force_abort = force_step && own_q;
 
   assign ledger.clear = reinit;
   assign ledger.purge_valid = context_drop;
@@ -635,13 +659,20 @@ module wk_reasm
             own_q     <= contain.reasm_port == PORT_W'(OUTPUT);
           end
         end
-        C_SETTLE: if (act) contain_q <= C_WAIT;
-        C_WAIT: begin
-          if (own_q ? !abort_busy : !ledger.purge_busy) contain_q <= C_COUNT;
+        C_SETTLE: begin
+          if (!contain.reasm_valid) contain_q <= C_IDLE;
+          else if (act) contain_q <= C_WAIT;
         end
-        C_COUNT:  if (!pending && !reinit) contain_q <= C_DONE;
-        C_DONE:   if (!contain.reasm_valid) contain_q <= C_IDLE;
-        default:  contain_q <= C_IDLE;
+        C_WAIT: begin
+          if (!contain.reasm_valid) contain_q <= C_IDLE;
+          else if (own_q ? !abort_busy : !ledger.purge_busy) contain_q <= C_COUNT;
+        end
+        C_COUNT: begin
+          if (!contain.reasm_valid) contain_q <= C_IDLE;
+          else if ((!pending || force_step) && !reinit) contain_q <= C_DONE;
+        end
+        C_DONE:  if (!contain.reasm_valid) contain_q <= C_IDLE;
+        default: contain_q <= C_IDLE;
       endcase
     end
   end
