@@ -400,13 +400,16 @@ package wk_ref_model_pkg;
       return 1'b1;
     endfunction
 
-    // entries only a reset or containment could still drop
+    // entries still in flight that only a reset, containment or departure check could drop, so
+    // that pending_count() equals this count once nothing else is in flight
     function int undecided_count();
       int count = 0;
       for (int s = 0; s < NUM_PORTS; s++)
       for (int d = 0; d < NUM_PORTS; d++)
-      foreach (pairs[s][d][k])
-      if (!pairs[s][d][k].done && !pairs[s][d][k].dropped && pairs[s][d][k].may_drop) count++;
+      foreach (pairs[s][d][k]) begin
+        wk_exp entry = pairs[s][d][k];
+        if (in_flight(entry) && (entry.may_drop || entry.host_discard)) count++;
+      end
       return count;
     endfunction
 
