@@ -325,7 +325,7 @@ module wk_order
         // two timeslots after the selection, and a claim dropped earlier passes to another
         // waiting input, which then closes this head's weight before the match.
         if (select) begin
-          claim_q[s] <= ord.head[s].valid && !ord.head[s].cont && order_ok_q[s] &&
+          claim_q[s] <= ord.head[s].valid && !ord.head[s].cont && order_ok_q[s] && !input_held &&
               wait_q[s] != '0 && WAIT_W'(blk.claim_wait) <= wait_q[s];
         end else if (!ord.head[s].valid || ord.head[s].cont || ord.head_new[s]) begin
           claim_q[s] <= 1'b0;
