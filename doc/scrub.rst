@@ -61,6 +61,15 @@ sit on a memory's timing path.
 A double-bit error found by scrub and any TMR disagreement also pulse the
 interrupt causes SCRUB_UNCORRECTABLE and UPSET.
 
+Each memory belongs to a port (``RAM_PORT``), and the scrubber raises that
+port's errors two cycles after the event. Every corrected word, found by scrub
+or by a functional read, raises ERR_CORR_INTERNAL. A double-bit error found by
+scrub raises ERR_UNCORR_INTERNAL, so it contains a root port as a double-bit
+error on a functional read does. A functional read's double-bit error is
+raised by the unit that read the word and not again here. On the host port the
+uncorrectable error sets HOST_ERROR, and it does not reinitialize input 8 as
+a functional read of its queue memories does.
+
 Start-up
 --------
 

@@ -114,19 +114,32 @@ module wk_scrub_tb;
     int     address;
   } ecc_event_t;
 
-  longint                         corrected;
-  longint                         uncorrectable;
-  longint                         scrub_dbe_cycles;
-  ecc_event_t                     last_events      [       $];
-  longint                         words_scrubbed   [NUM_RAMS];
-  longint                         scrubbed_at      [NUM_RAMS] [512];
-  longint                         worst_gap;
-  logic       [NUM_RAMS-1:0]      ack_now;
-  logic       [NUM_RAMS-1:0]      sbe_now;
-  logic       [NUM_RAMS-1:0]      dbe_now;
-  logic       [NUM_RAMS-1:0]      rd_sbe_now;
-  logic       [NUM_RAMS-1:0]      rd_dbe_now;
-  logic       [NUM_RAMS-1:0][8:0] addr_now;
+  longint                          corrected;
+  longint                          uncorrectable;
+  longint                          scrub_dbe_cycles;
+  ecc_event_t                      last_events         [        $];
+  longint                          words_scrubbed      [ NUM_RAMS];
+  longint                          scrubbed_at         [ NUM_RAMS] [512];
+  longint                          worst_gap;
+  logic       [ NUM_RAMS-1:0]      ack_now;
+  logic       [ NUM_RAMS-1:0]      sbe_now;
+  logic       [ NUM_RAMS-1:0]      dbe_now;
+  logic       [ NUM_RAMS-1:0]      rd_sbe_now;
+  logic       [ NUM_RAMS-1:0]      rd_dbe_now;
+  logic       [ NUM_RAMS-1:0][8:0] addr_now;
+
+  // error pulses of each port, expected from the owner of each memory and seen
+  longint                          port_corr_expected  [NUM_PORTS];
+  longint                          port_uncorr_expected[NUM_PORTS];
+  longint                          port_corr_seen      [NUM_PORTS];
+  longint                          port_uncorr_seen    [NUM_PORTS];
+  logic       [NUM_PORTS-1:0]      corr_now;
+  logic       [NUM_PORTS-1:0]      uncorr_now;
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_err
+    assign corr_now[p]   = port_err[p].event_pulse[ERR_CORR_INTERNAL];
+    assign uncorr_now[p] = port_err[p].event_pulse[ERR_UNCORR_INTERNAL];
+  end
 
   for (genvar r = 0; r < NUM_RAMS; r++) begin : g_watch
     assign ack_now[r]    = ram[r].ack;
@@ -141,6 +154,8 @@ module wk_scrub_tb;
     if (rst_n) begin
       automatic ecc_event_t cycle_events[$];
       automatic bit scrub_dbe = 0;
+      automatic bit [NUM_PORTS-1:0] corr_port = '0;
+      automatic bit [NUM_PORTS-1:0] uncorr_port = '0;
       for (int r = 0; r < NUM_RAMS; r++) begin
         if (ack_now[r]) begin
           automatic longint gap = cycle - scrubbed_at[r][addr_now[r]];
@@ -154,12 +169,15 @@ module wk_scrub_tb;
           if (dbe_now[r]) begin
             uncorrectable++;
             scrub_dbe = 1;
+            uncorr_port[RAM_PORT[r]] = 1;
           end else begin
             corrected++;
+            corr_port[RAM_PORT[r]] = 1;
           end
         end
         if (rd_sbe_now[r]) begin
           corrected++;
+          corr_port[RAM_PORT[r]] = 1;
           cycle_events.push_back('{at: cycle, ram: r, scrub: 0, double: 0, address: -1});
         end
         if (rd_dbe_now[r]) begin
@@ -168,6 +186,12 @@ module wk_scrub_tb;
         end
       end
       if (scrub_dbe) scrub_dbe_cycles++;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (corr_port[p]) port_corr_expected[p]++;
+        if (uncorr_port[p]) port_uncorr_expected[p]++;
+        if (corr_now[p]) port_corr_seen[p]++;
+        if (uncorr_now[p]) port_uncorr_seen[p]++;
+      end
       if (cycle_events.size() > 0) last_events = cycle_events;
     end
   end
@@ -177,6 +201,12 @@ module wk_scrub_tb;
     uncorrectable = 0;
     scrub_dbe_cycles = 0;
     last_events.delete();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      port_corr_expected[p] = 0;
+      port_uncorr_expected[p] = 0;
+      port_corr_seen[p] = 0;
+      port_uncorr_seen[p] = 0;
+    end
     worst_gap = 0;
     for (int r = 0; r < NUM_RAMS; r++) begin
       words_scrubbed[r] = 0;

@@ -30,6 +30,12 @@ task automatic check_counts();
   check_value("ECC_CORRECTED", stat.ecc_corrected, corrected);
   check_value("ECC_UNCORRECTABLE", stat.ecc_uncorrectable, uncorrectable);
   check_value("scrub double-bit interrupt events", dbe_events_seen, scrub_dbe_cycles);
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    check_value($sformatf("ERR_CORR_INTERNAL pulses of port %0d", p), port_corr_seen[p],
+                port_corr_expected[p]);
+    check_value($sformatf("ERR_UNCORR_INTERNAL pulses of port %0d", p), port_uncorr_seen[p],
+                port_uncorr_expected[p]);
+  end
 endtask
 
 // the log holds one of the events of the last cycle that had any
