@@ -61,14 +61,14 @@ Serious findings
        Two-cell TLPs of 65 to 73 bytes still reach only about 92%, to be
        measured and listed if it misses
      - voq bench, test ``pack_rules`` (passes). top bench, test ``link_util``
-       (not run)
+       (passes)
    * - A 16 KB read buffer allocated at issue holds four 4096-byte reads, not
        64
      - Serious
      - The oldest read of each AXI ID streams to R. Only a read queued behind
        another of the same ID reserves buffer space
      - host bench, test ``rd_many`` (passes) and test ``rd_buffer`` (passes).
-       top bench, test ``cpu_read_buffer`` (not run)
+       top bench, test ``cpu_read_buffer`` (fails, listed in the known issues)
    * - AR stalls while devices keep DMA reads outstanding. One-cell reads
        fill output 8's pool, all weights toward output 8 drop to zero, and a
        later DMA write and its MSI wait behind them
@@ -78,7 +78,7 @@ Serious findings
        reserves all its cells with its first cell
      - host bench, test ``in_ar_stall`` (passes). switch_out bench, tests
        ``host_order`` and ``host_quota`` (pass). top bench, tests
-       ``host_read_stall`` and ``host_quota`` (not run). Every switch_out test
+       ``host_read_stall`` and ``host_quota`` (fails, listed in the known issues). Every switch_out test
        also checks that the output 8 quotas return to their initial values
        when idle
    * - Eight devices stream DMA reads, so read completions always have a beat
@@ -88,7 +88,7 @@ Serious findings
      - Round robin per TLP among CPU requests, read completions and MSIs,
        each with its own share of the host input store
      - host bench, test ``host_arbitration`` (not built yet). top bench, test
-       ``host_arbitration`` (not run)
+       ``host_arbitration`` (passes)
    * - A 512-byte write at input 1 needs 32 PD and input 2 streams 64-byte
        writes needing 4 PD, while the partner returns 4 PD per UpdateFC. Input
        2 always fits and input 1 never does, until its posted pool fills and
@@ -107,7 +107,7 @@ Serious findings
        containment end. A request that times out in the host input is
        discarded there and counted
      - tracker bench, test ``late_cpl_reuse`` (passes). host bench, test
-       ``timeout`` (passes). top bench, test ``timeout`` (not run). The store
+       ``timeout`` (passes). top bench, test ``timeout`` (passes). The store
        does not yet discard a timed-out request queued at input 8 (Cell
        switching, Limits). Only a request still in the host bridge's output
        register is dropped
@@ -141,8 +141,7 @@ Serious findings
        Software quiesces a port before lowering its MPS
      - voq bench, tests ``mps_change``, ``head_split`` and
        ``split_completion`` (pass). switch_out bench, test ``mps_discard``
-       (passes). top bench, test ``mps_change`` (fails, listed in the known
-       issues)
+       (passes). top bench, test ``mps_change`` (passes)
    * - A host read queued in VOQ (8,p) became a UR completion and was also
        ended by the tracker, so the UR later completed the tag's next user. A
        peer read converted after 37 posted writes kept stamp 37 in VOQ (i,i),
@@ -153,7 +152,7 @@ Serious findings
        return non-posted credits
      - voq bench, test ``flush_ur`` (passes) and test ``host_admit_rate``
        (passes). tracker bench, test ``contain_ends_port`` (passes). top bench,
-       test ``contain_host_read`` (not run)
+       test ``contain_host_read`` (passes)
 
 Minor findings
 --------------
@@ -192,9 +191,7 @@ Minor findings
        no packet cannot hold the containment, because every step of the
        sequence has a bound and the reassembly step is forced before it ends
      - top bench, tests ``contain_peer_table`` (passes) and
-       ``contain_peer_released`` (fails: the sequence ends, but output 1 does
-       not yet drop the TLPs held behind its blocked link, listed in the known
-       issues). contain bench, tests ``bound_steps`` and ``two_ports_stuck``
+       ``contain_peer_released`` (passes). contain bench, tests ``bound_steps`` and ``two_ports_stuck``
        (pass). ``make formal``, proofs ``contain_seq/bounds`` and
        ``contain_seq/turns`` (pass)
    * - One-beat TLPs arriving every cycle oversubscribed the one-port queue
@@ -221,7 +218,7 @@ Minor findings
      - FIXED gives one request per beat, WRAP reads its container and returns
        it in wrap order
      - host bench, test ``fixed_wrap`` (passes). top bench, test ``fixed_wrap``
-       (fails, listed in the known issues)
+       (passes)
 
 Second review
 -------------
@@ -263,8 +260,7 @@ Second review
        (Cell switching, Claims and credit stalls) and ``wk_contain`` raises
        ERR_CREDIT_STALL from it (Containment unit, Error recording). voq bench,
        test ``credit_stall`` (passes). contain bench, test
-       ``credit_stall_contain`` (passes). top bench, test ``credit_stall`` (not
-       run)
+       ``credit_stall_contain`` (passes). top bench, test ``credit_stall`` (passes)
    * - A DMA read at output 8 waits for AR, and released TLPs leave output 8 in
        release order, so posted writes from all ports stop behind it
      - Serious
@@ -275,7 +271,7 @@ Second review
        class only while that class is ready, but no chapter describes the
        reassembly release queues yet. switch_out bench, test ``host_order``
        (passes). host bench, tests ``in_ar_stall`` and ``r_stall`` (pass). top
-       bench, tests ``host_read_stall`` and ``host_r_stall`` (not run)
+       bench, tests ``host_read_stall`` and ``host_r_stall`` (pass)
    * - Containment drops a peer read that was already released at output p or
        transmitted, and the requester never gets a completion
      - Serious
@@ -289,8 +285,7 @@ Second review
        the answer step and the input half of the blocked state asserted in
        ``wk_contain_chk``. top bench, tests ``contain_peer_table``,
        ``contain_peer_sent``, ``contain_cpl_held`` and ``contain_cpl_race``
-       (pass), ``contain_peer_released`` and ``contain_peer_half`` (fail,
-       listed in the known issues)
+       (passes), ``contain_peer_released`` and ``contain_peer_half`` (passes)
    * - Alternating 76-byte and 16-byte TLPs keep an egress link near 87% busy,
        below the 95% target
      - Serious
@@ -347,7 +342,7 @@ initialization, and the scheduler's retention and fill).
        lanes, with ``wk_peer_table_chk`` asserting that the table never
        overflows in every bench that holds it. A cell holds at most four
        requests, so the packing rule needs no change. top bench, test
-       ``peer_table_full`` (not run on the final RTL)
+       ``peer_table_full`` (fails, listed in the known issues)
    * - A final completion clears its entry on arrival in input p, containment
        then discards it inside input p, and the request is never answered. A
        device in function-level reset drops 32 peer reads and their entries
@@ -359,10 +354,9 @@ initialization, and the scheduler's retention and fill).
      - Built, with the limit in PEER_AGE_LIMIT and the aged entries in
        PEER_AGED and PEER_AGED_LAST. peer_table bench, tests ``answer`` and
        ``age`` (pass). cfg bench (passes) for the registers. top bench, test
-       ``contain_cpl_held`` (not run on the final RTL). No top test of the age
-       limit is written yet. A final completion of more than one cell frees its
-       entry when its first cell crosses, so one cut off by containment of
-       input p in the middle leaves its request unanswered (known issues)
+       ``contain_cpl_held`` and ``peer_age`` (pass). A final completion of
+       more than one cell frees its entry only when its last cell has crossed
+       (peer_table bench, test ``long_cut``, passes)
    * - A configuration write reaches its sub-queue head with its tag live,
        waits for credits past its timeout, the CPU gets an error, and the write
        later goes out
@@ -414,8 +408,7 @@ the concurrent DMA read path with its epochs were added.
        whole completions in each port's request order. RREADY stays high
      - Built. host bench, tests ``in_interleave``, ``in_reorder`` and
        ``in_error_one`` (pass), with the bound checker's ``a_rready``. top
-       bench, test ``dma_read_interleave`` (not run on this RTL, listed as a
-       known failure)
+       bench, test ``dma_read_interleave`` (passes)
    * - Port 3 has two reads outstanding on ARID 19 when its link goes down. The
        endpoint returns and reuses tag 0, and the old read's data arrives
        first on ARID 19 and completes the new read
@@ -427,8 +420,7 @@ the concurrent DMA read path with its epochs were added.
        built but not yet sent are dropped
      - Built. host bench, tests ``in_stale_contain``, ``in_stale_reset`` and
        ``in_stale_random`` (pass). top bench, tests ``dma_stale_link_down``
-       and ``dma_stale_contain`` (not run on this RTL, listed as known
-       failures)
+       and ``dma_stale_contain`` (pass)
    * - A 128-byte completion at MPS 128 takes three cells, and input 8 takes
        one cell per timeslot, so inbound read data cannot exceed about
        4.1 GB/s (minor)
