@@ -160,7 +160,7 @@ Each line gives an open problem and its reason.
 - Link utilization misses 95% for 12-byte reads with alternating RO from three ports (44.3% on the worst link, `make link-util`, run `link_util_reads`). The cause is not measured. By reasoning, the 32-entry forwarded-request table bounds the peer reads in flight, and the run counts cycles without non-posted credit as cycles with traffic. Every other size and mix meets the target.
 - The top bench runs at 911 to 1,197 cycles per second of CPU time, 4.4 times the rate before, short of the tenfold aim. 82% of the time is the block's own generated evaluation code. -O2 and -Os measured no faster than -O1, and `--threads` was not tried.
 - These top tests fail and stay in `dv/top/bench.mk` as known failures, each for the reason given. link_down_mid and link_disable_mid: port 3's discard counters are one below the reference model's count (non-posted 16 against 17 and completions 0 against 1, or completions 3 against 4), the reference model matches an AR to a DMA read that the flush dropped, and a completion on a reused tag matches nothing expected. The model's share of this was not separated from the design's. hot_reset: input 2's VOQ checker sees cell 10 returned to the free list while it was free (cycle 17,333), and the cause is not found. contain_uncorr, contain_half_xbar and host_quota: the wait for idle never ends with no TLP pending, which points at three testbench faults found by reading and not fixed (the idle check waits on a contained port's partner queue while its link is down, the endpoint keeps queued TLPs across its link down, and the memory model's read matching takes AR for the oldest undone read of the port, flushed ones included). peer_table_full: only 15 peer reads are on port 1's link while the table is full, so the table never fills, and the cause is not located. cpu_read_buffer: the sixty-four 4096-byte reads of different IDs now complete, but in the same-ID part 7 reads of one ID were outstanding where 1 + 16 KB / 4 KB = 5 are expected, so either the read buffer is over-committed or the test counts outstanding reads differently from the specification. ecc_double: a double-bit error in a replayed TLP of port 0 contains the port without counting DISCARD_UNCORRECTABLE, and after double-bit errors in input 1's bank 0 and input 2's bank 1 the ports' posted discard counters read 39 where the model expects none.
-- dma, a CI test, failed on two intermediate merges of this RTL (each port's 512-byte DMA write at a dword offset never reached host memory, and the reads behind it were not answered) and passes on the final RTL. The fault appeared with the concurrent DMA read path, depends on timing, and its cause is not located.
+- No test keeps six or more inputs waiting on one credit class at one output, the case in which a claim used to pass from input to input before any head was granted (the top test dma failed that way on two intermediate merges before the claim was held until its head's grant). The voq bench's `claim_until_grant` covers one claimant, and dma covers the case only through its timing.
 - `make scrub-interval` is a listed known failure: its per-kind figures were measured before the DMA read-data buffer was added, and it has not been rerun to an end since.
 - A double-bit error that the scrubber finds in input 8's queue memories sets HOST_ERROR but does not reinitialize input 8 as the same error on a functional read does.
 - A double-bit error in the DMA read-data buffer is not tested, because neither bench injects upsets into it. The host memory latency that the buffer and the 32 read slots cover (about 1,100 cycles at 4.1 GB/s) is derived, not measured in the block.
