@@ -139,7 +139,7 @@ not been measured.
 | Same, `wk_cpl_tracker`, `wk_xbar` and `wk_cfg` alone | +1,091 ps, +1,814 ps and +1,344 ps, measured on an earlier RTL | `make synth SYNTH_TOP=...` |
 | Same, block cut at its units and linked in one timing run | last run before this RTL: no failing setup path among the units that were linked (worst +190.6 ps), the inputs, outputs, crossbar, output 8's quota and scrubber not in the run | `make synth` |
 | Formal proofs: FIFO order and fill, triplicated register voting, peer table ownership, scheduler grants as revalidated matchings, VOQ free list, posted-first ordering, containment step bounds and turns | 9 full proofs pass, the tracker's exactly-once tag ends bounded to 16 cycles and the containment turns bounded to 26 cycles pass | `make formal` |
-| Mutants: 30 one-line faults, at most two waived | MUTANTS_PLACEHOLDER | `make mutants` |
+| Mutants: 30 one-line faults, at most two waived | 28 killed, m12 and m19 waived. m29 and m32 lost their lines to the reworked containment sequencer and retention draw and were replaced by m36 and m37, drawn by the same script, both killed | `make mutants` |
 | Coverage: 90% of RTL lines and branches | 96.1% of lines and 96.8% of branches from a partial run on an earlier RTL (unit benches except switch_out, 4 top tests) | `make coverage` |
 | Top bench speed (aim: ten times the rate before) | about 240 cycles per second of CPU time before (seed 1: smoke 254, random_all 230, peer 244, all C++ at -O0) and 911 to 1,197 after (the CI tests, evaluation code at -O1), 4.4 times | `make test-top` |
 | R busy share with the DMA reads of eight ports outstanding together | 71.6% (2,048 beats in 2,861 cycles, eight 4 KB reads at 300 to 450 cycles of memory latency, R beats of different IDs interleaved) | `make test-top` (test `dma_read_interleave`) |
@@ -150,7 +150,7 @@ cells (uniform, peak 7) and 11.46 cells (diagonal, peak 4). The synthesis
 figures are before placement, with a fifth of the clock period as port delay,
 and `make synth-units` runs the units alone. The Murphi models of the Ack/Nak
 protocol (805,699 states) and of the replay pipeline (615,781 states, 143 s on
-two threads) pass under `make model`. CI_TIME_PLACEHOLDER
+two threads) pass under `make model`. A `.ci/run` of the final code on a clean clone with an empty HOME passed in 2,021 s (34 minutes) on this eight-core machine beside one long simulation, with the top build taking 621 s. Tests of one bench run up to `nproc` at a time, so two cores will take longer, and the half-hour aim is not shown to hold there.
 
 ## Known issues
 
