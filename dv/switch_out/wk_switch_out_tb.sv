@@ -1822,6 +1822,29 @@ module wk_switch_out_tb;
     no_errors();
   endtask
 
+  // A port whose link takes nothing, its pool filled with one-beat tlps packed up to four
+  // to a cell, then blocked with its inputs' stores flushed toward it.
+  task automatic stall_and_block(int port);
+    ready_percent[port] = 0;
+    hdr_inf[port] = '1;
+    data_inf[port] = '1;
+    reset_dut();
+    for (int k = 0; k < 2000 && pool_left[port] > 4; k++) begin
+      for (int src = 0; src < NUM_PORTS; src++) begin
+        if (src == port || voq[src][port].size() > 8) continue;
+        void'(generate_tlp(src, port, (k % 3 == 0) ? KIND_MRD : KIND_MWR, 1, 0, 0, urand(0, 1000)));
+      end
+      wait_cycles(2);
+    end
+    wait_cycles(400);
+
+    contain.blocked[port] = 1'b1;
+    in_block[port] = 1;
+    out_block[port] = 1;
+    wait_cycles(8);
+    flush_stores(port);
+  endtask
+
   // Output 2's link takes nothing while one-beat tlps, packed up to four to a cell, fill its
   // pool. The port is then contained, and the reassembly step must end within its bound, which
   // grows with the number of tlps it drops, since each is reported on its own.
@@ -1831,24 +1854,7 @@ module wk_switch_out_tb;
     int took;
     int dropped;
     int used;
-    ready_percent[PORT] = 0;
-    hdr_inf[PORT] = '1;
-    data_inf[PORT] = '1;
-    reset_dut();
-    for (int k = 0; k < 2000 && pool_left[PORT] > 4; k++) begin
-      for (int src = 0; src < NUM_PORTS; src++) begin
-        if (src == PORT || voq[src][PORT].size() > 8) continue;
-        void'(generate_tlp(src, PORT, (k % 3 == 0) ? KIND_MRD : KIND_MWR, 1, 0, 0, urand(0, 1000)));
-      end
-      wait_cycles(2);
-    end
-    wait_cycles(400);
-
-    contain.blocked[PORT] = 1'b1;
-    in_block[PORT] = 1;
-    out_block[PORT] = 1;
-    wait_cycles(8);
-    flush_stores(PORT);
+    stall_and_block(PORT);
     used = POOL_CELLS - int'(pool_left[PORT]);
     dropped = 0;
     for (int src = 0; src < NUM_PORTS; src++) dropped += sb.expected[src][PORT].size();
@@ -1943,24 +1949,7 @@ module wk_switch_out_tb;
   task automatic test_contain_forced();
     localparam int PORT = 2;
     int waited;
-    ready_percent[PORT] = 0;
-    hdr_inf[PORT] = '1;
-    data_inf[PORT] = '1;
-    reset_dut();
-    for (int k = 0; k < 2000 && pool_left[PORT] > 4; k++) begin
-      for (int src = 0; src < NUM_PORTS; src++) begin
-        if (src == PORT || voq[src][PORT].size() > 8) continue;
-        void'(generate_tlp(src, PORT, (k % 3 == 0) ? KIND_MRD : KIND_MWR, 1, 0, 0, urand(0, 1000)));
-      end
-      wait_cycles(2);
-    end
-    wait_cycles(400);
-
-    contain.blocked[PORT] = 1'b1;
-    in_block[PORT] = 1;
-    out_block[PORT] = 1;
-    wait_cycles(8);
-    flush_stores(PORT);
+    stall_and_block(PORT);
     mark_toward(PORT);
     contain.reasm_valid = 1'b1;
     contain.reasm_port  = PORT_W'(PORT);
