@@ -108,6 +108,17 @@ them.
        and no further TLP is sent until the port leaves DL_Active. A stored
        sequence field that differs from the sequence number the walk expects
        is treated the same way
+   * - Beats of a nullified replay
+     - Bytes beyond ``tx_nbytes`` of the last beat are zero, whatever the
+       uncorrected word holds there. The LCRC bytes sent after the error is
+       seen are complemented. When the last beat holds two bytes and only the
+       last word is in error, the first two LCRC bytes have already left
+       unchanged, and the LCRC is wrong in its last two bytes only
+   * - Counting a nullified replay
+     - The TLP is counted once in DISCARD_UNCORRECTABLE in the cycle after its
+       last beat, unless an Ack has freed it by then, because the partner then
+       already holds it. A TLP counted this way is left out of the replay
+       discards at the next link down
    * - Scrub write-back against a functional write
      - The scrub slot of ``wk_ecc_ram`` reads a word in a free port cycle and
        writes the corrected word back in a later free cycle. A link write to

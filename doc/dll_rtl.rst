@@ -85,7 +85,9 @@ Ports
      - Scrub slot of the replay buffer and its read error flags
    * - ``discard`` (``wk_discard_if.src``)
      - out
-     - One DISCARD_REPLAY pulse per unacknowledged TLP dropped at link down
+     - One DISCARD_REPLAY pulse per unacknowledged TLP dropped at link down,
+       and one DISCARD_UNCORR pulse for a replayed TLP nullified by a
+       double-bit error
 
 Receive path
 ------------
@@ -189,16 +191,21 @@ A single-bit error is corrected by ``wk_ecc_ram`` and raises
 ERR_CORR_INTERNAL. A double-bit error in any word of a packet, or a first
 word whose stored sequence field differs from the one the walk expects, marks
 the packet bad. Its remaining beats are sent and its last beat carries
-``tx_nullify``. ERR_UNCORR_INTERNAL is raised, the read walk and the FIFO are
-flushed, and the transmitter halts. While halted no TLP is sent and received
+``tx_nullify``. The output stage zeroes the bytes of the last beat beyond
+``tx_nbytes`` and complements the LCRC bytes that follow the error, using the
+packet length and a flag for the second-to-last word that travel with each
+word through the read pipe and the FIFO. ERR_UNCORR_INTERNAL is raised, the
+TLP is counted as DISCARD_UNCORR when it is still unacknowledged, the read
+walk and the FIFO are flushed, and the transmitter halts. While halted no TLP is sent and received
 Acks and Naks are ignored, until the link leaves DL_Active.
 
 Link down
 ---------
 
 On entry to DL_Inactive the sequence numbers, pointers, walk and FIFO are
-reset. The count of unacknowledged TLPs is taken in the same cycle and
-reported as one DISCARD_REPLAY pulse per cycle. A TLP half framed at that
+reset. The count of unacknowledged TLPs, less a nullified replay already
+counted as uncorrectable, is taken in the same cycle and reported as one
+DISCARD_REPLAY pulse per cycle from the second cycle. A TLP half framed at that
 moment was never given a sequence number and is not counted. Stray beats of
 it that the egress still presents are taken and dropped.
 

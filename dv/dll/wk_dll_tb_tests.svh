@@ -440,13 +440,44 @@ task automatic test_replay_dbe();
   traffic(1, 4, 1'b0);
   repeat (500) @(posedge clk);
   if (tlps_first + tlps_replayed != after) fail("tlps sent after the double-bit error");
+  if (uncorr_count != 1) fail($sformatf("%0d uncorrectable discards, expected 1", uncorr_count));
   discard_count = 0;
   link_cycle_down(100);
   repeat (20) @(posedge clk);
-  if (discard_count != 8)
-    fail($sformatf("%0d replay discards at link down, expected 8", discard_count));
+  if (discard_count != 7)
+    fail($sformatf("%0d replay discards at link down, expected 7", discard_count));
+  if (uncorr_count != 1) fail("the nullified tlp was counted again at link down");
   partner_ack_delay(-1);
   traffic(30, 8);
+  wait_idle();
+endtask
+
+// Two bits of byte 31 in every word, which a one-word packet of 22 bytes never
+// sends, so the closing beat of the nullified replay must mask them.
+localparam int TAIL_BIT = 3 * 72 + 56;
+
+task automatic test_replay_dbe_tail();
+  start();
+  partner_ack_delay(100_000);
+  writes(8, 1);
+  wait_first(8);
+  repeat (20) @(posedge clk);
+  for (int w = 0; w < RAM_WORDS; w++) begin
+    u_dll.u_replay.u_ram.u_ram.u_upset.flip(w, TAIL_BIT);
+    u_dll.u_replay.u_ram.u_ram.u_upset.flip(w, TAIL_BIT + 5);
+  end
+  inject_acknak(1'b1, last_ack_seq);
+  repeat (300) @(posedge clk);
+  if (tlps_nullified != 1) fail($sformatf("%0d nullified tlps, expected 1", tlps_nullified));
+  if (err_count[ERR_UNCORR_INTERNAL] != 1) fail("no uncorrectable error");
+  if (uncorr_count != 1) fail($sformatf("%0d uncorrectable discards, expected 1", uncorr_count));
+  discard_count = 0;
+  link_cycle_down(100);
+  repeat (20) @(posedge clk);
+  if (discard_count != 7)
+    fail($sformatf("%0d replay discards at link down, expected 7", discard_count));
+  partner_ack_delay(-1);
+  traffic(20, 8);
   wait_idle();
 endtask
 
@@ -715,6 +746,7 @@ initial begin
     "replay_timeout": test_replay_timeout();
     "replay_sbe": test_replay_sbe();
     "replay_dbe": test_replay_dbe();
+    "replay_dbe_tail": test_replay_dbe_tail();
     "nak_scrub_replay": test_nak_scrub_replay();
     "unacked_limit": test_unacked_limit();
     "dllp_priority": test_dllp_priority();

@@ -583,6 +583,7 @@ endtask
 int err_count[NUM_ERR];
 int retrain_count = 0;
 int discard_count = 0;
+int uncorr_count = 0;
 int upset_count = 0;
 
 initial
@@ -591,11 +592,11 @@ initial
     if (rst_n) begin
       for (int e = 0; e < NUM_ERR; e++) if (err.event_pulse[e]) err_count[e]++;
       if (link_retrain) retrain_count++;
-      if (discard.valid) begin
-        discard_count++;
-        if (discard.kind != wk_reg_pkg::DISCARD_REPLAY || discard.port != PORT_W'(3)) begin
-          fail("discard reported with the wrong kind or port");
-        end
+      if (discard.valid && discard.kind == wk_reg_pkg::DISCARD_UNCORR) uncorr_count++;
+      else if (discard.valid) discard_count++;
+      if (discard.valid && (discard.port != PORT_W'(3) ||
+          !(discard.kind inside {wk_reg_pkg::DISCARD_REPLAY, wk_reg_pkg::DISCARD_UNCORR}))) begin
+        fail("discard reported with the wrong kind or port");
       end
       if (upset.disagree != '0) upset_count++;
     end
@@ -612,6 +613,7 @@ function automatic void clear_counts();
   foreach (err_count[e]) err_count[e] = 0;
   retrain_count = 0;
   discard_count = 0;
+  uncorr_count  = 0;
   upset_count   = 0;
 endfunction
 

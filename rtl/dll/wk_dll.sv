@@ -247,6 +247,7 @@ module wk_dll
   logic                err_corr_internal;
   logic                err_uncorr_internal;
   logic                replay_discard;
+  logic                replay_discard_uncorr;
   logic                nts_disagree;
   logic                ackd_disagree;
 
@@ -288,6 +289,7 @@ module wk_dll
       .err_corr_internal  (err_corr_internal),
       .err_uncorr_internal(err_uncorr_internal),
       .discard            (replay_discard),
+      .discard_uncorr     (replay_discard_uncorr),
       .nts_disagree       (nts_disagree),
       .ackd_disagree      (ackd_disagree)
   );
@@ -386,6 +388,6 @@ module wk_dll
 
   assign discard.valid = replay_discard;
   assign discard.port  = PORT_W'(PORT);
-  assign discard.kind  = DISCARD_REPLAY;
+  assign discard.kind  = replay_discard_uncorr ? DISCARD_UNCORR : DISCARD_REPLAY;
 
 endmodule

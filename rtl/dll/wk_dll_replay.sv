@@ -51,6 +51,7 @@ module wk_dll_replay
     output logic err_corr_internal,
     output logic err_uncorr_internal,
     output logic discard,
+    output logic discard_uncorr,
     output logic nts_disagree,
     output logic ackd_disagree
 );
@@ -228,6 +229,7 @@ module wk_dll_replay
   typedef struct packed {
     logic [SEQ_W-1:0]          seq;
     logic                      first;
+    logic                      penult;
     logic                      last;
     logic [PACKET_BYTES_W-1:0] bytes;
   } read_info_t;
@@ -376,6 +378,7 @@ module wk_dll_replay
     pipe_info_q[0] <= '{
         seq: rd_seq_q,
         first: rd_first_q,
+        penult: rd_left_q == WORDS_W'(2),
         last: rd_left_q == WORDS_W'(1),
         bytes: rd_bytes_q
     };
@@ -408,13 +411,14 @@ module wk_dll_replay
   logic                bad_beat;
   logic [NBYTES_W-1:0] last_nbytes;
   logic [         4:0] last_offset;
+  logic [  BEAT_W-1:0] beat_data;
 
   // offset of the last byte, whose low bits place it in its word and beat
   assign last_offset    = fifo_out.info.bytes[4:0] - 1'b1;
   assign last_nbytes    = NBYTES_W'(last_offset[3:0]) + 1'b1;
   assign single_beat    = fifo_out.info.last && !last_offset[4];
   assign tlp_valid      = fifo_out_valid && !flush;
-  assign tlp_data       = upper_q ? fifo_out.data[WORD_W-1:BEAT_W] : fifo_out.data[BEAT_W-1:0];
+  assign beat_data      = upper_q ? fifo_out.data[WORD_W-1:BEAT_W] : fifo_out.data[BEAT_W-1:0];
   assign tlp_sop        = fifo_out.info.first && !upper_q;
   assign tlp_eop        = fifo_out.info.last && (upper_q || single_beat);
   assign tlp_nbytes     = tlp_eop ? last_nbytes : NBYTES_W'(BEAT_BYTES);
@@ -422,6 +426,32 @@ module wk_dll_replay
   assign bad_beat       = fifo_out.dbe || seq_mismatch;
   assign tlp_nullify    = tlp_eop && (bad_q || bad_beat);
   assign fifo_out_ready = tlp_valid && tlp_take && (upper_q || single_beat);
+
+  // packet bytes from the start of this beat, exact near the lcrc
+  localparam int REST_W = 7;
+
+  logic [REST_W-1:0] word_rest;
+  logic [REST_W-1:0] beat_rest;
+  logic              bad_now;
+
+  assign word_rest = fifo_out.info.last ? REST_W'(last_offset) + REST_W'(1) :
+      fifo_out.info.penult ? REST_W'(last_offset) + REST_W'(WORD_BYTES + 1) : '1;
+  assign beat_rest = upper_q ? word_rest - REST_W'(BEAT_BYTES) : word_rest;
+  assign bad_now = bad_q || bad_beat;
+
+  // An uncorrected word can carry ones past the last byte, which the link
+  // boundary wants zero, so the closing beat is masked. A packet found bad
+  // has the lcrc bytes still to be sent complemented. When the closing beat
+  // holds only two bytes and only the last word is bad, the first two lcrc
+  // bytes have already left, so only the other two are complemented.
+  always_comb begin
+    for (int k = 0; k < BEAT_BYTES; k++) begin
+      if (tlp_eop && k >= int'(tlp_nbytes)) tlp_data[8*k+:8] = 8'h00;
+      else if (bad_now && k + 4 >= int'(beat_rest) && k < int'(beat_rest))
+        tlp_data[8*k+:8] = ~beat_data[8*k+:8];
+      else tlp_data[8*k+:8] = beat_data[8*k+:8];
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -436,32 +466,50 @@ module wk_dll_replay
   end
 
   // a packet that cannot be replayed stops the transmitter until the link goes down
+  logic bad_sent;
+  logic bad_held;
+  logic bad_acked;
+  logic bad_counted_q;
+
+  assign bad_sent = tlp_valid && tlp_take && tlp_nullify;
+  assign bad_held  = !nothing_unacked &&
+      (fifo_out.info.seq - oldest_seq) <= (newest_seq - oldest_seq);
+  assign bad_acked = frees && (fifo_out.info.seq - oldest_seq) <= (acknak_seq - oldest_seq);
+
   always_ff @(posedge clk) begin
     if (!rst_n || link_reset) begin
       halted              <= 1'b0;
+      bad_counted_q       <= 1'b0;
       err_uncorr_internal <= 1'b0;
       err_corr_internal   <= 1'b0;
     end else begin
-      if (tlp_valid && tlp_take && tlp_nullify) halted <= 1'b1;
-      err_uncorr_internal <= tlp_valid && tlp_take && tlp_nullify;
+      if (bad_sent) halted <= 1'b1;
+      if (bad_sent && bad_held && !bad_acked) bad_counted_q <= 1'b1;
+      err_uncorr_internal <= bad_sent;
       err_corr_internal   <= ram_rvalid && ram_sbe && pipe_valid_q[1];
     end
   end
 
-  // unacknowledged tlps dropped at link down, counted one per cycle
+  // The nullified tlp is counted as uncorrectable when it leaves, and only if
+  // no ack had freed it, so the drop at link down leaves it out.
   logic             link_reset_q;
   logic [SEQ_W-1:0] drop_count_q;
+  logic             uncorr_now;
+
+  assign uncorr_now = bad_sent && bad_held && !bad_acked;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      link_reset_q <= 1'b0;
-      drop_count_q <= '0;
-      discard      <= 1'b0;
+      link_reset_q   <= 1'b0;
+      drop_count_q   <= '0;
+      discard        <= 1'b0;
+      discard_uncorr <= 1'b0;
     end else begin
-      link_reset_q <= link_reset;
-      discard      <= drop_count_q != '0;
-      if (link_reset && !link_reset_q) drop_count_q <= unacked;
-      else if (drop_count_q != '0) drop_count_q <= drop_count_q - 1'b1;
+      link_reset_q   <= link_reset;
+      discard        <= uncorr_now || drop_count_q != '0;
+      discard_uncorr <= uncorr_now;
+      if (link_reset && !link_reset_q) drop_count_q <= unacked - SEQ_W'(bad_counted_q);
+      else if (drop_count_q != '0 && !uncorr_now) drop_count_q <= drop_count_q - 1'b1;
     end
   end
 
