@@ -209,8 +209,12 @@ A port reset ends after ANSWER. A containment goes on to LOG, whose valid
 pulses ``port_contained`` (PORT_CONTAINED of INT_STATUS) together with the
 first cycle of ``msi_req``. The units report their discards before they raise
 done, the counters lag the units by three cycles, and the handshake takes
-longer than that after the last discard of a step, so the counters are final
-when LOG starts.
+longer than that after the last discard of a step, so the counts of the
+flushed TLPs are final when LOG starts. The egress and the data link layer of
+a root port take no part in the stages and report on discard sources of their
+own. The egress counts a TLP a few cycles after it drops it, and the replay
+discards follow the bound of the interface specification (Data link layer),
+so DISCARD_REPLAY can still be rising when a sequence ends.
 
 .. list-table:: CONTAIN_STATUS of each port
    :header-rows: 1

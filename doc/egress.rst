@@ -51,10 +51,6 @@ Ports
      - ``wk_discard_if.src``
      - One pulse per TLP dropped by the MPS check or while the port is
        blocked, with the discard kind of its class
-   * - ``discard_hold``
-     - Input
-     - High while the data link layer reports replay discards on the port's
-       shared discard report
 
 The parameter ``PORT`` (0 to 7) selects the root port.
 
@@ -181,10 +177,11 @@ the refund keeps ``consumed`` equal to what the partner will count.
 
 The drop raises no error, so the port is not contained. Drops wait in one
 8-bit count per class and leave one per cycle as DISCARD_POSTED,
-DISCARD_NONPOSTED or DISCARD_COMPLETION pulses while ``discard_hold`` is low.
-The root port gives the data link layer's replay discards priority on its one
-discard report. A TLP above the MPS has at least nine beats, so fewer than 256
-drops can arrive during the longest run of replay discards (2048 cycles).
+DISCARD_NONPOSTED or DISCARD_COMPLETION pulses. The egress has a discard
+source of its own at the containment unit, apart from the data link layer's,
+so nothing holds the pulses back. Drops arrive at most one per cycle, except
+for the one TLP withdrawn from the output register when the port is blocked,
+so the counts are empty a few cycles after the last drop.
 
 Datapath
 ~~~~~~~~
@@ -279,6 +276,3 @@ Limits
 * The egress does not end a TLP it withdraws with a nullified beat of its own.
   The data link layer closes the packet, nullified, when its beats stop
   arriving, and discards it at the link down.
-* The discards counted by the egress of a blocked port wait behind the data
-  link layer's replay discards on the root port's shared report, so they can
-  reach the counters after step 3 has ended.

@@ -539,20 +539,28 @@ task automatic test_dllp_priority();
   disable fork;
 endtask
 
+// from the fall of link_up to the first replay discard, which then come one per cycle
+localparam int DISCARD_START_CYCLES = 4;
+
 task automatic test_link_down_replay();
   int expected;
+  longint down_at;
   start();
   partner_ack_delay(700);
   traffic(60, 32, 1'b0);
   wait (err_count[ERR_REPLAY_TIMEOUT] != 0);
   repeat (5) @(posedge clk);
   discard_count = 0;
+  down_at = cycle;
   phy_pull_down();
   repeat (300) @(posedge clk);
   expected = unacked_at_down;
   if (discard_count < expected - 2 || discard_count > expected) begin
     fail($sformatf("%0d replay discards, about %0d expected", discard_count, expected));
   end
+  if (last_discard_cycle - down_at > longint'(discard_count + DISCARD_START_CYCLES))
+    fail($sformatf("replay discards took %0d cycles for %0d tlps", last_discard_cycle - down_at,
+                   discard_count));
   if (err_count[ERR_SURPRISE_DOWN] != 1) fail("surprise down not raised");
   drop_expectations();
   reset_advertised();

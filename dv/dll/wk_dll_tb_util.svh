@@ -584,6 +584,7 @@ int err_count[NUM_ERR];
 int retrain_count = 0;
 int discard_count = 0;
 int uncorr_count = 0;
+longint last_discard_cycle = 0;
 int upset_count = 0;
 
 initial
@@ -594,6 +595,7 @@ initial
       if (link_retrain) retrain_count++;
       if (discard.valid && discard.kind == wk_reg_pkg::DISCARD_UNCORR) uncorr_count++;
       else if (discard.valid) discard_count++;
+      if (discard.valid) last_discard_cycle = cycle;
       if (discard.valid && (discard.port != PORT_W'(3) ||
           !(discard.kind inside {wk_reg_pkg::DISCARD_REPLAY, wk_reg_pkg::DISCARD_UNCORR}))) begin
         fail("discard reported with the wrong kind or port");

@@ -40,7 +40,6 @@ module wk_switch_out_tb;
   logic [NUM_CLASSES-1:0] host_ready;
 
   // tlps dropped at the egress mps check, counted by kind
-  logic egress_hold[NUM_ROOT_PORTS];
   int egress_counted[NUM_ROOT_PORTS][NUM_DISCARD_KINDS];
 
   // design
@@ -179,29 +178,18 @@ module wk_switch_out_tb;
       wk_tl_egress #(
           .PORT(port)
       ) u_egress (
-          .clk         (clk),
-          .rst_n       (rst_n),
-          .tlp_in      (mid[port]),
-          .tlp_out     (link[port]),
-          .fc          (fc[port]),
-          .credit      (credit[port]),
-          .cfg         (pcfg[port]),
-          .ledger      (rl[port]),
-          .contain     (contain),
-          .err         (egress_err[port]),
-          .discard     (egress_discard[port]),
-          .discard_hold(egress_hold[port])
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .tlp_in (mid[port]),
+          .tlp_out(link[port]),
+          .fc     (fc[port]),
+          .credit (credit[port]),
+          .cfg    (pcfg[port]),
+          .ledger (rl[port]),
+          .contain(contain),
+          .err    (egress_err[port]),
+          .discard(egress_discard[port])
       );
-
-      // the held count of mps drops is exercised with hold cycles of a fixed pattern, so the
-      // bench's random stream is left as it was
-      logic [4:0] hold_count;
-
-      always @(posedge clk) begin
-        if (!rst_n) hold_count <= 5'(port);
-        else hold_count <= hold_count + 1'b1;
-        egress_hold[port] <= hold_count[4:3] == 2'd3 || hold_count[1:0] == 2'd0;
-      end
 
       /* verilator lint_off BLKSEQ */
       always @(negedge clk) begin

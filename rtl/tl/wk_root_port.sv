@@ -44,7 +44,8 @@ module wk_root_port
     wk_err_if.src     err,
     wk_upset_if.src   upset,
     wk_scrub_if.ram   scrub,
-    wk_discard_if.src discard,
+    wk_discard_if.src dll_discard,
+    wk_discard_if.src egress_discard,
 
     // cells reaching output p and cells leaving input p, and the matching, for the peer table
     wk_cell_if.dst      to_output,
@@ -77,9 +78,7 @@ module wk_root_port
   wk_err_if dll_err ();
   wk_err_if ingress_err ();
   wk_err_if egress_err ();
-  wk_discard_if dll_discard ();
   logic fc_init2;
-  wk_discard_if egress_discard ();
 
   // forwarded peer requests
   localparam int ENTRY_COUNT_W = $clog2(PEER_TABLE_ENTRIES + 1);
@@ -171,7 +170,6 @@ module wk_root_port
       .contain      (contain),
       .err          (egress_err),
       .discard      (egress_discard),
-      .discard_hold (dll_discard.valid),
       .rsv_ret_valid(rsv_ret_valid),
       .rsv_ret_src  (rsv_ret_src),
       .rsv_ret_cls  (rsv_ret_cls),
@@ -313,11 +311,6 @@ module wk_root_port
   assign ingress_ret.cls   = credit_ret.cls;
   assign ingress_ret.hdr   = credit_ret.hdr - kept;
   assign ingress_ret.data  = credit_ret.data;
-
-  // replay discards first, the egress holds its counts meanwhile
-  assign discard.valid     = dll_discard.valid || egress_discard.valid;
-  assign discard.port      = dll_discard.valid ? dll_discard.port : egress_discard.port;
-  assign discard.kind      = dll_discard.valid ? dll_discard.kind : egress_discard.kind;
 
   // one error report per port, only the ingress logs headers
   always_comb begin

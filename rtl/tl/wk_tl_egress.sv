@@ -7,16 +7,15 @@ module wk_tl_egress
     input logic clk,
     input logic rst_n,
 
-          wk_tlp_if.dst             tlp_in,
-          wk_tlp_if.src             tlp_out,
-          wk_fc_if.egress           fc,
-          wk_credit_if.ledger       credit,
-          wk_port_cfg_if.route      cfg,
-          wk_reasm_ledger_if.ledger ledger,
-          wk_contain_if.unit        contain,
-          wk_err_if.src             err,
-          wk_discard_if.src         discard,
-    input logic                     discard_hold,
+    wk_tlp_if.dst             tlp_in,
+    wk_tlp_if.src             tlp_out,
+    wk_fc_if.egress           fc,
+    wk_credit_if.ledger       credit,
+    wk_port_cfg_if.route      cfg,
+    wk_reasm_ledger_if.ledger ledger,
+    wk_contain_if.unit        contain,
+    wk_err_if.src             err,
+    wk_discard_if.src         discard,
 
     // reservations returned, for the peer table
     output logic                         rsv_ret_valid,
@@ -271,8 +270,7 @@ module wk_tl_egress
 
   // A tlp dropped at the mps check is counted as a discard of its class and
   // raises no error, because only a missed quiesce by software causes it. Tlps
-  // dropped while the port is blocked are counted the same way. The counts wait
-  // while the data link layer reports replay discards.
+  // dropped while the port is blocked are counted the same way.
   localparam int PENDING_W = 8;
 
   logic      [NUM_CLASSES-1:0][PENDING_W-1:0] pending_q;
@@ -287,7 +285,7 @@ module wk_tl_egress
     end
   end
 
-  assign discard.valid = !discard_hold && pending != '0;
+  assign discard.valid = pending != '0;
   assign discard.port = PORT_W'(PORT);
   assign discard.kind = send_cls == CLS_P ? DISCARD_POSTED :
       send_cls == CLS_NP ? DISCARD_NONPOSTED : DISCARD_COMPLETION;

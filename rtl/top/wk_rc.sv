@@ -102,7 +102,7 @@ module wk_rc
   localparam int RAM_RDBUF = RAM_POOL + 2 * NUM_PORTS;
   localparam int RAM_DMABUF = RAM_RDBUF + 1;
   localparam int NUM_UPSET_SRC = 2 * NUM_ROOT_PORTS + 1;
-  localparam int NUM_DISCARD_SRC = 2 * NUM_ROOT_PORTS + 2 * NUM_PORTS;
+  localparam int NUM_DISCARD_SRC = 3 * NUM_ROOT_PORTS + 2 * NUM_PORTS;
   localparam int ERR_SRC = 5;
 
   // scrub table, one row per memory
@@ -293,7 +293,8 @@ module wk_rc
         .err           (unit_err[p*ERR_SRC]),
         .upset         (upset[p]),
         .scrub         (scrub_ram[p]),
-        .discard       (discard[p]),
+        .dll_discard   (discard[p]),
+        .egress_discard(discard[2*NUM_ROOT_PORTS+2*NUM_PORTS+p]),
         .to_output     (cell_out[p]),
         .from_input    (cell_in[p]),
         .xbar_cfg      (xbar_cfg),
