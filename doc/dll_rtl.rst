@@ -305,8 +305,13 @@ replay rules.
    * - ``replay_sbe``, ``replay_dbe``
      - A single-bit error in every word is corrected on replay
        (ERR_CORR_INTERNAL). A double-bit error nullifies exactly one TLP,
-       raises ERR_UNCORR_INTERNAL, stops the transmitter, and link down then
-       counts the 8 unacknowledged TLPs as discards
+       counts it as DISCARD_UNCORR, raises ERR_UNCORR_INTERNAL and stops the
+       transmitter, and link down then counts the other 7 unacknowledged TLPs
+       as replay discards
+   * - ``replay_dbe_tail``
+     - As ``replay_dbe`` with the double-bit error in byte 31 of one-word
+       packets, which is never sent. The closing beat has zeros beyond
+       ``tx_nbytes`` and the complement of the LCRC
    * - ``nak_scrub_replay``, ``scrub_race``
      - Naks and new writes while the scrubber corrects words, no damaged
        TLP
@@ -320,9 +325,9 @@ replay rules.
      - Every accepted TLP is acknowledged within ACK_LIMIT plus one largest
        packet
    * - ``link_down_replay``, ``contain_mid_replay``
-     - Link down or containment during a replay counts the unacknowledged TLPs,
-       raises surprise down only for the link down, and the link restarts from
-       sequence number 0
+     - Link down or containment during a replay counts the unacknowledged TLPs
+       at one per cycle, raises surprise down only for the link down, and the
+       link restarts from sequence number 0
    * - ``replay_backpressure``, ``retrain_width``
      - Retraining during a replay and to another rate and width under traffic
    * - ``reset_mid``

@@ -380,8 +380,12 @@ Data link layer (dll)
        unchanged
      - Exists
    * - ``replay_dbe``
-     - A double-bit error in a replay read nullifies the TLP and raises
-       ERR_UNCORR_INTERNAL
+     - A double-bit error in a replay read nullifies the TLP, counts it once
+       as uncorrectable and raises ERR_UNCORR_INTERNAL
+     - Exists
+   * - ``replay_dbe_tail``
+     - A double-bit error in replay-buffer bytes beyond the packet leaves the
+       closing beat zero beyond ``tx_nbytes``, with a complemented LCRC
      - Exists
    * - ``nak_scrub_replay``
      - A Nak arrives while the scrubber corrects the word being replayed
