@@ -402,10 +402,16 @@ package wk_rc_corner_pkg;
       int reads = 2 * PEER_TABLE_ENTRIES / 4;
       int most = 0;
       int writes;
+      int taken_before;
+      int answered_before;
       longint unsigned start;
       wk_ep_req reqs[$];
       setup(0);
       ep[port].cpl_delay = 6000;
+
+      // enumeration has already sent completions from port 1's partner
+      taken_before = ep[port].peer_reads_taken;
+      answered_before = lp[port].final_cpls_sent;
       foreach (sources[s])
         for (int i = 0; i < reads; i++)
           reqs.push_back(ep[sources[s]].mem_read(bar0(port, 'h400 * s + 4 * i), 4));
@@ -416,7 +422,8 @@ package wk_rc_corner_pkg;
           ep[sources[s]].mem_write(bar2(port, 'h1000 * s + 64 * i), pattern(64, 4 * s + i));
       start = cycle;
       while (cycle - start < 4000) begin
-        int outstanding = ep[port].peer_reads_taken - lp[port].final_cpls_sent;
+        int outstanding = (ep[port].peer_reads_taken - taken_before) -
+            (lp[port].final_cpls_sent - answered_before);
         if (outstanding > most) most = outstanding;
         @(tick);
       end
