@@ -1221,6 +1221,14 @@ copy, at the next falling clock edge.
      - A 512-byte write completes within a bound against a stream of 64-byte
        writes
      - Exists
+   * - ``claim_many_inputs``
+     - Seven ports and the CPU send alternating 512-byte and 64-byte writes
+       to port 2, whose partner advertises PH 8 and PD 32 and returns
+       credits only in 16 of every 256 cycles. Every input claims the posted
+       class at output 2, every write arrives in order per source with its
+       data, and no source waits longer than 4 x CLAIM_WAIT cycles plus two
+       credit return periods and 256 cycles for each of the eight inputs
+     - Exists
    * - ``credit_stall``
      - A partner that stops returning posted credits is contained and the
        CPU's writes to other ports complete

@@ -10,7 +10,7 @@ top_TESTS := reset_first_access smoke enumerate cpu_mem cpu_cfg dma peer reset_m
   host_r_stall host_arbitration host_quota cpu_read_buffer fixed_wrap intx_msg seq_wrap_replay \
   nak_scrub_replay upset_tmr ecc_single ecc_double random_all peer_age \
   contain_two_held contain_link_down_egress dma_read_interleave dma_stale_link_down \
-  dma_stale_contain
+  dma_stale_contain claim_many_inputs
 # ci runs every top test that has passed
 top_CI_TESTS := reset_first_access smoke enumerate cpu_cfg peer intx_msg link_faults \
   continuation_credits ordering mps_split_credits cpu_mem timeout_race packed_relaxation \
@@ -20,7 +20,7 @@ top_CI_TESTS := reset_first_access smoke enumerate cpu_cfg peer intx_msg link_fa
   timeout_cfg_credits timeout contain_host_read timeout_departure contain_peer_released \
   contain_cpl_race contain_peer_half contain_two_held contain_link_down_egress peer_age \
   mps_change host_read_stall host_r_stall host_arbitration dma_stale_link_down \
-  dma_stale_contain ecc_single peer_table_full
+  dma_stale_contain ecc_single peer_table_full claim_many_inputs
 top_SEED := 1
 # the block simulates at about a thousand cycles a second, and a main-path test runs for tens of
 # thousands of cycles after its setup

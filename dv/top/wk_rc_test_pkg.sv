@@ -847,6 +847,124 @@ package wk_rc_test_pkg;
       wait_idle(100000);
     endtask
 
+    // seven ports and the cpu queue 512-byte and 64-byte writes to one port whose partner holds
+    // its posted credits back: every input ends up claiming the posted class at output 2
+    static task test_claim_many_inputs();
+      int port = 2;
+      int writes = 6;
+      int claim_wait = 16;
+      int return_period = 256;
+      int return_window = 16;
+      int sources[] = '{0, 1, 3, 4, 5, 6, 7, HOST_PORT};
+      int mark;
+      int claims_before;
+      logic [31:0] value;
+      longint unsigned start;
+      longint unsigned last_seen[];
+      longint unsigned worst_gap = 0;
+      longint unsigned bound;
+      longint unsigned last_addr[];
+      int delivered[];
+      bit returning = 1'b1;
+
+      lp[port].adv_hdr[0] = 8;
+      lp[port].adv_data[0] = 32;
+      lp[port].update_period = return_window;
+      setup(2);
+      cpu.reg_write('h018, 32'(claim_wait));
+      cpu.reg_read('h070, value);
+      claims_before = int'(value);
+      mark = ep[port].received.size();
+      last_seen = new[sources.size()];
+      last_addr = new[sources.size()];
+      delivered = new[sources.size()];
+
+      // the round robin of the claims serves each of the other inputs once before a head that
+      // has claimed, and each claimant reserves within two credit returns, because one head
+      // that has not claimed can take the credits in the cycle between two claims
+      bound = 64'(4 * claim_wait + sources.size() * (2 * return_period + 256));
+
+      start = cycle;
+      foreach (sources[s]) begin
+        last_seen[s] = start;
+        last_addr[s] = 0;
+        delivered[s] = 0;
+        for (int k = 0; k < writes; k++) begin
+          logic [63:0] addr = bar0(port, 'h1000 * s + 'h200 * k);
+          bytes_t data = pattern(k % 2 == 0 ? 512 : 64, 16 * s + k);
+          if (sources[s] == HOST_PORT) begin
+            wk_axi_txn txns[$];
+            cpu.start_write_bytes(addr, data, 3, txns);
+          end else ep[sources[s]].mem_write(addr, data);
+        end
+      end
+
+      // credits come back only in a short window of each return period
+      fork
+        while (returning) begin
+          lp[port].hold_updates[0] = 1'b1;
+          repeat (return_period - return_window) @(tick);
+          lp[port].hold_updates[0] = 1'b0;
+          repeat (return_window) @(tick);
+        end
+        begin
+          int next = mark;
+          int complete = 0;
+          while (complete < sources.size() && cycle - start < 10 * bound) begin
+            while (next < ep[port].received.size()) begin
+              wk_tlp tlp = ep[port].received[next];
+              int s;
+              next++;
+              if (tlp.kind() != KIND_MWR || tlp.address() < bar0(
+                      port, 0
+                  ) || tlp.address() >= bar0(
+                      port, 'h1000 * sources.size()
+                  ))
+                continue;
+              s = int'((tlp.address() - bar0(port, 0)) / 'h1000);
+              if (tlp.address() <= last_addr[s] && delivered[s] != 0)
+                error($sformatf(
+                      "source %0d: %s arrived after a later write", sources[s], tlp.sprint()));
+              if (tlp.seen - last_seen[s] > worst_gap) worst_gap = tlp.seen - last_seen[s];
+              last_seen[s] = tlp.seen;
+              last_addr[s] = tlp.address();
+              delivered[s]++;
+            end
+            complete = 0;
+            foreach (sources[s]) begin
+              if (last_addr[s] >= bar0(port, 'h1000 * s + 'h200 * (writes - 1))) complete++;
+              else if (cycle - last_seen[s] > bound) begin
+                error($sformatf(
+                      "source %0d waited over %0d cycles for its next write", sources[s], bound));
+                last_seen[s] = cycle;
+              end
+            end
+            @(tick);
+          end
+          returning = 1'b0;
+        end
+      join
+      lp[port].hold_updates[0] = 1'b0;
+      wait_idle(100000);
+
+      // every byte of every write is in place
+      foreach (sources[s])
+        for (int k = 0; k < writes; k++) begin
+          bytes_t data = pattern(k % 2 == 0 ? 512 : 64, 16 * s + k);
+          logic [63:0] addr = bar0(port, 'h1000 * s + 'h200 * k);
+          foreach (data[i])
+          if (ep[port].peek(addr + 64'(i)) != data[i]) begin
+            error($sformatf("source %0d write %0d: byte %0d wrong", sources[s], k, i));
+            break;
+          end
+        end
+      cpu.reg_read('h070, value);
+      $display("writes delivered in %0d cycles, longest wait of a source %0d cycles (bound %0d)",
+               cycle - start, worst_gap, bound);
+      $display("%0d claims raised", int'(value) - claims_before);
+      if (int'(value) - claims_before < 6) error("fewer than six claims were raised");
+    endtask
+
     // a partner that stops returning posted credits is contained, other ports carry on
     static task test_credit_stall();
       int port = 7;
@@ -1409,6 +1527,7 @@ package wk_rc_test_pkg;
         "mps_split_credits": test_mps_split_credits();
         "continuation_credits": test_continuation_credits();
         "claim_starvation": test_claim_starvation();
+        "claim_many_inputs": test_claim_many_inputs();
         "credit_stall": test_credit_stall();
         "host_read_stall": test_host_read_stall();
         "host_arbitration": test_host_arbitration();
