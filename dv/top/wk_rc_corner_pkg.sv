@@ -232,6 +232,10 @@ package wk_rc_corner_pkg;
       longint unsigned last_handshake = 0;
       int overlap = 0;
       int most = 0;
+      int reads_seen[NUM_ROOT_PORTS];
+      int cpls_seen[NUM_ROOT_PORTS];
+      longint unsigned request_at[NUM_ROOT_PORTS][$];
+      longint unsigned answer_at[NUM_ROOT_PORTS][$];
       setup(2);
       for (int i = 0; i < NUM_TAGS; i++)
         txns.push_back(cpu.start_read(bar2(i % 8, 'h1000 * (i / 8)), 255, 4, 2'd1, i));
@@ -244,9 +248,36 @@ package wk_rc_corner_pkg;
 
       // same id: an accepted read behind an older one reserves 4096 bytes of the 16 KB buffer
       txns.delete();
+      foreach (reads_seen[p]) begin
+        reads_seen[p] = ep[p].reads_answered;
+        cpls_seen[p]  = lp[p].final_cpls_sent;
+      end
       for (int i = 0; i < 10; i++)
         txns.push_back(cpu.start_read(bar2(i % 8, 'h8000 + 'h1000 * (i / 8)), 255, 4, 2'd1, 5));
+
+      // link side of each read, for the log
+      while (!txns[txns.size()-1].done) begin
+        foreach (reads_seen[p]) begin
+          if (ep[p].reads_answered != reads_seen[p]) begin
+            reads_seen[p] = ep[p].reads_answered;
+            request_at[p].push_back(cycle);
+          end
+          if (lp[p].final_cpls_sent != cpls_seen[p]) begin
+            cpls_seen[p] = lp[p].final_cpls_sent;
+            answer_at[p].push_back(cycle);
+          end
+        end
+        @(tick);
+      end
       foreach (txns[i]) cpu.wait_txn(txns[i]);
+      foreach (txns[i]) begin
+        int p = i % 8;
+        int n = i / 8;
+        $display(
+            "same-id read %0d: issued %0d, ar %0d, mrd at port %0d %0d, last cpl %0d, r %0d to %0d",
+            i, txns[i].t_issue, txns[i].t_addr, p, n < request_at[p].size() ? request_at[p][n] : 0,
+            n < answer_at[p].size() ? answer_at[p][n] : 0, txns[i].beat_cycle[0], txns[i].t_resp);
+      end
       foreach (txns[i]) begin
         int outstanding = 0;
         for (int k = 0; k <= i; k++) if (txns[k].t_resp >= txns[i].t_addr) outstanding++;
@@ -583,6 +614,7 @@ package wk_rc_corner_pkg;
           ep[port].mem_write(bar0(2, 'h1000 + 'h200 * i), pattern(512, trial * 8 + i + 64));
         end
         repeat (100 + 13 * trial) @(tick);
+        $display("trial %0d: containment triggered at cycle %0d", trial, cycle);
         trigger = start_trigger(port);
         cpu.wait_txn(trigger);
         wait_contained(port, 5'h1F);
