@@ -312,6 +312,11 @@ replay rules.
      - As ``replay_dbe`` with the double-bit error in byte 31 of one-word
        packets, which is never sent. The closing beat has zeros beyond
        ``tx_nbytes`` and the complement of the LCRC
+   * - ``replay_dbe_split_lcrc``
+     - A double-bit error in two check bits, which leaves the data intact, in
+       34-byte packets whose LCRC spans the end of the first word and the
+       last word. The nullified replay carries exactly the complement of its
+       LCRC
    * - ``nak_scrub_replay``, ``scrub_race``
      - Naks and new writes while the scrubber corrects words, no damaged
        TLP

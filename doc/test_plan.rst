@@ -387,6 +387,10 @@ Data link layer (dll)
      - A double-bit error in replay-buffer bytes beyond the packet leaves the
        closing beat zero beyond ``tx_nbytes``, with a complemented LCRC
      - Exists
+   * - ``replay_dbe_split_lcrc``
+     - A nullified replay whose LCRC spans two words carries exactly its
+       complement
+     - Exists
    * - ``nak_scrub_replay``
      - A Nak arrives while the scrubber corrects the word being replayed
      - Exists

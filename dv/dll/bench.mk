@@ -3,7 +3,8 @@ dll_TOP := wk_dll_tb
 dll_F := dv/dll/dll.f
 dll_TESTS := traffic fc_init rx_bad_lcrc rx_duplicate rx_nullified egress_nullify nak_ackd_seq \
   ack_repeat acknak_invalid seq_wrap_replay nak_mid_replay nak_storm dllp_drop_dup replay_timeout \
-  replay_sbe replay_dbe replay_dbe_tail nak_scrub_replay unacked_limit dllp_priority link_down_replay \
+  replay_sbe replay_dbe replay_dbe_tail \
+  replay_dbe_split_lcrc nak_scrub_replay unacked_limit dllp_priority link_down_replay \
   contain_mid_replay ack_mid_replay scrub_race replay_backpressure buffer_full retrain_width \
   reset_mid buffer_full_wrap tx_latency tx_stream rx_latency egress_gaps
 dll_SEED := 1

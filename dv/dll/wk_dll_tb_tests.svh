@@ -481,6 +481,36 @@ task automatic test_replay_dbe_tail();
   wait_idle();
 endtask
 
+// Two check bits of lane 0 in every word leave the data intact, so the nullified
+// replay must carry exactly the complement of its lcrc. A packet of 34 bytes
+// has its lcrc split over the end of its first word and the start of its last.
+localparam int CHECK_BIT = 64;
+
+task automatic test_replay_dbe_split_lcrc();
+  start();
+  partner_ack_delay(100_000);
+  writes(8, 4);
+  wait_first(8);
+  repeat (20) @(posedge clk);
+  for (int w = 0; w < RAM_WORDS; w++) begin
+    u_dll.u_replay.u_ram.u_ram.u_upset.flip(w, CHECK_BIT);
+    u_dll.u_replay.u_ram.u_ram.u_upset.flip(w, CHECK_BIT + 2);
+  end
+  inject_acknak(1'b1, last_ack_seq);
+  repeat (300) @(posedge clk);
+  if (tlps_nullified != 1) fail($sformatf("%0d nullified tlps, expected 1", tlps_nullified));
+  if (lcrc_complemented != 1) fail("the nullified replay does not carry the complemented lcrc");
+  if (uncorr_count != 1) fail($sformatf("%0d uncorrectable discards, expected 1", uncorr_count));
+  discard_count = 0;
+  link_cycle_down(100);
+  repeat (20) @(posedge clk);
+  if (discard_count != 7)
+    fail($sformatf("%0d replay discards at link down, expected 7", discard_count));
+  partner_ack_delay(-1);
+  traffic(20, 8);
+  wait_idle();
+endtask
+
 task automatic test_nak_scrub_replay();
   start();
   scrub.req = 1'b1;
@@ -755,6 +785,7 @@ initial begin
     "replay_sbe": test_replay_sbe();
     "replay_dbe": test_replay_dbe();
     "replay_dbe_tail": test_replay_dbe_tail();
+    "replay_dbe_split_lcrc": test_replay_dbe_split_lcrc();
     "nak_scrub_replay": test_nak_scrub_replay();
     "unacked_limit": test_unacked_limit();
     "dllp_priority": test_dllp_priority();

@@ -448,6 +448,7 @@ bit     [11:0] next_new_seq = 0;
 int            tlps_first = 0;
 int            tlps_replayed = 0;
 int            tlps_nullified = 0;
+int            lcrc_complemented = 0;
 int            tlps_skipped = 0;
 int            acks_sent = 0;
 int            naks_sent = 0;
@@ -497,6 +498,12 @@ initial
               ) == {tx_packet[tx_packet.size()-1], tx_packet[tx_packet.size()-2],
                     tx_packet[tx_packet.size()-3], tx_packet[tx_packet.size()-4]}) begin
             fail($sformatf("nullified tlp %0d sent with a good lcrc", seq));
+          end
+          if (tx_packet.size() >= 18 && ~lcrc(
+                  tx_packet[0:tx_packet.size()-5]
+              ) == {tx_packet[tx_packet.size()-1], tx_packet[tx_packet.size()-2],
+                    tx_packet[tx_packet.size()-3], tx_packet[tx_packet.size()-4]}) begin
+            lcrc_complemented++;
           end
         end else if (tx_packet.size() < 18 || lcrc(
                 tx_packet[0:tx_packet.size()-5]
