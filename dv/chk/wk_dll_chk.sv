@@ -88,6 +88,18 @@ module wk_dll_chk
       tx_valid && tx_nullify |-> tx_eop && tx_type == PKT_TLP)
   else $error("wk_dll: nullify outside the last beat of a tlp");
 
+  // bytes past the last one of a packet
+  logic [BEAT_W-1:0] tail_mask;
+
+  always_comb begin
+    for (int k = 0; k < BEAT_BYTES; k++) tail_mask[8*k+:8] = {8{k >= int'(tx_nbytes)}};
+  end
+
+  a_tx_tail_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tx_valid && tx_eop |-> (tx_data & tail_mask) == '0)
+  else $error("wk_dll: nonzero byte beyond tx_nbytes");
+
   a_tx_quiet_in_reset :
   assert property (@(posedge clk) !rst_n || !init_done |=> !tx_valid)
   else $error("wk_dll: transmit while initializing");
