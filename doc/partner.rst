@@ -130,7 +130,10 @@ enables. A memory read inside a BAR is answered in completions that end on
 Configuration requests of type 0 to device 0 read and write its
 configuration space, and the bus number is taken from them. Completions for
 its own reads are checked for requester ID, byte count and lower address.
-A link down ends the requests in flight with a failed status.
+A link down ends the requests in flight with a failed status and drops every
+TLP that was not yet handed to the data link layer, answers included, as a
+device's transaction layer loses what it had not sent when its link goes
+down. TLPs issued while the link is down wait for it to return.
 
 .. list-table::
    :header-rows: 1

@@ -154,7 +154,7 @@ module wk_lp_endpoint
     dev = ep[port];
     port_state = lp[port];
 
-    // a link down loses the requests in flight and the answers not yet sent
+    // a link down loses the requests in flight and every tlp not yet given to the link
     if (was_up && !port_state.phy_up) dev.link_lost();
     was_up <= port_state.phy_up;
 

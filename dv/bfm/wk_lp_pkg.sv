@@ -149,6 +149,7 @@ package wk_lp_pkg;
     int unexpected_cpl;
     int ur_received;
     int requests_lost;
+    int tlps_lost;
     int peer_reads_taken;
 
     function new(int port_number);
@@ -276,6 +277,8 @@ package wk_lp_pkg;
       end
       late_q.delete();
       late_cycle.delete();
+      tlps_lost += lp[port].tx_q.size();
+      lp[port].tx_q.delete();
     endfunction
 
     // the device's own completion timeout ends a request that was never answered
