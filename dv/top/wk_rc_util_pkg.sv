@@ -71,6 +71,8 @@ package wk_rc_util_pkg;
       if (ref_model.pending_count() != 0) return 1'b0;
       if (cpu.aw_q.size() != 0 || cpu.ar_q.size() != 0 || cpu.w_q.size() != 0) return 1'b0;
       for (int p = 0; p < NUM_ROOT_PORTS; p++) begin
+        // a partner whose link is held down keeps what it queued for the link's return
+        if (!lp[p].phy_up && (!lp[p].train || link_disable_seen[p])) continue;
         if (lp[p].tx_q.size() != 0 || ep[p].issue_q.size() != 0 || ep[p].late_q.size() != 0)
           return 1'b0;
         if (lp[p].phy_up && ep[p].outstanding_count() != 0) return 1'b0;
