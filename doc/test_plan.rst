@@ -1125,6 +1125,15 @@ counted. Completions for CPU requests of different AXI IDs, or on the read and
 write channels, may reach the CPU in any order, so their order is checked only
 within one ID and channel.
 
+An AR burst of the AXI manager is matched to the oldest DMA read of its port
+that has not issued. A read that a reset or containment may have flushed is
+passed over unless the burst carries its address and length, because the
+flush can drop it before AR. A wait for idle ends once the model has nothing in
+flight and the bench models have nothing queued. It does not wait for the TLPs
+that a link partner queued while its link is held down by containment, Link
+Disable, a hot reset or a partner that stops training, because they can leave
+only after the link returns.
+
 Most tests start with a short enumeration. It places the same bars and windows
 as the full walk of the ``enumerate`` test, but walks the endpoints behind
 ports 1 to 7 side by side once the endpoint behind port 0 has shown the space

@@ -499,6 +499,13 @@ function void host_completion(int port, wk_tlp tlp);
   if (req.bytes_left[k] <= 0) req.ended[k] = 1'b1;
 endfunction
 
+function bit ar_matches(wk_exp request, wk_axi_txn txn);
+  longint unsigned start = request.tlp.address() + longint'(request.tlp.first_byte_offset());
+  int count = request.tlp.request_bytes();
+  return txn.addr == (start & ~longint'(15)) &&
+      txn.len == int'(((start + 64'(count == 0 ? 1 : count) - 1) >> 4) - (start >> 4));
+endfunction
+
 // the axi manager: dma reads at ar, dma writes and msis at b
 function void take_mem_reads();
   while (mem_read_log.size() != 0) begin
@@ -512,9 +519,12 @@ function void take_mem_reads();
       error($sformatf("m_axi %s: ARID not 16 + port", txn.sprint()));
       continue;
     end
+    // a read that a reset or containment may have flushed is passed over unless the burst is
+    // its own, so the burst goes to the oldest read that must still issue
     foreach (pairs[port][HOST_PORT][k]) begin
       wk_exp entry = pairs[port][HOST_PORT][k];
-      if (entry.done || entry.kind != KIND_MRD) continue;
+      if (entry.done || entry.dropped || entry.kind != KIND_MRD) continue;
+      if (entry.may_drop && !ar_matches(entry, txn)) continue;
       request = entry;
       break;
     end
@@ -524,8 +534,7 @@ function void take_mem_reads();
     end
     start = request.tlp.address() + longint'(request.tlp.first_byte_offset());
     count = request.tlp.request_bytes();
-    if (txn.addr != (start & ~longint'(15)) ||
-            txn.len != int'(((start + 64'(count == 0 ? 1 : count) - 1) >> 4) - (start >> 4)))
+    if (!ar_matches(request, txn))
       error($sformatf("m_axi %s for %s", txn.sprint(), request.tlp.sprint()));
     check_order(request, txn.t_addr);
     retire(request, txn.t_addr);
