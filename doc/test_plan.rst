@@ -1121,7 +1121,12 @@ completion was delivered, and it must carry the Byte Count, Lower Address and
 RO still expected. Such an answer is expected once or twice in
 DISCARD_NONPOSTED, because the model cannot tell whether the request had been
 released at the port's output, where its drop and its table answer are both
-counted. Completions for CPU requests of different AXI IDs, or on the read and
+counted. A DMA read of a blocked port that had not issued on AR, and a
+completion built from a read whose data had all returned, are dropped in the
+host bridge if they had left input p, and are then counted in HOST_STALE
+instead of the port's counters. The model cannot see where they were, so it
+accepts either counter for each, and HOST_STALE must reach at least what the
+port's counters leave out. Completions for CPU requests of different AXI IDs, or on the read and
 write channels, may reach the CPU in any order, so their order is checked only
 within one ID and channel.
 

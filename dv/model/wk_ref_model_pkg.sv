@@ -54,6 +54,7 @@ package wk_ref_model_pkg;
     int delivered;
     int dropped_certain[NUM_ROOT_PORTS][DISCARD_CLASSES];
     int dropped_maybe[NUM_ROOT_PORTS][DISCARD_CLASSES];
+    int dropped_bridge[NUM_ROOT_PORTS][DISCARD_CLASSES];
     int answered_ur;
     int table_answers[NUM_ROOT_PORTS];
     int host_checked;
@@ -423,6 +424,36 @@ package wk_ref_model_pkg;
       if (!pairs[s][d][k].done && pairs[s][d][k].may_drop) pairs[s][d][k].dropped = 1'b1;
     endfunction
 
+    // the port whose counters take an undelivered entry, or -1 for none
+    function int discard_port(wk_exp entry);
+      int port;
+      if (entry.done || entry.stale || entry.host_discard) return -1;
+      if (!entry.may_drop || entry.uncounted) return -1;
+      if (entry.count_port >= 0) port = entry.count_port;
+      else port = (entry.dst < NUM_ROOT_PORTS && entry.src != entry.dst &&
+                   port_blocked_ever[entry.dst]) ? entry.dst : entry.src;
+      if (port >= NUM_ROOT_PORTS) port = entry.dst;
+      if (port >= NUM_ROOT_PORTS) return -1;
+      return port;
+    endfunction
+
+    // the entries behind one discard counter, for a test whose counter disagrees
+    function void show_discards(int port, int cls);
+      for (int s = 0; s < NUM_PORTS; s++)
+      for (int d = 0; d < NUM_PORTS; d++)
+      foreach (pairs[s][d][k]) begin
+        wk_exp entry = pairs[s][d][k];
+        if (discard_port(entry) != port || int'(entry.cls) != cls) continue;
+        $display("  counted since %0d%s%s%s: %s", entry.t_in, entry.ambiguous ? ", ambiguous" : "",
+                 entry.may_count_twice ? ", maybe twice" : "", entry.axi != null ? $sformatf(
+                 ", %0d pieces", host_pieces_left(entry)) : "", entry.sprint());
+      end
+      if (cls == int'(CLS_NP))
+        $display("  forwarded-request table answers: %0d", table_answers[port]);
+      $display("  certain %0d, maybe %0d, of which the host bridge may hold %0d",
+               dropped_certain[port][cls], dropped_maybe[port][cls], dropped_bridge[port][cls]);
+    endfunction
+
     // undelivered entries by the port whose reset or containment dropped them
     function void count_discards();
       host_discards_min = 0;
@@ -431,6 +462,7 @@ package wk_ref_model_pkg;
       for (int c = 0; c < DISCARD_CLASSES; c++) begin
         dropped_certain[p][c] = 0;
         dropped_maybe[p][c]   = 0;
+        dropped_bridge[p][c]  = 0;
       end
       for (int s = 0; s < NUM_PORTS; s++)
       for (int d = 0; d < NUM_PORTS; d++)
@@ -443,24 +475,27 @@ package wk_ref_model_pkg;
           if (entry.host.timed_out) host_discards_min++;
           continue;
         end
-        if (!entry.may_drop || entry.uncounted) continue;
-        if (entry.count_port >= 0) port = entry.count_port;
-        else port = (d < NUM_ROOT_PORTS && s != d && port_blocked_ever[d]) ? d : s;
-        if (port >= NUM_ROOT_PORTS) port = d;
-        if (port >= NUM_ROOT_PORTS) continue;
+        port = discard_port(entry);
+        if (port < 0) continue;
 
         // completions that the host port forms from one axi read are as many tlps as the read
         // has pieces left, and a read whose data was still arriving when the port was blocked
         // may have formed only some of them
         if (entry.axi != null) begin
           int pieces = host_pieces_left(entry);
-          if (entry.ambiguous || !axi_data_before(entry.axi, blocked_since[port]))
-            dropped_maybe[port][int'(entry.cls)] += pieces;
-          else dropped_certain[port][int'(entry.cls)] += pieces;
+          dropped_maybe[port][int'(entry.cls)] += pieces;
+          if (!entry.ambiguous && axi_data_before(entry.axi, blocked_since[port]))
+            dropped_bridge[port][int'(entry.cls)] += pieces;
           continue;
         end
+
+        // a dma read released at output 8, and a completion built before the closure that has
+        // not entered input 8, are dropped in the host bridge and counted in HOST_STALE instead
         if (entry.ambiguous) dropped_maybe[port][int'(entry.cls)]++;
-        else dropped_certain[port][int'(entry.cls)]++;
+        else if (entry.kind == KIND_MRD && d == HOST_PORT) begin
+          dropped_maybe[port][int'(entry.cls)]++;
+          dropped_bridge[port][int'(entry.cls)]++;
+        end else dropped_certain[port][int'(entry.cls)]++;
         if (entry.may_count_twice) dropped_maybe[port][int'(entry.cls)]++;
       end
 

@@ -210,19 +210,46 @@ package wk_rc_util_pkg;
       wait_links(NUM_ROOT_PORTS'(1) << port);
     endtask
 
+    // What the port's counters leave out of the drops that the host bridge may have made must
+    // show in HOST_STALE. That count also holds stale AXI responses and other ports' drops, so
+    // only its lower bound is checked.
     static task check_discards(int port);
+      logic [31:0] value[3];
+      logic [31:0] replay;
+      logic [31:0] stale;
+      int bridge_shortfall = 0;
       ref_model.count_discards();
+      for (int c = 0; c < 3; c++) read_port_reg(port, 'h134 + 4 * c, value[c]);
+      read_port_reg(port, 'h140, replay);
+      cpu.reg_read('h0B0, stale);
       for (int c = 0; c < 3; c++) begin
-        logic [31:0] value;
         int low = ref_model.dropped_certain[port][c];
         int high = low + ref_model.dropped_maybe[port][c];
-        read_port_reg(port, 'h134 + 4 * c, value);
-        if (int'(value) < low || int'(value) > high)
-          error(
-              $sformatf(
-              "port %0d discard counter %0d is %0d, expected %0d to %0d", port, c, value, low, high
-              ));
+        bit wrong = int'(value[c]) < low || int'(value[c]) > high;
+        if (low + ref_model.dropped_bridge[port][c] > int'(value[c]))
+          bridge_shortfall += low + ref_model.dropped_bridge[port][c] - int'(value[c]);
+        if (wrong)
+          error($sformatf(
+                "port %0d discard counter %0d is %0d, expected %0d to %0d",
+                port,
+                c,
+                value[c],
+                low,
+                high
+                ));
+        if (wrong || verbose > 0) begin
+          $display("port %0d discard counter %0d reads %0d, DISCARD_REPLAY %0d, HOST_STALE %0d",
+                   port, c, value[c], replay, stale);
+          ref_model.show_discards(port, c);
+        end
       end
+      if (int'(stale) < bridge_shortfall)
+        error($sformatf(
+              "port %0d: HOST_STALE is %0d, below the %0d drops its discard counters leave out",
+              port,
+              stale,
+              bridge_shortfall
+              ));
     endtask
 
     // mixed traffic from every source, so that resets and faults find work in flight
