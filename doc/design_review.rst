@@ -182,7 +182,8 @@ Minor findings
      - Minor
      - They are counted in DISCARD_REPLAY
      - dll bench, test ``link_down_replay`` (passes). top bench, test
-       ``link_down_mid`` (fails, listed in the known issues)
+       ``link_down_mid`` (passes, although the reference model does not
+       predict DISCARD_REPLAY)
    * - Non-posted requests already released at output p when p is contained
        were dropped without a completion
      - Minor
