@@ -198,7 +198,8 @@ endef
 # one verilator build per bench, then every test of the bench
 define BENCH_RULES
 $(BUILD)/$(1)/V$$($(1)_TOP): $$(shell cat $$($(1)_F) 2>/dev/null | grep -v '^[-+]' | sed 's/#.*//') $$($(1)_F) \
-    $$(wildcard dv/$(1)/*.svh) $$(wildcard dv/chk/*.svh) $$(shell grep -h '^rtl/' rtl/wk_rc.f)
+    $$(wildcard dv/$(1)/*.svh) $$(wildcard dv/chk/*.svh) $$(wildcard dv/model/*.svh) \
+    $$(shell grep -h '^rtl/' rtl/wk_rc.f)
 	mkdir -p $(BUILD)/$(1)
 	@start=$$$$(date +%s); \
 	$(VERILATOR) $(VL_BUILD) $$(call bench_opt,$(1)) $$($(1)_VFLAGS) --top-module $$($(1)_TOP) -f $$($(1)_F) \
