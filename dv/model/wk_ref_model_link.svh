@@ -466,9 +466,9 @@ function void port_down(int port);
   port_blocked_ever[port] = 1'b1;
   for (int other = 0; other < NUM_PORTS; other++) begin
     foreach (pairs[port][other][k])
-    may_drop_until(pairs[port][other][k], cycle + 64'(SETTLE_CYCLES));
+    blocked_by(pairs[port][other][k], port, cycle + 64'(SETTLE_CYCLES));
     foreach (pairs[other][port][k])
-    may_drop_until(pairs[other][port][k], cycle + 64'(SETTLE_CYCLES));
+    blocked_by(pairs[other][port][k], port, cycle + 64'(SETTLE_CYCLES));
   end
 
   // a host request still in the bridge's output register when its port is blocked is dropped

@@ -150,6 +150,11 @@ package wk_ref_model_pkg;
       if (entry.t_settle == NEVER || settle > entry.t_settle) entry.t_settle = settle;
     endfunction
 
+    function void blocked_by(wk_exp entry, int port, longint unsigned settle);
+      if (!entry.done && !entry.dropped && entry.block_port < 0) entry.block_port = port;
+      may_drop_until(entry, settle);
+    endfunction
+
     // an undelivered entry whose drop is still possible holds a wait for idle until it settles
     function bit in_flight(wk_exp entry);
       if (entry.done || entry.dropped) return 1'b0;
@@ -200,8 +205,10 @@ package wk_ref_model_pkg;
           for (int i = 0; i < valid; i++) entry.bytes.push_back(tlp.data(lead + i));
         end
       end
-      if ((dst < NUM_ROOT_PORTS && unsettled(dst)) || (src < NUM_ROOT_PORTS && unsettled(src)))
-        may_drop_until(entry, cycle + 64'(SETTLE_CYCLES));
+      if (dst < NUM_ROOT_PORTS && unsettled(dst))
+        blocked_by(entry, dst, cycle + 64'(SETTLE_CYCLES));
+      else if (src < NUM_ROOT_PORTS && unsettled(src))
+        blocked_by(entry, src, cycle + 64'(SETTLE_CYCLES));
       pairs[src][dst].push_back(entry);
       return entry;
     endfunction
@@ -445,6 +452,7 @@ package wk_ref_model_pkg;
         end
         if (!entry.may_drop || entry.uncounted) continue;
         if (entry.count_port >= 0) port = entry.count_port;
+        else if (entry.block_port >= 0) port = entry.block_port;
         else port = (d < NUM_ROOT_PORTS && s != d && port_blocked_ever[d]) ? d : s;
         if (port >= NUM_ROOT_PORTS) port = d;
         if (port >= NUM_ROOT_PORTS) continue;

@@ -78,6 +78,9 @@ package wk_ref_pkg;
     longint unsigned t_settle = NEVER;
     int count_port = -1;
 
+    // the root port whose reset or containment first put the entry at risk, which counts its drop
+    int block_port = -1;
+
     // a host request toward a blocked port is never presented to the host input, so its drop is
     // not counted
     bit uncounted;
@@ -129,6 +132,7 @@ package wk_ref_pkg;
     bit failed;
     bit timed_out;
     bit blocked;
+
     int bytes_left[$];
     longint unsigned first_addr[$];
     longint unsigned t_tag;
