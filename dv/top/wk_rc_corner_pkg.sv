@@ -815,9 +815,11 @@ package wk_rc_corner_pkg;
     static task wait_flushed(int limit, string what);
       longint unsigned start = cycle;
       wait_idle(limit, 1'b0);
-      if (cycle - start > longint'(limit))
+      if (cycle - start > longint'(limit)) begin
         error($sformatf("%s: traffic did not settle within %0d cycles (%0d pending)", what, limit,
                         ref_model.pending_count()));
+        dump_state();
+      end
       ref_model.settle_dropped();
     endtask
 
@@ -846,7 +848,7 @@ package wk_rc_corner_pkg;
       read_port_reg(port, 'h140, value);
       total += int'(value);
       if (uncorrectable == 0) error($sformatf("%s: DISCARD_UNCORRECTABLE of port %0d is 0", what, port));
-      if (total < low || total > high + uncorrectable)
+      if (total < low || total > high)
         error($sformatf("%s: port %0d discards %0d in all, expected %0d to %0d", what, port, total,
                         low, high));
     endtask
@@ -1163,6 +1165,8 @@ package wk_rc_corner_pkg;
       int site = ram_of(int'(MEM_REPLAY), port);
       int ram;
       int words[$];
+      int nullified;
+      bit scrubbed_first = 1'b0;
       longint unsigned mark;
       longint unsigned hit;
       if (site < 0) begin
@@ -1179,10 +1183,20 @@ package wk_rc_corner_pkg;
       if (write_word_last[scrub_mem_base[ram]+w] > mark) words.push_back(w);
       upset_words(site, words, 1'b1);
       hit = cycle;
+      nullified = lp[port].nullified_received;
       ref_model.raise(port, ERR_UNCORR_INTERNAL);
       lp[port].nak_storm = 1;
       wait_contained(port, 5'(ERR_UNCORR_INTERNAL), 20000);
       lp[port].corrupt_rx = 0;
+
+      // a scrub visit that finds an upset word before any replay read contains the port with
+      // nothing nullified
+      foreach (words[i])
+      if (scrub_word_last[scrub_mem_base[ram]+words[i]] > hit) scrubbed_first = 1'b1;
+      $display("replay buffer: %0d words upset, %0d nullified packets seen, scrubbed first %0d",
+               words.size(), lp[port].nullified_received - nullified, scrubbed_first);
+      if (!scrubbed_first && lp[port].nullified_received == nullified)
+        error("replay buffer: no replayed tlp was ended with tx_nullify");
       wait_flushed(50000, "replay buffer");
       check_uncorrectable_discards(port, "replay buffer");
       restore_words(site, words, hit);
