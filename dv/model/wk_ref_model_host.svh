@@ -249,7 +249,7 @@ function void check_failure_time(wk_host_req req, longint unsigned when);
             "cpu %s to a blocked port answered after %0d cycles", req.txn.sprint(), when - since));
     return;
   end
-  if (req.failed) return;
+  if (req.failed || req.purged) return;
   req.timed_out = 1'b1;
   raise(req.port, ERR_CPL_TIMEOUT);
   if (elapsed < limit)

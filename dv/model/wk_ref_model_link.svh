@@ -243,6 +243,11 @@ function bit completion_piece(wk_exp entry, wk_tlp tlp, int port, bit report);
     entry.next_byte = entry.data_end;
     return 1'b1;
   end
+  if (from_axi && tlp.ep()) begin
+    if (!entry.may_poison) error($sformatf("port %0d: %s arrived poisoned", port, tlp.sprint()));
+    entry.poisoned++;
+    poisoned_completions++;
+  end
   dwords = int'((finish - (entry.next_byte & ~longint'(3)) + 3) / 4);
   if (!tlp.has_data() || tlp.length_dw() != dwords)
     error($sformatf(
@@ -258,7 +263,7 @@ function bit completion_piece(wk_exp entry, wk_tlp tlp, int port, bit report);
               port
           )
           ));
-  else if (!entry.zero_length)
+  else if (!entry.zero_length && !(from_axi && tlp.ep()))
     for (longint unsigned a = entry.next_byte; a < finish; a++) begin
       int offset = int'(a - (entry.next_byte & ~longint'(3)));
       byte unsigned expected;

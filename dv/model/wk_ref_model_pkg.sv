@@ -59,6 +59,8 @@ package wk_ref_model_pkg;
     int host_checked;
     int host_discards_min;
     int host_discards_max;
+    int host_uncorrectable_max;
+    int poisoned_completions;
     bit timeout_bound_check;
     bit strict_discard;
     int response_slack;
@@ -434,6 +436,7 @@ package wk_ref_model_pkg;
     function void count_discards();
       host_discards_min = 0;
       host_discards_max = 0;
+      host_uncorrectable_max = 0;
       for (int p = 0; p < NUM_ROOT_PORTS; p++)
       for (int c = 0; c < DISCARD_CLASSES; c++) begin
         dropped_certain[p][c] = 0;
@@ -451,6 +454,10 @@ package wk_ref_model_pkg;
           continue;
         end
         if (!entry.may_drop || entry.uncounted) continue;
+        if (entry.host_uncorrectable) begin
+          host_uncorrectable_max += entry.axi != null ? host_pieces_left(entry) : 1;
+          continue;
+        end
         if (entry.count_port >= 0) port = entry.count_port;
         else if (entry.block_port >= 0) port = entry.block_port;
         else port = (d < NUM_ROOT_PORTS && s != d && port_blocked_ever[d]) ? d : s;
@@ -500,6 +507,33 @@ package wk_ref_model_pkg;
       logic [3:0] expected = '0;
       for (int p = 0; p < NUM_ROOT_PORTS; p++) expected |= intx_wires[p];
       if (intx !== expected) error($sformatf("intx is %b, expected %b", intx, expected));
+    endfunction
+
+    // completions still to come from the axi reads toward a port may be poisoned
+    function void may_poison_reads(int port);
+      foreach (pairs[HOST_PORT][port][k]) begin
+        wk_exp entry = pairs[HOST_PORT][port][k];
+        if (!entry.done && !entry.dropped && entry.axi != null) entry.may_poison = 1'b1;
+      end
+    endfunction
+
+    // The host input reinitializes after a double-bit error in its queue memories. Whatever it
+    // holds may be gone: posted writes and completions are counted in HOST_UNCORRECTABLE, and
+    // the requests are ended by the tracker and counted nowhere. Returns how many are at risk.
+    function int host_input_reinit();
+      int count = 0;
+      for (int d = 0; d < NUM_PORTS; d++)
+      foreach (pairs[HOST_PORT][d][k]) begin
+        wk_exp entry = pairs[HOST_PORT][d][k];
+        if (entry.done || entry.dropped) continue;
+        may_drop_until(entry, cycle + 64'(SETTLE_CYCLES));
+        if (entry.cls == CLS_NP) begin
+          entry.uncounted = 1'b1;
+          if (entry.host != null) entry.host.purged = 1'b1;
+        end else entry.host_uncorrectable = 1'b1;
+        count++;
+      end
+      return count;
     endfunction
 
     // mps changes settle once the tlps sized before them have left

@@ -81,6 +81,14 @@ package wk_ref_pkg;
     // the root port whose reset or containment first put the entry at risk, which counts its drop
     int block_port = -1;
 
+    // completions of a dma read whose data met a double-bit error in the read-data buffer may
+    // arrive poisoned, and how many did
+    bit may_poison;
+    int poisoned;
+
+    // held at the host input when it reinitialized, and counted in HOST_UNCORRECTABLE
+    bit host_uncorrectable;
+
     // a host request toward a blocked port is never presented to the host input, so its drop is
     // not counted
     bit uncounted;
@@ -133,6 +141,8 @@ package wk_ref_pkg;
     bit timed_out;
     bit blocked;
 
+    // queued at the host input when it reinitialized, so its tracker ends it early
+    bit purged;
     int bytes_left[$];
     longint unsigned first_addr[$];
     longint unsigned t_tag;
