@@ -1256,7 +1256,25 @@ copy, at the next falling clock edge.
        TLPs occupy in an input's cell banks and descriptor memory, an
        output's pool banks and a replay buffer: no corrupted TLP delivered,
        the owning port contained, DISCARD_UNCORRECTABLE above zero and the
-       discards of that port within the model's count
+       discards of that port within the model's count. A double-bit error in
+       a replayed TLP must end its packet with ``tx_nullify``
+     - Exists
+   * - ``ecc_dma_buffer``
+     - Four 4 KB DMA reads of port 2 with its link held, so completion data
+       waits in the DMA read-data buffer, and a double-bit error in every
+       word that waits. Each completion that carries such a word arrives
+       with EP set, all others with their data, at least one poisoned
+       completion per five words read, ECC_UNCORRECTABLE up by the words
+       read, ECC_LAST with the kind and the host port, HOST_ERROR, and no
+       containment and no change of HOST_UNCORRECTABLE
+     - Exists
+   * - ``ecc_scrub_host_queue``
+     - For each of the link, descriptor and free-list memories of input 8,
+       thirty 256-byte CPU writes and four CPU reads wait at input 8 behind
+       port 4's held link when the scrubber finds a double-bit error there.
+       Input 8 must reinitialize: the waiting reads end with SLVERR,
+       HOST_UNCORRECTABLE rises and stays within the model's count of writes
+       held, and a CPU round trip then passes
      - Exists
    * - ``intx_msg``
      - INTx and ERR messages from each port

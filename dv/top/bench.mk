@@ -10,7 +10,7 @@ top_TESTS := reset_first_access smoke enumerate cpu_mem cpu_cfg dma peer reset_m
   host_r_stall host_arbitration host_quota cpu_read_buffer fixed_wrap intx_msg seq_wrap_replay \
   nak_scrub_replay upset_tmr ecc_single ecc_double random_all peer_age \
   contain_two_held contain_link_down_egress dma_read_interleave dma_stale_link_down \
-  dma_stale_contain
+  dma_stale_contain ecc_dma_buffer ecc_scrub_host_queue
 # ci runs every top test that has passed
 top_CI_TESTS := reset_first_access smoke enumerate cpu_cfg peer intx_msg link_faults \
   continuation_credits ordering mps_split_credits cpu_mem timeout_race packed_relaxation \
@@ -30,7 +30,7 @@ top_LONG_TESTS := nak_scrub_replay upset_tmr ecc_single ecc_double scrub_pass
 top_LONG_TIMEOUT := 10800
 # failing tests, each listed in the README known issues
 top_KNOWN_FAIL := link_down_mid hot_reset link_disable_mid contain_uncorr contain_half_xbar \
-  peer_table_full host_quota cpu_read_buffer ecc_double
+  peer_table_full host_quota cpu_read_buffer ecc_double ecc_dma_buffer ecc_scrub_host_queue
 # these waivers cover the whole bench build, while make lint still checks the rtl without them:
 # the bench packages hold several classes each, which verilator takes for a file naming fault,
 # verilator does not follow class members through handles, so it calls them unused or undriven,

@@ -1205,6 +1205,166 @@ package wk_rc_corner_pkg;
       cpu_round_trip(port, 'h900, 32, 11);
     endtask
 
+    // A double-bit error in every word of the DMA read-data buffer that completions wait to
+    // read, while the requester's link is held. Each completion that carries such a word arrives
+    // poisoned, every other one intact, the host port reports HOST_ERROR and nothing is
+    // contained or discarded.
+    static task test_ecc_dma_buffer();
+      int port = 2;
+      int site;
+      int ram;
+      int words[$];
+      int read_after = 0;
+      int poisoned = 0;
+      int received;
+      wk_ep_req reads[$];
+      logic [31:0] uncorrectable;
+      logic [31:0] host_uncorrectable;
+      logic [31:0] value;
+      longint unsigned mark;
+      longint unsigned hit;
+      setup(0);
+      site = ram_of(int'(MEM_DMABUF), HOST_PORT);
+      if (site < 0) begin
+        error("no dma read-data buffer found");
+        return;
+      end
+      ram = scrub_mem_of(upset_site_path[site]);
+      cpu.reg_read('h02C, uncorrectable);
+      cpu.reg_read('h09C, host_uncorrectable);
+      cpu.reg_write('h030, 32'h8000_0000);
+      cpu.reg_write('h080, 32'hFFFF_FFFF);
+
+      // four 4 KB reads fill the buffer once the link toward their requester stops
+      received = ep[port].received.size();
+      mark = cycle;
+      for (int i = 0; i < 4; i++) reads.push_back(ep[port].mem_read(host_addr(port, 'h1000 * i), 4096));
+      while (ep[port].issue_q.size() != 0 || lp[port].tx_q.size() != 0) @(tick);
+      repeat (64) @(tick);
+      lp[port].hold_tx = 1'b1;
+      for (int waited = 0; waited < 20000; waited += 256) begin
+        int last_size = words.size();
+        repeat (256) @(tick);
+        held_words(ram, mark, words);
+        if (words.size() != 0 && words.size() == last_size) break;
+      end
+      if (words.size() == 0) begin
+        error("no completion data waited in the dma read-data buffer");
+        lp[port].hold_tx = 1'b0;
+        return;
+      end
+
+      ref_model.may_poison_reads(port);
+      upset_words(site, words, 1'b1);
+      hit = cycle;
+      lp[port].hold_tx = 1'b0;
+      wait_idle(100000);
+
+      foreach (words[i])
+      if (read_word_last[scrub_mem_base[ram]+words[i]] > hit) read_after++;
+      for (int i = received; i < ep[port].received.size(); i++)
+      if (ep[port].received[i].kind() == KIND_CPL && ep[port].received[i].ep()) poisoned++;
+      $display("ecc_dma_buffer: %0d held words upset, %0d read back, %0d poisoned completions",
+               words.size(), read_after, poisoned);
+      if (read_after == 0) error("no upset word of the dma read-data buffer was read back");
+
+      // a 128-byte completion spans at most five buffer words
+      if (5 * poisoned < read_after)
+        error($sformatf("%0d poisoned completions for %0d words read with a double-bit error",
+                        poisoned, read_after));
+      if (ref_model.poisoned_completions != poisoned)
+        error($sformatf("the model matched %0d poisoned completions, the endpoint got %0d",
+                        ref_model.poisoned_completions, poisoned));
+      foreach (reads[i])
+      if (reads[i] == null || !reads[i].done || reads[i].failed)
+        error($sformatf("dma read %0d did not complete", i));
+
+      cpu.reg_read('h02C, value);
+      if (value - uncorrectable < read_after)
+        error($sformatf("ECC_UNCORRECTABLE rose by %0d for %0d words read", value - uncorrectable,
+                        read_after));
+      cpu.reg_read('h030, value);
+      if ((value & 32'h801F_F000) != ecc_last_value(int'(MEM_DMABUF), HOST_PORT, 0, 1'b1, 1'b0))
+        error($sformatf("ECC_LAST %h after double-bit errors in the dma read-data buffer", value));
+      cpu.reg_read('h080, value);
+      if (!value[16]) error($sformatf("INT_STATUS %h without HOST_ERROR", value));
+      cpu.reg_read('h09C, value);
+      if (value != host_uncorrectable)
+        error($sformatf("HOST_UNCORRECTABLE went from %0d to %0d, poisoned completions are not discarded",
+                        host_uncorrectable, value));
+      if (link_disable_seen != '0) error($sformatf("links %b disabled", link_disable_seen));
+      restore_words(site, words, hit);
+      start_traffic(4, 2);
+    endtask
+
+    // A double-bit error that the scrubber finds in each queue memory of the host input while
+    // cpu writes and reads toward a held link wait there. The input reinitializes as after the
+    // same error on a functional read: the reads it held end with SLVERR, the writes it held are
+    // counted in HOST_UNCORRECTABLE, and the input then carries traffic again.
+    static task test_ecc_scrub_host_queue();
+      int port = 4;
+      int kinds[] = '{int'(MEM_VOQ_LINK), int'(MEM_VOQ_DESC), int'(MEM_VOQ_FREE)};
+      setup(0);
+      foreach (kinds[k]) begin
+        int site = ram_of(kinds[k], HOST_PORT);
+        string what = $sformatf("%s of the host input", kind_name(kinds[k]));
+        wk_axi_txn writes[$];
+        wk_axi_txn reads[$];
+        int held;
+        logic [31:0] previous;
+        logic [31:0] value;
+        longint unsigned start;
+        if (site < 0) begin
+          error($sformatf("no %s found", what));
+          continue;
+        end
+        cpu.reg_read('h09C, previous);
+
+        // Thirty 256-byte writes take 180 cells at MPS 128 and output 4's pool holds 128, so
+        // part of them and the reads behind them wait in input 8. Fewer than its posted
+        // credits wait there, so the write channel stays open for the register accesses.
+        lp[port].hold_tx = 1'b1;
+        for (int i = 0; i < 30; i++) begin
+          bytes_t data = pattern(256, k * 64 + i);
+          cpu.start_write_bytes(bar0(port, 'h2000 + 'h100 * i), data, i % 8, writes);
+        end
+        repeat (3000) @(tick);
+        for (int i = 0; i < 4; i++)
+          reads.push_back(cpu.start_read(bar0(port, 'h8000 + 'h40 * i), 3, 4, 2'd1, 16 + i));
+        repeat (1000) @(tick);
+        foreach (writes[i])
+        if (!writes[i].done) error($sformatf("%s: cpu write %0d not answered while held", what, i));
+
+        held = ref_model.host_input_reinit();
+        if (held < 8) error($sformatf("%s: %0d tlps wait toward port %0d", what, held, port));
+        scrub_upset(site, k, 1'b1);
+        repeat (2000) @(tick);
+        lp[port].hold_tx = 1'b0;
+
+        start = cycle;
+        foreach (reads[i]) begin
+          while (!reads[i].done && cycle - start < 50000) @(tick);
+          if (!reads[i].done) error($sformatf("%s: cpu read %0d not answered", what, i));
+          else if (reads[i].resp[0] != 2'b10)
+            error($sformatf("%s: cpu read %0d queued at the host input answered with resp %0d",
+                            what, i, reads[i].resp[0]));
+        end
+        wait_idle(100000);
+        ref_model.count_discards();
+        cpu.reg_read('h09C, value);
+        $display("%s: HOST_UNCORRECTABLE rose by %0d to %0d, at most %0d expected", what,
+                 value - previous, value, ref_model.host_uncorrectable_max);
+        if (value == previous) error($sformatf("%s: no held write counted in HOST_UNCORRECTABLE", what));
+        if (int'(value) > ref_model.host_uncorrectable_max)
+          error($sformatf("%s: HOST_UNCORRECTABLE %0d, at most %0d expected", what, value,
+                          ref_model.host_uncorrectable_max));
+        ref_model.settle_dropped();
+        if (link_disable_seen != '0) error($sformatf("%s: links %b disabled", what, link_disable_seen));
+        cpu_round_trip(port, 'h900, 32, k);
+      end
+      start_traffic(5, 2);
+    endtask
+
     // an upset in one copy of each time base and sweep register of the tracker (those outside the
     // per-tag stores) around the expiry of a request
     static task test_timer_upset_expiry();

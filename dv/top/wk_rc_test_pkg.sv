@@ -1438,6 +1438,8 @@ package wk_rc_test_pkg;
         "timer_upset_expiry": test_timer_upset_expiry();
         "ecc_single": test_ecc_single();
         "ecc_double": test_ecc_double();
+        "ecc_dma_buffer": test_ecc_dma_buffer();
+        "ecc_scrub_host_queue": test_ecc_scrub_host_queue();
         "link_disable_mid": test_link_disable_mid();
         "contain_two_held": test_contain_two_held();
         "contain_link_down_egress": test_contain_link_down_egress();
