@@ -380,8 +380,12 @@ Data link layer (dll)
        unchanged
      - Exists
    * - ``replay_dbe``
-     - A double-bit error in a replay read nullifies the TLP and raises
-       ERR_UNCORR_INTERNAL
+     - A double-bit error in a replay read nullifies the TLP, counts it once
+       as uncorrectable and raises ERR_UNCORR_INTERNAL
+     - Exists
+   * - ``replay_dbe_tail``
+     - A double-bit error in replay-buffer bytes beyond the packet leaves the
+       closing beat zero beyond ``tx_nbytes``, with a complemented LCRC
      - Exists
    * - ``nak_scrub_replay``
      - A Nak arrives while the scrubber corrects the word being replayed
@@ -1220,6 +1224,14 @@ copy, at the next falling clock edge.
    * - ``claim_starvation``
      - A 512-byte write completes within a bound against a stream of 64-byte
        writes
+     - Exists
+   * - ``claim_many_inputs``
+     - Seven ports and the CPU send alternating 512-byte and 64-byte writes
+       to port 2, whose partner advertises PH 8 and PD 32 and returns
+       credits only in 16 of every 256 cycles. Every input claims the posted
+       class at output 2, every write arrives in order per source with its
+       data, and no source waits longer than 4 x CLAIM_WAIT cycles plus two
+       credit return periods and 256 cycles for each of the eight inputs
      - Exists
    * - ``credit_stall``
      - A partner that stops returning posted credits is contained and the
