@@ -162,8 +162,8 @@ Each line gives an open problem and its reason.
 - These top tests fail and stay in `dv/top/bench.mk` as known failures, each for the reason given. link_down_mid and link_disable_mid: port 3's discard counters are one below the reference model's count (non-posted 16 against 17 and completions 0 against 1, or completions 3 against 4), the reference model matches an AR to a DMA read that the flush dropped, and a completion on a reused tag matches nothing expected. The model's share of this was not separated from the design's. hot_reset: input 2's VOQ checker sees cell 10 returned to the free list while it was free (cycle 17,333), and the cause is not found. contain_uncorr, contain_half_xbar and host_quota: the wait for idle never ends with no TLP pending, which points at three testbench faults found by reading and not fixed (the idle check waits on a contained port's partner queue while its link is down, the endpoint keeps queued TLPs across its link down, and the memory model's read matching takes AR for the oldest undone read of the port, flushed ones included). peer_table_full: only 15 peer reads are on port 1's link while the table is full, so the table never fills, and the cause is not located. cpu_read_buffer: the sixty-four 4096-byte reads of different IDs now complete, but in the same-ID part 7 reads of one ID were outstanding where 1 + 16 KB / 4 KB = 5 are expected, so either the read buffer is over-committed or the test counts outstanding reads differently from the specification. ecc_double: a double-bit error in a replayed TLP of port 0 contains the port without counting DISCARD_UNCORRECTABLE, and after double-bit errors in input 1's bank 0 and input 2's bank 1 the ports' posted discard counters read 39 where the model expects none.
 - No test keeps six or more inputs waiting on one credit class at one output, the case in which a claim used to pass from input to input before any head was granted (the top test dma failed that way on two intermediate merges before the claim was held until its head's grant). The voq bench's `claim_until_grant` covers one claimant, and dma covers the case only through its timing.
 - `make scrub-interval` is a listed known failure. Its intervals are met for every memory kind, but the test then fails its wait for the traffic to drain (344 TLPs pending after 400,000 cycles), because each link partner model has queued about 53,000 more TLPs than its link carried during the run, and four CPU reads wait behind that backlog. The offered load of the test is the fault, by reading, and it is not fixed.
-- A double-bit error that the scrubber finds in input 8's queue memories sets HOST_ERROR but does not reinitialize input 8 as the same error on a functional read does.
-- A double-bit error in the DMA read-data buffer is not tested, because neither bench injects upsets into it. The host memory latency that the buffer and the 32 read slots cover (about 1,100 cycles at 4.1 GB/s) is derived, not measured in the block.
+- A double-bit error that the scrubber finds in input 8's queue memories sets HOST_ERROR but does not reinitialize input 8 as the same error on a functional read does. The top test ecc_scrub_host_queue shows it for the link, descriptor and free-list memories (the CPU reads held in input 8 complete with data and HOST_UNCORRECTABLE stays 0) and is a listed known failure.
+- The top test ecc_dma_buffer places a double-bit error in each of the 160 words of the DMA read-data buffer that completion data waits in. The 40 completions that carry them arrive poisoned and the others intact, as the host chapter states, but HOST_UNCORRECTABLE rises by 160, one per word read, although no TLP is discarded, so the test is a listed known failure. The host memory latency that the buffer and the 32 read slots cover (about 1,100 cycles at 4.1 GB/s) is derived, not measured in the block.
 - DMA reads of all ports share one non-posted queue in release order in the host bridge, so a read that waits for its own port's B responses, a read slot or buffer space holds back other ports' reads behind it. Read slots and buffer words are reclaimed in allocation order, so a read whose R data comes late holds back space freed by later reads. The epoch field is 4 bits, so a read that waits through 16 closures of its port would be taken as current. A completion held in the bridge's output stages until its port reopens would still reach the endpoint, because input 8's discard acts only while the port is blocked.
 - The index of a host request whose header beat takes a double-bit error in input 8 stays out of allocation until input 8 next holds no host request, and the request ends at its timeout, because its tag cannot be read. The reinitialization of input 8 waits for every TLP already crossing, so an output that stops taking cells without being flushed holds up the host input.
 - `make synth` of the whole block has not completed: the flat and hierarchical mappings of `wk_voq` and `wk_reasm` did not finish on the shared machine in an earlier attempt, so those units, the crossbar, output 8's quota and the scrubber entered the last linked timing run as black boxes and the paths between units are untimed. That run predates this RTL. The units were synthesized alone on this RTL and meet 384 MHz before placement (the table above), except `wk_host_bridge`, whose last run was before its stale count was registered. The root-port copies of a unit are timed with the netlist of port 0. Hold was not reported.
