@@ -1294,9 +1294,12 @@ copy, at the next falling clock edge.
    * - ``scrub_pass``
      - Full peer-to-peer, DMA and CPU traffic until every word of every
        RAM has been scrubbed twice, with each word's scrub visits taken
-       from its RAM's scrub port. The longest interval of each RAM kind
-       is printed and must not pass 2^20 cycles, and SCRUB_PASSES, read
-       every 4096 cycles, must advance in every window of 2^20 cycles
+       from its RAM's scrub port. Each endpoint queues new writes whenever
+       its partner holds fewer than eight TLPs, so every link always has a
+       TLP to send and no backlog builds up. The longest interval of each
+       RAM kind is printed and must not pass 2^20 cycles, SCRUB_PASSES, read
+       every 4096 cycles, must advance in every window of 2^20 cycles, and
+       the traffic must then drain
      - Exists
    * - ``link_util`` (make target)
      - Link bytes of each egress over the cycles in which the block holds

@@ -1,7 +1,7 @@
 # longest time between scrub visits of a word, per memory kind, under full traffic, against the
 # target of 2^20 cycles, from the top test scrub_pass
 # set to yes while the run fails, with a line in the README known issues
-TOP_SCRUB_KNOWN_FAIL ?= yes
+TOP_SCRUB_KNOWN_FAIL ?= no
 TOP_SCRUB_TIMEOUT ?= 5400
 
 # the run simulates over a million cycles of traffic, so it belongs to the full test run

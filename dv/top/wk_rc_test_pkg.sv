@@ -1379,14 +1379,26 @@ package wk_rc_test_pkg;
     // memory queued and reads of both outstanding, and the cpu keeps writes and reads going to
     // every port. Reads never touch what the writes change.
     static bit busy;
+    static int busy_rounds;
+    static int busy_starved[NUM_ROOT_PORTS];
+
+    // New writes are queued only while the partner's transmit queue holds fewer TLPs than this.
+    // The queue then always has a TLP for its link, and it never builds a backlog that the
+    // drain at the end would have to empty.
+    localparam int BUSY_QUEUE_DEPTH = 8;
 
     static task keep_busy(int seed);
       int round = 0;
       wk_axi_txn cpu_txns[$];
+      busy_rounds = 0;
+      foreach (busy_starved[p]) busy_starved[p] = 0;
       while (busy) begin
+        busy_rounds++;
         for (int p = 0; p < NUM_ROOT_PORTS; p++) begin
           int peer = (p + 1 + (seed + round + p) % (NUM_ROOT_PORTS - 1)) % NUM_ROOT_PORTS;
-          if (ep[p].issue_q.size() < 6) begin
+          int queued = lp[p].tx_q.size() + ep[p].issue_q.size();
+          if (queued == 0) busy_starved[p]++;
+          if (queued < BUSY_QUEUE_DEPTH) begin
             ep[p].mem_write(bar0(peer, 'h4000 + 'h400 * p + 'h40 * (round % 8)),
                             pattern(256, seed + round * 8 + p));
             ep[p].mem_write(host_addr(p, 'h400 * (round % 16)), pattern(128, seed + round + p));
@@ -1477,6 +1489,9 @@ package wk_rc_test_pkg;
       if (!worst.exists(k)) error($sformatf("no ram of kind %s was measured", kind_name(k)));
       $display("scrub_pass: %0d cycles of traffic, %0d tlps delivered", cycle - start,
                ref_model.delivered);
+      foreach (busy_starved[p])
+      $display("scrub_pass: partner %0d had no tlp queued in %0d of %0d rounds", p,
+               busy_starved[p], busy_rounds);
 
       // the queues of the saturated host port take a long time to drain
       wait_idle(400000);

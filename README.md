@@ -126,7 +126,7 @@ not been measured.
 | Scheduler, diagonal traffic at 0.9 load: no input above 512 cells | peak 18 cells | `make sched-perf` |
 | Same: mean VOQ occupancy at most 1.5 times the model's | 49.64 against 37.53 cells, 1.323 times (met) | `make sched-perf` |
 | Same: matched weight at least 0.9 of the maximum | 0.9513 (met) | `make sched-perf` |
-| Scrubbing: every SRAM word within 2^20 cycles under full traffic | longest interval per memory kind under peer-to-peer, DMA and CPU traffic (1,052,174 cycles, 264,649 TLPs): replay buffer 262,145, VOQ bank 0 524,292, VOQ bank 1 524,290, free list 131,073, links 524,291, descriptors 524,289, pool bank 0 131,074, pool bank 1 131,072, CPU read buffer 524,288, DMA read-data buffer 524,288 cycles (met) | `make scrub-interval` |
+| Scrubbing: every SRAM word within 2^20 cycles under full traffic | longest interval per memory kind under peer-to-peer, DMA and CPU traffic that keeps a TLP queued at every link partner (1,052,179 cycles, 297,650 TLPs, each partner's queue empty in 1 of 32,881 rounds): replay buffer 262,145, VOQ bank 0 524,292, VOQ bank 1 524,290, free list 131,073, links 524,291, descriptors 524,289, pool bank 0 131,074, pool bank 1 131,072, CPU read buffer 524,289, DMA read-data buffer 524,288 cycles (met), and the traffic then drains | `make scrub-interval` |
 | Data link share of the idle latency, 2 cycles from the egress to the link | 2 cycles | `make test-dll` (test `tx_latency`) |
 | Idle latency of a 64-byte posted write, 48 cycles or fewer | 35 cycles (met), 2 of them in the data link layer's write-through transmit path | `make latency` |
 | Link utilization at least 95% of the cycles with credits and traffic, every link, full peer-to-peer load | 16, 32, 64 and 128-byte TLPs 100%, 76, 140 and 268-byte TLPs 99.9%, 524-byte TLPs 99.8%, alternating 76 and 16-byte TLPs 99.8%, alternating 20 and 36-byte TLPs 100%, 68-byte TLPs 95.9% (met), 12-byte reads with alternating RO from three ports 44.3% (missed), each the worst link of its run | `make link-util` |
@@ -161,7 +161,6 @@ Each line gives an open problem and its reason.
 - The top bench runs at 911 to 1,197 cycles per second of CPU time, 4.4 times the rate before, short of the tenfold aim. 82% of the time is the block's own generated evaluation code. -O2 and -Os measured no faster than -O1, and `--threads` was not tried.
 - These top tests fail and stay in `dv/top/bench.mk` as known failures, each for the reason given. link_down_mid and link_disable_mid: port 3's discard counters are one below the reference model's count (non-posted 16 against 17 and completions 0 against 1, or completions 3 against 4), the reference model matches an AR to a DMA read that the flush dropped, and a completion on a reused tag matches nothing expected. The model's share of this was not separated from the design's. hot_reset: input 2's VOQ checker sees cell 10 returned to the free list while it was free (cycle 17,333), and the cause is not found. contain_uncorr, contain_half_xbar and host_quota: the wait for idle never ends with no TLP pending, which points at three testbench faults found by reading and not fixed (the idle check waits on a contained port's partner queue while its link is down, the endpoint keeps queued TLPs across its link down, and the memory model's read matching takes AR for the oldest undone read of the port, flushed ones included). peer_table_full: only 15 peer reads are on port 1's link while the table is full, so the table never fills, and the cause is not located. cpu_read_buffer: the sixty-four 4096-byte reads of different IDs now complete, but in the same-ID part 7 reads of one ID were outstanding where 1 + 16 KB / 4 KB = 5 are expected, so either the read buffer is over-committed or the test counts outstanding reads differently from the specification. ecc_double: a double-bit error in a replayed TLP of port 0 contains the port without counting DISCARD_UNCORRECTABLE, and after double-bit errors in input 1's bank 0 and input 2's bank 1 the ports' posted discard counters read 39 where the model expects none.
 - No test keeps six or more inputs waiting on one credit class at one output, the case in which a claim used to pass from input to input before any head was granted (the top test dma failed that way on two intermediate merges before the claim was held until its head's grant). The voq bench's `claim_until_grant` covers one claimant, and dma covers the case only through its timing.
-- `make scrub-interval` is a listed known failure. Its intervals are met for every memory kind, but the test then fails its wait for the traffic to drain (344 TLPs pending after 400,000 cycles), because each link partner model has queued about 53,000 more TLPs than its link carried during the run, and four CPU reads wait behind that backlog. The offered load of the test is the fault, by reading, and it is not fixed.
 - A double-bit error that the scrubber finds in input 8's queue memories sets HOST_ERROR but does not reinitialize input 8 as the same error on a functional read does. The top test ecc_scrub_host_queue shows it for the link, descriptor and free-list memories (the CPU reads held in input 8 complete with data and HOST_UNCORRECTABLE stays 0) and is a listed known failure.
 - The top test ecc_dma_buffer places a double-bit error in each of the 160 words of the DMA read-data buffer that completion data waits in. The 40 completions that carry them arrive poisoned and the others intact, as the host chapter states, but HOST_UNCORRECTABLE rises by 160, one per word read, although no TLP is discarded, so the test is a listed known failure. The host memory latency that the buffer and the 32 read slots cover (about 1,100 cycles at 4.1 GB/s) is derived, not measured in the block.
 - DMA reads of all ports share one non-posted queue in release order in the host bridge, so a read that waits for its own port's B responses, a read slot or buffer space holds back other ports' reads behind it. Read slots and buffer words are reclaimed in allocation order, so a read whose R data comes late holds back space freed by later reads. The epoch field is 4 bits, so a read that waits through 16 closures of its port would be taken as current. A completion held in the bridge's output stages until its port reopens would still reach the endpoint, because input 8's discard acts only while the port is blocked.
