@@ -1187,6 +1187,7 @@ package wk_rc_corner_pkg;
       end
       upset_words(site, words, 1'b1);
       hit = cycle;
+      $display("%s: %0d held words upset at cycle %0d", what, words.size(), hit);
       ref_model.raise(owner, ERR_UNCORR_INTERNAL);
       lp[dst].hold_tx = 1'b0;
       wait_contained(owner, 5'(ERR_UNCORR_INTERNAL), 20000);
