@@ -1129,9 +1129,23 @@ completion was delivered, and it must carry the Byte Count, Lower Address and
 RO still expected. Such an answer is expected once or twice in
 DISCARD_NONPOSTED, because the model cannot tell whether the request had been
 released at the port's output, where its drop and its table answer are both
-counted. Completions for CPU requests of different AXI IDs, or on the read and
+counted. A DMA read of a blocked port that had not issued on AR, and a
+completion built from a read whose data had all returned, are dropped in the
+host bridge if they had left input p, and are then counted in HOST_STALE
+instead of the port's counters. The model cannot see where they were, so it
+accepts either counter for each, and HOST_STALE must reach at least what the
+port's counters leave out. Completions for CPU requests of different AXI IDs, or on the read and
 write channels, may reach the CPU in any order, so their order is checked only
 within one ID and channel.
+
+An AR burst of the AXI manager is matched to the oldest DMA read of its port
+that has not issued. A read that a reset or containment may have flushed is
+passed over unless the burst carries its address and length, because the
+flush can drop it before AR. A wait for idle ends once the model has nothing in
+flight and the bench models have nothing queued. It does not wait for the TLPs
+that a link partner queued while its link is held down by containment, Link
+Disable, a hot reset or a partner that stops training, because they can leave
+only after the link returns.
 
 Most tests start with a short enumeration. It places the same bars and windows
 as the full walk of the ``enumerate`` test, but walks the endpoints behind
@@ -1272,7 +1286,25 @@ copy, at the next falling clock edge.
        TLPs occupy in an input's cell banks and descriptor memory, an
        output's pool banks and a replay buffer: no corrupted TLP delivered,
        the owning port contained, DISCARD_UNCORRECTABLE above zero and the
-       discards of that port within the model's count
+       discards of that port within the model's count. A double-bit error in
+       a replayed TLP must end its packet with ``tx_nullify``
+     - Exists
+   * - ``ecc_dma_buffer``
+     - Four 4 KB DMA reads of port 2 with its link held, so completion data
+       waits in the DMA read-data buffer, and a double-bit error in every
+       word that waits. Each completion that carries such a word arrives
+       with EP set, all others with their data, at least one poisoned
+       completion per five words read, ECC_UNCORRECTABLE up by the words
+       read, ECC_LAST with the kind and the host port, HOST_ERROR, and no
+       containment and no change of HOST_UNCORRECTABLE
+     - Exists
+   * - ``ecc_scrub_host_queue``
+     - For each of the link, descriptor and free-list memories of input 8,
+       thirty 256-byte CPU writes and four CPU reads wait at input 8 behind
+       port 4's held link when the scrubber finds a double-bit error there.
+       Input 8 must reinitialize: the waiting reads end with SLVERR,
+       HOST_UNCORRECTABLE rises and stays within the model's count of writes
+       held, and a CPU round trip then passes
      - Exists
    * - ``intx_msg``
      - INTx and ERR messages from each port
@@ -1280,9 +1312,12 @@ copy, at the next falling clock edge.
    * - ``scrub_pass``
      - Full peer-to-peer, DMA and CPU traffic until every word of every
        RAM has been scrubbed twice, with each word's scrub visits taken
-       from its RAM's scrub port. The longest interval of each RAM kind
-       is printed and must not pass 2^20 cycles, and SCRUB_PASSES, read
-       every 4096 cycles, must advance in every window of 2^20 cycles
+       from its RAM's scrub port. Each endpoint queues new writes whenever
+       its partner holds fewer than eight TLPs, so every link always has a
+       TLP to send and no backlog builds up. The longest interval of each
+       RAM kind is printed and must not pass 2^20 cycles, SCRUB_PASSES, read
+       every 4096 cycles, must advance in every window of 2^20 cycles, and
+       the traffic must then drain
      - Exists
    * - ``link_util`` (make target)
      - Link bytes of each egress over the cycles in which the block holds

@@ -54,11 +54,14 @@ package wk_ref_model_pkg;
     int delivered;
     int dropped_certain[NUM_ROOT_PORTS][DISCARD_CLASSES];
     int dropped_maybe[NUM_ROOT_PORTS][DISCARD_CLASSES];
+    int dropped_bridge[NUM_ROOT_PORTS][DISCARD_CLASSES];
     int answered_ur;
     int table_answers[NUM_ROOT_PORTS];
     int host_checked;
     int host_discards_min;
     int host_discards_max;
+    int host_uncorrectable_max;
+    int poisoned_completions;
     bit timeout_bound_check;
     bit strict_discard;
     int response_slack;
@@ -150,6 +153,11 @@ package wk_ref_model_pkg;
       if (entry.t_settle == NEVER || settle > entry.t_settle) entry.t_settle = settle;
     endfunction
 
+    function void blocked_by(wk_exp entry, int port, longint unsigned settle);
+      if (!entry.done && !entry.dropped && entry.block_port < 0) entry.block_port = port;
+      may_drop_until(entry, settle);
+    endfunction
+
     // an undelivered entry whose drop is still possible holds a wait for idle until it settles
     function bit in_flight(wk_exp entry);
       if (entry.done || entry.dropped) return 1'b0;
@@ -200,8 +208,10 @@ package wk_ref_model_pkg;
           for (int i = 0; i < valid; i++) entry.bytes.push_back(tlp.data(lead + i));
         end
       end
-      if ((dst < NUM_ROOT_PORTS && unsettled(dst)) || (src < NUM_ROOT_PORTS && unsettled(src)))
-        may_drop_until(entry, cycle + 64'(SETTLE_CYCLES));
+      if (dst < NUM_ROOT_PORTS && unsettled(dst))
+        blocked_by(entry, dst, cycle + 64'(SETTLE_CYCLES));
+      else if (src < NUM_ROOT_PORTS && unsettled(src))
+        blocked_by(entry, src, cycle + 64'(SETTLE_CYCLES));
       pairs[src][dst].push_back(entry);
       return entry;
     endfunction
@@ -423,14 +433,47 @@ package wk_ref_model_pkg;
       if (!pairs[s][d][k].done && pairs[s][d][k].may_drop) pairs[s][d][k].dropped = 1'b1;
     endfunction
 
+    // the port whose counters take an undelivered entry, or -1 for none
+    function int discard_port(wk_exp entry);
+      int port;
+      if (entry.done || entry.stale || entry.host_discard) return -1;
+      if (!entry.may_drop || entry.uncounted || entry.host_uncorrectable) return -1;
+      if (entry.count_port >= 0) port = entry.count_port;
+      else if (entry.block_port >= 0) port = entry.block_port;
+      else port = (entry.dst < NUM_ROOT_PORTS && entry.src != entry.dst &&
+                   port_blocked_ever[entry.dst]) ? entry.dst : entry.src;
+      if (port >= NUM_ROOT_PORTS) port = entry.dst;
+      if (port >= NUM_ROOT_PORTS) return -1;
+      return port;
+    endfunction
+
+    // the entries behind one discard counter, for a test whose counter disagrees
+    function void show_discards(int port, int cls);
+      for (int s = 0; s < NUM_PORTS; s++)
+      for (int d = 0; d < NUM_PORTS; d++)
+      foreach (pairs[s][d][k]) begin
+        wk_exp entry = pairs[s][d][k];
+        if (discard_port(entry) != port || int'(entry.cls) != cls) continue;
+        $display("  counted since %0d%s%s%s: %s", entry.t_in, entry.ambiguous ? ", ambiguous" : "",
+                 entry.may_count_twice ? ", maybe twice" : "", entry.axi != null ? $sformatf(
+                 ", %0d pieces", host_pieces_left(entry)) : "", entry.sprint());
+      end
+      if (cls == int'(CLS_NP))
+        $display("  forwarded-request table answers: %0d", table_answers[port]);
+      $display("  certain %0d, maybe %0d, of which the host bridge may hold %0d",
+               dropped_certain[port][cls], dropped_maybe[port][cls], dropped_bridge[port][cls]);
+    endfunction
+
     // undelivered entries by the port whose reset or containment dropped them
     function void count_discards();
       host_discards_min = 0;
       host_discards_max = 0;
+      host_uncorrectable_max = 0;
       for (int p = 0; p < NUM_ROOT_PORTS; p++)
       for (int c = 0; c < DISCARD_CLASSES; c++) begin
         dropped_certain[p][c] = 0;
         dropped_maybe[p][c]   = 0;
+        dropped_bridge[p][c]  = 0;
       end
       for (int s = 0; s < NUM_PORTS; s++)
       for (int d = 0; d < NUM_PORTS; d++)
@@ -444,23 +487,31 @@ package wk_ref_model_pkg;
           continue;
         end
         if (!entry.may_drop || entry.uncounted) continue;
-        if (entry.count_port >= 0) port = entry.count_port;
-        else port = (d < NUM_ROOT_PORTS && s != d && port_blocked_ever[d]) ? d : s;
-        if (port >= NUM_ROOT_PORTS) port = d;
-        if (port >= NUM_ROOT_PORTS) continue;
+        if (entry.host_uncorrectable) begin
+          host_uncorrectable_max += entry.axi != null ? host_pieces_left(entry) : 1;
+          continue;
+        end
+        port = discard_port(entry);
+        if (port < 0) continue;
 
         // completions that the host port forms from one axi read are as many tlps as the read
         // has pieces left, and a read whose data was still arriving when the port was blocked
         // may have formed only some of them
         if (entry.axi != null) begin
           int pieces = host_pieces_left(entry);
-          if (entry.ambiguous || !axi_data_before(entry.axi, blocked_since[port]))
-            dropped_maybe[port][int'(entry.cls)] += pieces;
-          else dropped_certain[port][int'(entry.cls)] += pieces;
+          dropped_maybe[port][int'(entry.cls)] += pieces;
+          if (!entry.ambiguous && axi_data_before(entry.axi, blocked_since[port]))
+            dropped_bridge[port][int'(entry.cls)] += pieces;
           continue;
         end
+
+        // a dma read released at output 8, and a completion built before the closure that has
+        // not entered input 8, are dropped in the host bridge and counted in HOST_STALE instead
         if (entry.ambiguous) dropped_maybe[port][int'(entry.cls)]++;
-        else dropped_certain[port][int'(entry.cls)]++;
+        else if (entry.kind == KIND_MRD && d == HOST_PORT) begin
+          dropped_maybe[port][int'(entry.cls)]++;
+          dropped_bridge[port][int'(entry.cls)]++;
+        end else dropped_certain[port][int'(entry.cls)]++;
         if (entry.may_count_twice) dropped_maybe[port][int'(entry.cls)]++;
       end
 
@@ -492,6 +543,33 @@ package wk_ref_model_pkg;
       logic [3:0] expected = '0;
       for (int p = 0; p < NUM_ROOT_PORTS; p++) expected |= intx_wires[p];
       if (intx !== expected) error($sformatf("intx is %b, expected %b", intx, expected));
+    endfunction
+
+    // completions still to come from the axi reads toward a port may be poisoned
+    function void may_poison_reads(int port);
+      foreach (pairs[HOST_PORT][port][k]) begin
+        wk_exp entry = pairs[HOST_PORT][port][k];
+        if (!entry.done && !entry.dropped && entry.axi != null) entry.may_poison = 1'b1;
+      end
+    endfunction
+
+    // The host input reinitializes after a double-bit error in its queue memories. Whatever it
+    // holds may be gone: posted writes and completions are counted in HOST_UNCORRECTABLE, and
+    // the requests are ended by the tracker and counted nowhere. Returns how many are at risk.
+    function int host_input_reinit();
+      int count = 0;
+      for (int d = 0; d < NUM_PORTS; d++)
+      foreach (pairs[HOST_PORT][d][k]) begin
+        wk_exp entry = pairs[HOST_PORT][d][k];
+        if (entry.done || entry.dropped) continue;
+        may_drop_until(entry, cycle + 64'(SETTLE_CYCLES));
+        if (entry.cls == CLS_NP) begin
+          entry.uncounted = 1'b1;
+          if (entry.host != null) entry.host.purged = 1'b1;
+        end else entry.host_uncorrectable = 1'b1;
+        count++;
+      end
+      return count;
     endfunction
 
     // mps changes settle once the tlps sized before them have left
