@@ -282,13 +282,24 @@ With the second read, ``make link-util`` measures a stream of 16-byte TLPs at
    * - 12-byte reads with alternating RO from three ports (ports 3 and 7)
      - 44.5% (missed)
 
-The cause of the reads figure has not been measured. By reasoning it is the
-forwarded-request table rather than the pool. Each of its 32 entries holds a
-peer read from its arrival at the output until the read's completion leaves
-the target's input, so at most 32 reads are in that loop, and a round trip
-longer than 32 reads' worth of link time (62 cycles) leaves the link idle. The
-run counts such cycles as cycles with traffic, although the output then offers
-no non-posted credit.
+The reads figure is not held by the pool or the reader. A monitor of the
+forwarded-request table, the pool and input 3's queues, run in a local build
+of the top bench that is not part of the project, found that in every cycle in
+which link 3 took nothing the next TLP toward it was already granted, in the
+pool or in the egress. Nearly all of the 32 table entries belonged to reads
+whose completion had already reached input 3 and was waiting to cross back to
+its requester. The completions alternate RO, so each takes a cell of its own,
+and input 3 moves them one cell per grant (see Limits in the switch
+chapter). The table admits new reads only as fast as those completions leave,
+which is less than half of what the link can carry.
+
+Two completions per grant would not reach 95% either. Each 12-byte read
+returns a 16-byte completion, so port 3's receive link spends 24 bytes of link
+time for every 20 that its transmit link spends, and the reads can use at
+most about 85% of the transmit link. The table then fills with completions
+queued in the partner. The run counts those cycles as cycles with traffic,
+although the output offers no non-posted credit to root-port inputs while its
+table is full (see Forwarded peer requests in the interface specification).
 
 ``tlp_out`` carries whole TLPs with ``valid`` and ``ready``. ``meta`` is set
 from the header on every beat: ``dest`` is the output, ``cls`` the class,
