@@ -620,6 +620,10 @@ package wk_rc_corner_pkg;
         wait_contained(port, 5'h1F);
         wait_idle(50000);
         check_discards(port);
+
+        // every trial writes the same addresses, so a write that may have been dropped and was
+        // not delivered must not be matched by a later trial's write
+        ref_model.settle_dropped();
         release_port(port);
       end
       start_traffic(3, 2);
