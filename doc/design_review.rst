@@ -417,10 +417,11 @@ the concurrent DMA read path with its epochs were added.
        every read and write of input p outstanding on the manager stale. Their
        R beats and B responses are consumed without completions and counted
        in HOST_STALE, and reads still queued in the bridge and completions
-       built but not yet sent are dropped
-     - Built. host bench, tests ``in_stale_contain``, ``in_stale_reset`` and
-       ``in_stale_random`` (pass). top bench, tests ``dma_stale_link_down``
-       and ``dma_stale_contain`` (pass)
+       built but not yet sent are dropped. Each waiting read and completion
+       carries its own stale mark, so any number of closures is handled
+     - Built. host bench, tests ``in_stale_contain``, ``in_stale_reset``,
+       ``in_stale_random``, ``in_stale_wrap`` and ``in_stale_held``. top
+       bench, tests ``dma_stale_link_down`` and ``dma_stale_contain``
    * - A 128-byte completion at MPS 128 takes three cells, and input 8 takes
        one cell per timeslot, so inbound read data cannot exceed about
        4.1 GB/s (minor)

@@ -83,7 +83,8 @@ Ports
    * - ``stale_count``
      - out
      - Stale R beats, stale B responses, stale reads dropped before AR and
-       stale completions dropped in the previous cycle, 3 bits, registered
+       stale completions dropped in the previous cycle (two places), 3 bits,
+       registered
        (see `Epochs`_)
 
 Address map
@@ -307,7 +308,7 @@ Output 8 and the manager
 
 Output 8 releases whole TLPs with ``meta.cls`` and starts a TLP of a class
 only while ``host_ready`` is set for it. Posted is always ready. Non-posted
-is ready while at most 10 requests wait in the bridge's queue of 24, which
+is ready while at most 10 requests wait in the bridge's read pool of 24, which
 leaves room for the 10 requests of earlier units that may be on their way
 and a packed unit of 4. Completion is ready while at most 4 beats wait in
 the completion path's 48-beat queue and at most 7 of its 24 result entries
@@ -339,11 +340,19 @@ KB boundaries, which keeps every burst within 256 beats. Reads of every input
 are outstanding on AR together, and a read never waits for the reads of
 another input. The subordinate may return the bursts of different ARIDs in
 any order and interleave their beats, because the bridge stages all DMA read
-data (see `DMA read-data buffer`_). Reads of all inputs share one non-posted
-queue of 24 and leave it in the order output 8 released them. A read at its
-head that waits for the B responses of its own input's writes, or for a free
-read slot or buffer space, therefore also holds back the reads of other
-inputs queued behind it.
+data (see `DMA read-data buffer`_).
+
+Reads wait in a pool of 24 entries, kept as one list per input, and the reads
+of one input leave in the order output 8 released them. The inputs whose
+oldest read may go, because its earlier writes have their B responses or it
+is stale, take turns one read at a time. A read that waits for the B
+responses of its own input therefore holds back only the later reads of that
+input. The read whose turn it is keeps the turn while it waits for a read
+slot or buffer space, so space is granted in turn order and a long read is
+never starved by short ones. Output 8 starts a read only while at most 10
+reads wait in the pool, so when more than 10 reads of inputs whose writes are
+still unanswered fill it, the reads of other inputs wait at output 8 until
+those B responses return.
 The data returns as completions to the requester's port, with that port's MPS
 and RCB. Data that fits within one MPS of its first dword goes as one
 completion, as an egress port sends a completion that needs no split, because
@@ -390,11 +399,16 @@ stays low until its initialization has ended.
 
 Each read takes one of 32 read slots and reserves the buffer words of all its
 beats (half its beat count, rounded up) when its first burst is pushed toward
-AR. The read waits at the head of the non-posted queue while no slot or too
-few words are free. Because the space is reserved in advance, RREADY is high
-in every cycle after initialization. Slots and words are handed out in a ring
-and reclaimed in allocation order, once all beats of a read have arrived and
-its last completion has been read from the buffer.
+AR. The read whose turn it is waits while no slot or too few words are free.
+Because the space is reserved in advance, RREADY is high in every cycle after
+initialization. Slots and words are handed out in a ring and reclaimed in
+allocation order, once all beats of a read have arrived and its last
+completion has been read from the buffer. Space that a later read has freed
+is not reused before every read allocated ahead of it has been reclaimed, so
+a read whose R data comes late holds up new reads that need that space. The
+wait of a new read is bounded by the time the oldest outstanding read still
+needs for its R beats and for input 8 to take its completions and those
+ahead of them. It never depends on a B response or on reads allocated later.
 
 Each input has an arrival cursor. An R beat is steered by its ARID to the
 cursor of its input, which names the oldest read of that input still
@@ -430,20 +444,22 @@ and 5.5 GB/s at MPS 256 and 512, against the 6.1 GB/s that R carries.
 Epochs
 ~~~~~~
 
-Containment or a reset of root port p makes every manager read and write of
-input p outstanding at that moment stale. The bridge sees this as the rising
-edge of ``contain.blocked[p]``, registered once. From then on:
+Containment or a reset of root port p ends an epoch of input p and makes
+every manager read and write of input p outstanding at that moment stale. The
+bridge sees this as the rising edge of ``contain.blocked[p]``, registered
+once. From then on:
 
 * every read slot of input p is stale. Its R beats are consumed and counted
   and not written, and no completion is built from it,
 * a completion of input p that was built before the closure and has not yet
-  started toward input 8 is dropped and counted. Each completion carries the
-  epoch of its input from the cycle its read was fetched, and it is dropped
-  when that epoch is no longer current or port p is blocked as it starts. A
-  completion already in the bridge's output stages reaches input 8 while port
-  p is still blocked, and input 8 discards it,
-* a read of input p still in the non-posted queue, or taken from output 8
-  while port p is blocked, is dropped before AR and counted,
+  entered input 8 is marked. A marked completion, or any completion of input
+  p while port p is blocked, is dropped and counted when it comes to be
+  formatted. A marked completion that has already been formatted enters input
+  8 while port p is still blocked, and input 8 discards it. If port p reopens
+  first, the completion is dropped with its beats at the host input's output
+  register and counted,
+* a read of input p still in the read pool, or taken from output 8 while port
+  p is blocked, is dropped before AR and counted,
 * the B responses of the writes of input p already taken from output 8 are
   counted as stale. They still complete the write order of input p, so a
   later read of input p still waits for them.
@@ -451,10 +467,10 @@ edge of ``contain.blocked[p]``, registered once. From then on:
 New requests of input p may issue on ARID 16 + p and AWID p behind the stale
 ones, because AXI keeps the responses of one ID in order. The count of stale
 responses, dropped reads and dropped completions is reported on
-``stale_count`` (up to four in a cycle) and counted in the block register
-HOST_STALE. A read keeps the epoch of its input in a 4-bit field while it waits in
-the non-posted queue, so a read that waits through 16 closures of its port
-would be taken for a current one.
+``stale_count`` (up to five in a cycle) and counted in the block register
+HOST_STALE. Every waiting read, completion and formatted beat carries its own
+stale mark, which the closure sets, so a wait through any number of closures
+of its port is handled as a wait through one.
 
 Tag interface
 -------------
@@ -710,6 +726,20 @@ input 8 and the tag protocol.
    * - ``in_error_one``
      - Eight 1 KB reads outstanding together, one of which runs into an
        SLVERR page. Only that read ends, with one CA completion
+   * - ``in_read_pass``
+     - A read of input 2 issues and completes while an older read of input 1
+       waits for the B of a write whose response is held. Then six waiting
+       reads of input 1 and twelve reads of inputs 2 to 7 taken behind them,
+       of which all twelve complete before the B is released
+   * - ``in_stale_wrap``
+     - A read of port 3 waits for a held B, behind a read of port 1 that also
+       waits, through 16 closures of port 3. It is never sent, a read taken
+       after the closures is answered, and the count is exactly 2
+   * - ``in_stale_held``
+     - Input 8 takes nothing while two completions of port 5 and one of port
+       6 wait in the bridge and port 5 closes and reopens. Neither completion
+       of port 5 enters input 8, the count is exactly 2, and the completion of
+       port 6 arrives
    * - ``in_dma_pattern``
      - Writes, then reads, of eight sizes up to 512 bytes at a dword offset
        from every port, a 3,000-byte unaligned read, a one-byte and a

@@ -1188,6 +1188,12 @@ The manager keeps and frees these orders:
      - Kept. They leave in request order
    * - Completions of reads of different root ports
      - Free. They interleave by whole TLPs
+   * - Reads of one root port on AR
+     - Kept. They are issued in request order
+   * - Reads of different root ports on AR
+     - Free. A read that waits for the B responses of its own port is passed
+       by later reads of other ports, unless more than 10 reads wait in the
+       bridge in all
    * - Posted writes of one root port
      - Kept. They are issued in order on one AWID
    * - A read, or a completion of a CPU request, behind earlier posted writes
@@ -1213,8 +1219,9 @@ on the manager, their responses are stale. R beats and B responses of stale
 transactions are consumed without effect and counted in HOST_STALE, and never
 produce a completion. A read still queued in the bridge, and a completion
 built before the closure that has not yet entered input 8, are dropped and
-counted there too. New requests of port p may be
-issued on the same IDs behind them.
+counted there too, however many closures they wait through. A completion
+that enters input 8 while port p is still blocked is discarded there instead.
+New requests of port p may be issued on the same IDs behind them.
 
 An R beat with SLVERR ends the request with a completer abort completion (CA)
 and one with DECERR ends it with an unsupported request completion (UR). That

@@ -77,6 +77,7 @@ rtl/switch/wk_reasm_read.sv
 rtl/switch/wk_reasm.sv
 rtl/host/wk_host_bridge.sv
 rtl/host/wk_host_cpl.sv
+rtl/host/wk_host_mark_fifo.sv
 rtl/host/wk_host_dmard.sv
 rtl/host/wk_host_cplgen.sv
 rtl/host/wk_host_decode.sv

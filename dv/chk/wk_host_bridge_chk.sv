@@ -44,7 +44,9 @@ module wk_host_bridge_chk
 
     wk_tlp_if.src    to_voq,
     wk_tlp_if.dst    from_reasm,
-    wk_tag_if.bridge tag
+    wk_tag_if.bridge tag,
+
+    input logic [NUM_CLASSES-1:0] host_ready
 );
 
   localparam int IDS = 1 << AXI_SUB_ID_W;
@@ -195,5 +197,28 @@ module wk_host_bridge_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       m_axi_rvalid && m_axi_rready |-> mgr_busy[m_axi_rid])
   else $error("wk_host_bridge: read data for an id with no read outstanding");
+
+  // open transfers and output 8's offer at the end of a run, on request
+  final begin
+    if ($test$plusargs("host_state")) begin
+      int writes;
+      int reads;
+      writes = 0;
+      reads  = 0;
+      for (int id = 0; id < IDS; id++) begin
+        writes += int'(writes_open_q[id]);
+        reads += int'(reads_open_q[id]);
+      end
+      $display("host bridge: cpu writes open %0d, cpu reads open %0d", writes, reads);
+      for (int id = 0; id < MGR_IDS; id++) begin
+        if (mgr_reads_q[id] != '0)
+          $display("  manager reads open on id %0d: %0d", id, mgr_reads_q[id]);
+      end
+      $display("  output 8 valid %0d ready %0d, host ready %b, input 8 valid %0d ready %0d",
+               from_reasm.valid, from_reasm.ready, host_ready, to_voq.valid, to_voq.ready);
+      $display("  manager aw %0d w %0d ar %0d bready %0d rready %0d", m_axi_awvalid, m_axi_wvalid,
+               m_axi_arvalid, m_axi_bready, m_axi_rready);
+    end
+  end
 
 endmodule

@@ -58,4 +58,20 @@ module wk_host_bridge_chk_dma
                   arr_count_q[6] != '0, arr_count_q[7] != '0}
   ) >= 4);
 
+  // slots and buffer words in use at the end of a run, on request
+  final begin
+    if ($test$plusargs("host_state")) begin
+      $display("host bridge dma reads: %0d slots in use, %0d buffer words free", used_q, free_q);
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (arr_count_q[port] != '0 || em_count_q[port] != '0)
+          $display(
+              "  input %0d: %0d receiving, %0d owing completions",
+              port,
+              arr_count_q[port],
+              em_count_q[port]
+          );
+      end
+    end
+  end
+
 endmodule

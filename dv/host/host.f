@@ -17,6 +17,7 @@ rtl/host/wk_host_rdctl.sv
 rtl/host/wk_host_cpl.sv
 rtl/host/wk_host_rdbuf.sv
 rtl/host/wk_host_mgr.sv
+rtl/host/wk_host_mark_fifo.sv
 rtl/host/wk_host_dmard.sv
 rtl/host/wk_host_cplgen.sv
 rtl/host/wk_host_mux.sv
@@ -24,6 +25,7 @@ rtl/host/wk_host_mmio.sv
 rtl/host/wk_host_bridge.sv
 dv/chk/wk_host_bridge_chk.sv
 dv/chk/wk_host_bridge_chk_dma.sv
+dv/chk/wk_host_bridge_chk_np.sv
 dv/host/wk_host_tb_pkg.sv
 +incdir+dv/chk
 dv/host/wk_host_tb.sv

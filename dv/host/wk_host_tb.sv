@@ -528,6 +528,7 @@ module wk_host_tb;
   int                 in_cpls;
   int                 in_errors;
   int                 ar_count;
+  int                 ar_passed;
   int                 read_src                         [logic       [63:0]];
   int                 read_snap                        [logic       [63:0]];
 
@@ -1420,32 +1421,40 @@ module wk_host_tb;
     end
   end
 
-  // reads: each tied to the inbound read it serves, in issue order
+  // reads: each tied to the inbound read it serves, in issue order per input, because
+  // the reads of different inputs may pass each other
   always @(posedge clk) begin
     if (rst_n && m_axi_arvalid && m_axi_arready) begin
+      int pick;
+      pick = -1;
       ar_count++;
       if (m_axi_arsize != 3'd4 || m_axi_arburst != 2'b01 || m_axi_araddr[3:0] != 0)
         fail("manager read burst shape");
       if ({1'b0, m_axi_araddr[11:4]} + m_axi_arlen > 255) fail("manager read crosses 4 KB");
-      if (in_reads.size() == 0) begin
-        fail("manager read that no inbound read asked for");
+      // a stale read may have been dropped before ar
+      for (int i = 0; i < in_reads.size(); i++) begin
+        if (16 + in_reads[i].src == int'(m_axi_arid)) begin
+          if (in_reads[i].stale && in_reads[i].bursts == 0 &&
+              m_axi_araddr != {in_reads[i].addr[63:4], 4'd0}) begin
+            in_reads.delete(i);
+            i--;
+          end else begin
+            pick = i;
+            break;
+          end
+        end
+      end
+      if (pick < 0) begin
+        fail($sformatf("manager read on id %0d that no inbound read asked for", m_axi_arid));
       end else begin
         in_read_t    want;
         logic [63:0] first;
         logic [63:0] last;
         logic [63:0] page_end;
-        // a stale read may have been dropped before ar
-        while (in_reads.size() > 1 && in_reads[0].stale && in_reads[0].bursts == 0 &&
-               (int'(m_axi_arid) != 16 + in_reads[0].src ||
-                m_axi_araddr != {in_reads[0].addr[63:4], 4'd0})) begin
-          void'(in_reads.pop_front());
-        end
-        want     = in_reads[0];
+        want     = in_reads[pick];
         first    = (want.bursts == 0) ? want.addr : {want.addr[63:12] + 1'b1, 12'd0};
         last     = want.addr + 64'(4 * want.dwords) - 1;
         page_end = {first[63:12], 12'hFFF};
-        if (int'(m_axi_arid) != 16 + want.src)
-          fail($sformatf("manager read id %0d for a read from input %0d", m_axi_arid, want.src));
         if (want.bursts == 0 && !want.ido && b_count[want.src] < want.snapshot)
           fail($sformatf(
                "read from input %0d issued before its earlier writes were answered", want.src));
@@ -1458,8 +1467,9 @@ module wk_host_tb;
                want.addr,
                want.dwords
                ));
-        in_reads[0].bursts++;
-        if (last <= page_end) void'(in_reads.pop_front());
+        if (pick != 0) ar_passed++;
+        in_reads[pick].bursts++;
+        if (last <= page_end) in_reads.delete(pick);
       end
       mar_q.push_back('{id: m_axi_arid, addr: m_axi_araddr, len: int'(m_axi_arlen), beat: 0,
                       due: cycle + longint'(mem_r_latency) + longint'($urandom_range(mem_r_jitter))
@@ -2708,6 +2718,129 @@ module wk_host_tb;
   endtask
 
   // one read among eight outstanding runs into a failing page and ends alone
+  // Input 1 has a write waiting for a b that is held, and reads behind it.
+  // Reads of the other inputs, taken after them, must reach ar and complete
+  // while the reads of input 1 still wait.
+  task automatic test_in_read_pass();
+    int ars;
+    logic [63:0] base;
+    logic [15:0] rid;
+    base = 64'h0000_000A_0000_0000;
+    rid  = {sec_bus_of(1), 8'h00};
+    // the dma read-data buffer takes no r beat before it is initialized
+    wait_cycles(600);
+    mem_b_rate = 0;
+    dma_write(1, base, 16, 4'hF, 4'hF, rid, 1'b0);
+    wait_cycles(100);
+    ars = ar_count;
+    dma_read(1, base + 64'h1000, 16, 4'hF, 4'hF, rid, 8'd0, 1'b0);
+    dma_read(2, base + 64'h2000, 64, 4'hF, 4'hF, {sec_bus_of(2), 8'h00}, 8'd0, 1'b0);
+    wait_cycles(400);
+    if (ar_count - ars != 1 || !in_cpl[{sec_bus_of(2), 8'h00, 8'd0}].done)
+      fail(
+          $sformatf(
+          "the read of input 2 did not pass the waiting read of input 1 (%0d on ar)", ar_count - ars
+          ));
+
+    // a deeper queue of waiting reads, and reads of six inputs behind them
+    for (int k = 1; k < 6; k++) begin
+      dma_read(1, base + 64'h1000 + 64'(k) * 64'h100, 8 + k, 4'hF, 4'hF, rid, 8'(k), 1'b0);
+    end
+    for (int k = 0; k < 12; k++) begin
+      int src;
+      src = 2 + k % 6;
+      dma_read(src, base + 64'(src) * 64'h1_0000 + 64'(k) * 64'h200, 4 + 8 * k, 4'hF, 4'hF, {
+               sec_bus_of(src), 8'h00}, 8'(16 + k), 1'b0);
+    end
+    wait_cycles(1500);
+    for (int k = 0; k < 12; k++) begin
+      int src;
+      src = 2 + k % 6;
+      if (!in_cpl[{sec_bus_of(src), 8'h00, 8'(16+k)}].done)
+        fail($sformatf("read %0d of input %0d waits behind the reads of input 1", k, src));
+    end
+    for (int k = 0; k < 6; k++) begin
+      if (in_cpl[{rid, 8'(k)}].done) fail("a read of input 1 passed its own write");
+    end
+    if (ar_passed == 0) fail("no read passed an older read of another input");
+    mem_b_rate = 100;
+    drain();
+    if (in_reads_open != 0) fail($sformatf("%0d reads never answered", in_reads_open));
+  endtask
+
+  // A read of port 3 waits for a held b, taken behind a read of port 1 that
+  // also waits for a held b, while port 3 closes and reopens 16 times. It must
+  // never be sent, and a read of port 3 taken after the closures is answered
+  // with its own data once the b responses return.
+  task automatic test_in_stale_wrap();
+    int ars;
+    logic [63:0] base;
+    logic [15:0] rid;
+    base = 64'h0000_000B_0000_0000;
+    rid = {sec_bus_of(3), 8'h00};
+    stale_seen = 0;
+    mem_b_rate = 0;
+    dma_write(1, base, 16, 4'hF, 4'hF, {sec_bus_of(1), 8'h00}, 1'b0);
+    dma_write(3, base + 64'h100, 16, 4'hF, 4'hF, rid, 1'b0);
+    wait_cycles(50);
+    ars = ar_count;
+    dma_read(1, base + 64'h1000, 32, 4'hF, 4'hF, {sec_bus_of(1), 8'h00}, 8'd0, 1'b0);
+    dma_read(3, base + 64'h2000, 32, 4'hF, 4'hF, rid, 8'd0, 1'b0);
+    wait_cycles(100);
+    for (int closure = 0; closure < 16; closure++) begin
+      blocked[3] = 1'b1;
+      if (closure == 0) begin
+        forget_read(rid, 8'd0);
+        foreach (in_reads[i]) if (in_reads[i].src == 3) in_reads[i].stale = 1'b1;
+      end
+      wait_cycles(8);
+      blocked[3] = 1'b0;
+      wait_cycles(8);
+    end
+    dma_read(3, base + 64'h3000, 32, 4'hF, 4'hF, rid, 8'd0, 1'b0);
+    wait_cycles(100);
+    if (ar_count != ars) fail("a read was sent before the b it waits for");
+    mem_b_rate = 100;
+    drain();
+    if (ar_count - ars != 2)
+      fail($sformatf(
+           "%0d reads sent on ar, the read of port 1 and the one taken after the closures expected",
+           ar_count - ars
+           ));
+    // the stale b of port 3 and its read dropped before ar
+    if (stale_seen != 2)
+      fail($sformatf("%0d stale responses and reads counted, 2 expected", stale_seen));
+    if (in_reads_open != 0) fail($sformatf("%0d reads never answered", in_reads_open));
+  endtask
+
+  // Completions of port 5 wait in the bridge with input 8 stalled while port 5
+  // closes and reopens. None may enter input 8 after the reopening, and a
+  // completion of port 6 waiting with them still arrives.
+  task automatic test_in_stale_held();
+    logic [63:0] base;
+    logic [15:0] rid;
+    base = 64'h0000_000C_0000_0000;
+    rid = {sec_bus_of(5), 8'h00};
+    stale_seen = 0;
+    wait_cycles(600);
+    voq_ready_rate = 0;
+    dma_read(5, base, 16, 4'hF, 4'hF, rid, 8'd0, 1'b0);
+    dma_read(5, base + 64'h1000, 8, 4'hF, 4'hF, rid, 8'd1, 1'b0);
+    dma_read(6, base + 64'h2000, 8, 4'hF, 4'hF, {sec_bus_of(6), 8'h00}, 8'd0, 1'b0);
+    wait_cycles(800);
+    blocked[5] = 1'b1;
+    forget_read(rid, 8'd0);
+    forget_read(rid, 8'd1);
+    wait_cycles(40);
+    blocked[5] = 1'b0;
+    wait_cycles(20);
+    voq_ready_rate = 100;
+    drain();
+    if (stale_seen != 2) fail($sformatf("%0d stale completions counted, 2 expected", stale_seen));
+    if (cpl_discarded != 0) fail("a completion entered input 8 while its port was closed");
+    if (in_reads_open != 0) fail($sformatf("%0d reads never answered", in_reads_open));
+  endtask
+
   task automatic test_in_error_one();
     mem_reorder     = 1'b1;
     mem_r_latency   = 150;
@@ -2902,6 +3035,9 @@ module wk_host_tb;
       "in_stale_random": test_in_stale_random();
       "in_dma_pattern": test_in_dma_pattern();
       "in_error_one": test_in_error_one();
+      "in_read_pass": test_in_read_pass();
+      "in_stale_wrap": test_in_stale_wrap();
+      "in_stale_held": test_in_stale_held();
       "reset": test_reset();
       default: fail($sformatf("unknown test %s", test_name));
     endcase

@@ -357,21 +357,15 @@ module wk_host_bridge
   logic         [  NUM_PORTS-1:0]                                    blocked_q;
   logic         [  NUM_PORTS-1:0]                                    epoch_event_q;
 
-  logic         [  NUM_PORTS-1:0][     EPOCH_W-1:0]                  epoch_q;
-
   // Every manager read and write of an input outstanding when the input
-  // closes belongs to an earlier epoch.
+  // closes is stale from then on.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       blocked_q     <= '0;
       epoch_event_q <= '0;
-      epoch_q       <= '0;
     end else begin
       blocked_q     <= contain.blocked;
       epoch_event_q <= contain.blocked & ~blocked_q;
-      for (int port = 0; port < NUM_PORTS; port++) begin
-        if (epoch_event_q[port]) epoch_q[port] <= epoch_q[port] + 1'b1;
-      end
     end
   end
 
@@ -387,7 +381,6 @@ module wk_host_bridge
       .np_room         (np_room),
       .blocked         (blocked_q),
       .epoch_event     (epoch_event_q),
-      .epoch           (epoch_q),
       .m_axi_awid      (m_axi_awid),
       .m_axi_awaddr    (m_axi_awaddr),
       .m_axi_awlen     (m_axi_awlen),
@@ -458,6 +451,8 @@ module wk_host_bridge
   logic                             dma_sbe;
   logic                             dma_dbe;
   logic                             stale_cpl;
+  logic                             gen_closed;
+  logic                             stale_out;
 
   wk_host_dmard u_dmard (
       .clk            (clk),
@@ -470,7 +465,6 @@ module wk_host_bridge
       .ido_cpl_en     (ido_cpl_en),
       .blocked        (blocked_q),
       .epoch_event    (epoch_event_q),
-      .epoch          (epoch_q),
       .m_axi_rid      (m_axi_rid),
       .m_axi_rdata    (m_axi_rdata),
       .m_axi_rresp    (m_axi_rresp),
@@ -506,7 +500,7 @@ module wk_host_bridge
       .wr_data        (dma_wr_data),
       .buf_ready      (dma_buf_ready),
       .scrub          (dma_scrub),
-      .epoch          (epoch_q),
+      .epoch_event    (epoch_event_q),
       .blocked        (blocked_q),
       .out_valid      (gen_valid),
       .out_ready      (gen_ready),
@@ -515,6 +509,7 @@ module wk_host_bridge
       .out_eop        (gen_eop),
       .out_nbytes     (gen_nbytes),
       .out_meta       (gen_meta),
+      .out_closed     (gen_closed),
       .err_abort      (err_abort),
       .err_unsupported(err_unsupported),
       .err_hdr        (gen_err_hdr),
@@ -526,7 +521,10 @@ module wk_host_bridge
   // stale responses, r beats of no read, reads dropped before ar and completions dropped
   always_ff @(posedge clk) begin
     if (!rst_n) stale_count <= '0;
-    else stale_count <= 3'(stale_beat || stray_beat) + 3'(stale_b) + 3'(stale_read) + 3'(stale_cpl);
+    else begin
+      stale_count <= 3'(stale_beat || stray_beat) + 3'(stale_b) + 3'(stale_read) + 3'(stale_cpl) +
+          3'(stale_out);
+    end
   end
 
   // completions of cpu requests
@@ -671,6 +669,7 @@ module wk_host_bridge
       .cpl_eop         (gen_eop),
       .cpl_nbytes      (gen_nbytes),
       .cpl_meta        (gen_meta),
+      .cpl_closed      (gen_closed),
       .msi_valid       (msi.valid),
       .msi_ready       (msi.ready),
       .msi_data        (msi.data),
@@ -696,6 +695,8 @@ module wk_host_bridge
       .enter_valid     (tag.enter_valid),
       .enter_index     (tag.enter_index),
       .blocked         (contain.blocked[NUM_ROOT_PORTS-1:0]),
+      .epoch_event     (epoch_event_q),
+      .stale_out       (stale_out),
       .out_valid       (to_voq.valid),
       .out_ready       (to_voq.ready),
       .out_data        (to_voq.data),

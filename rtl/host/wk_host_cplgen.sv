@@ -24,9 +24,9 @@ module wk_host_cplgen
 
     wk_scrub_if.ram scrub,
 
-    // epochs of the inputs, and the inputs closed now
-    input logic [NUM_PORTS-1:0][EPOCH_W-1:0] epoch,
-    input logic [NUM_PORTS-1:0]              blocked,
+    // inputs closed now, and the cycle each closes
+    input logic [NUM_PORTS-1:0] blocked,
+    input logic [NUM_PORTS-1:0] epoch_event,
 
     // completions toward the host input
     output logic                        out_valid,
@@ -36,6 +36,7 @@ module wk_host_cplgen
     output logic                        out_eop,
     output logic         [NBYTES_W-1:0] out_nbytes,
     output wk_tlp_meta_t                out_meta,
+    output logic                        out_closed,
 
     output logic              err_abort,
     output logic              err_unsupported,
@@ -79,7 +80,11 @@ module wk_host_cplgen
   wk_dma_job_t                      job;
   logic                             desc_valid;
   logic                             desc_pop;
+  // the stale bit of a waiting completion is kept as the fifo's mark
+  /* verilator lint_off UNUSEDSIGNAL */
   wk_dma_desc_t                     desc;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                             desc_closed;
 
   // buffer reads
   logic                             rd_active_q;
@@ -159,21 +164,25 @@ module wk_host_cplgen
       .count    ()
   );
 
-  wk_fifo #(
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  wk_host_mark_fifo #(
       .WIDTH($bits(wk_dma_desc_t)),
       .DEPTH(DESC_DEPTH)
   ) u_desc_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (in_valid && in_ready && in_has_desc),
-      .in_ready (desc_in_ready),
-      .in_data  (in_desc),
-      .out_valid(desc_valid),
-      .out_ready(desc_pop),
-      .out_data (desc),
-      .count    ()
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (in_valid && in_ready && in_has_desc),
+      .in_ready   (desc_in_ready),
+      .in_data    (in_desc),
+      .in_port    (in_desc.port),
+      .in_mark    (in_desc.stale),
+      .out_valid  (desc_valid),
+      .out_ready  (desc_pop),
+      .out_data   (desc),
+      .out_mark   (desc_closed),
+      .epoch_event(epoch_event)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   // A job without beats only marks its slot done. A job with beats loads the
   // reader, which marks the slot done with its last read.
@@ -363,7 +372,7 @@ module wk_host_cplgen
 
   // A completion whose input has closed since it was built goes nowhere, and
   // its staged beats are read out and dropped as if it had been sent.
-  assign desc_stale = desc.epoch != epoch[desc.port] || blocked[desc.port];
+  assign desc_stale = desc_closed || blocked[desc.port];
   assign sink = cpl_sop ? desc_stale : drop_q;
   assign fmt_go = cpl_valid && (sink || cpl_ready);
   assign stale_cpl = fmt_go && cpl_sop && sink;
@@ -393,22 +402,24 @@ module wk_host_cplgen
     if (beat_take) prev_q <= data_head;
   end
 
-  // the fill level of this fifo is not needed
-  /* verilator lint_off PINCONNECTEMPTY */
-  wk_fifo #(
+  // A completion that waits here while its input closes is marked, and the
+  // host input's multiplexer drops it if the input reopens before it leaves.
+  wk_host_mark_fifo #(
       .WIDTH(BEAT_W + 2 + NBYTES_W + $bits(wk_tlp_meta_t)),
       .DEPTH(2)
   ) u_out_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (cpl_valid && !sink),
-      .in_ready (cpl_ready),
-      .in_data  ({cpl_data, cpl_sop, cpl_eop, cpl_nbytes, cpl_meta}),
-      .out_valid(out_valid),
-      .out_ready(out_ready),
-      .out_data ({out_data, out_sop, out_eop, out_nbytes, out_meta}),
-      .count    ()
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (cpl_valid && !sink),
+      .in_ready   (cpl_ready),
+      .in_data    ({cpl_data, cpl_sop, cpl_eop, cpl_nbytes, cpl_meta}),
+      .in_port    (desc.port),
+      .in_mark    (1'b0),
+      .out_valid  (out_valid),
+      .out_ready  (out_ready),
+      .out_data   ({out_data, out_sop, out_eop, out_nbytes, out_meta}),
+      .out_mark   (out_closed),
+      .epoch_event(epoch_event)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
 endmodule

@@ -18,7 +18,6 @@ module wk_host_dmard
     // inputs closed by containment or a port reset, and the cycle each closes
     input logic [NUM_PORTS-1:0] blocked,
     input logic [NUM_PORTS-1:0] epoch_event,
-    input logic [NUM_PORTS-1:0][EPOCH_W-1:0] epoch,
 
     // axi4 manager read data channel
     input  logic [AXI_MGR_ID_W-1:0] m_axi_rid,
@@ -118,6 +117,7 @@ module wk_host_dmard
   /* verilator lint_off UNUSEDSIGNAL */
   wk_dma_plan_t                                        ur_plan;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic                                                ur_closed;
   logic                                                reclaim;
 
   // r intake
@@ -170,7 +170,7 @@ module wk_host_dmard
   logic         [DMABUF_ADDR_W-1:0]                    f_base_q;
   logic         [      BYTES_W-1:0]                    f_cur_q;
   logic                                                f_first_q;
-  logic         [      EPOCH_W-1:0]                    f_epoch_q;
+  logic                                                f_closed_q;
 
   // first cut stage
   logic         [      BYTES_W-1:0]                    c_end_q;
@@ -182,23 +182,23 @@ module wk_host_dmard
   // requests answered ur need no slot
   assign ur_push = plan_valid && plan.ur && ur_in_ready;
 
-  // the fill level of this fifo is not needed
-  /* verilator lint_off PINCONNECTEMPTY */
-  wk_fifo #(
+  wk_host_mark_fifo #(
       .WIDTH($bits(wk_dma_plan_t)),
       .DEPTH(UR_DEPTH)
   ) u_ur_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (ur_push),
-      .in_ready (ur_in_ready),
-      .in_data  (plan),
-      .out_valid(ur_valid),
-      .out_ready(ur_pop),
-      .out_data (ur_plan),
-      .count    ()
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (ur_push),
+      .in_ready   (ur_in_ready),
+      .in_data    (plan),
+      .in_port    (plan.port),
+      .in_mark    (epoch_event[plan.port]),
+      .out_valid  (ur_valid),
+      .out_ready  (ur_pop),
+      .out_data   (ur_plan),
+      .out_mark   (ur_closed),
+      .epoch_event(epoch_event)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   // A read reserves a slot and the buffer words of all its beats before its
   // first burst issues, so r never waits for room.
@@ -452,7 +452,7 @@ module wk_host_dmard
         f_ido_q       <= ur_plan.ido && (ur_plan.port < PORT_W'(NUM_ROOT_PORTS)) &&
             ido_cpl_en[ur_plan.port[2:0]];
         f_port_q <= ur_plan.port;
-        f_epoch_q <= ur_plan.epoch;
+        f_closed_q <= ur_closed || epoch_event[ur_plan.port];
         f_split_q <= (ur_plan.port < PORT_W'(NUM_ROOT_PORTS)) ? mps[ur_plan.port[2:0]] : MPS_128;
       end else begin
         f_requester_q <= slot_requester_q[slot];
@@ -460,7 +460,7 @@ module wk_host_dmard
         f_ro_q        <= slot_ro_q[slot];
         f_ido_q       <= slot_ido_q[slot];
         f_port_q      <= slot_input_q[slot];
-        f_epoch_q     <= epoch[slot_input_q[slot]];
+        f_closed_q    <= epoch_event[slot_input_q[slot]];
         f_split_q     <= slot_split_q[slot];
       end
       f_addr_q     <= slot_addr_q[slot];
@@ -475,6 +475,8 @@ module wk_host_dmard
       f_base_q     <= slot_base_q[slot];
       f_first_q    <= em_fresh_q[sel_port];
       f_cur_q      <= em_fresh_q[sel_port] ? {1'b0, slot_addr_q[slot]} : em_cur_q[sel_port];
+    end else if (f_port_q < PORT_W'(NUM_PORTS) && epoch_event[f_port_q]) begin
+      f_closed_q <= 1'b1;
     end
   end
 
@@ -524,7 +526,7 @@ module wk_host_dmard
     cpl_desc.ido = f_ido_q;
     cpl_desc.port = f_port_q;
     cpl_desc.split = f_split_q;
-    cpl_desc.epoch = f_epoch_q;
+    cpl_desc.stale = f_closed_q || (f_port_q < PORT_W'(NUM_PORTS) && epoch_event[f_port_q]);
     cpl_desc.lower_addr = f_first_q ? {f_addr_q[6:2], c_first_skip_q} : f_cur_q[6:0];
     cpl_desc.byte_count = BYTE_COUNT_W'(f_first_q ? c_total_q :
                                         c_total_q - (f_cur_q - c_first_byte_q));

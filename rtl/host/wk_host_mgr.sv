@@ -20,9 +20,8 @@ module wk_host_mgr
     output logic np_room,
 
     // inputs closed by containment or a port reset, and the cycle each closes
-    input logic [NUM_PORTS-1:0]              blocked,
-    input logic [NUM_PORTS-1:0]              epoch_event,
-    input logic [NUM_PORTS-1:0][EPOCH_W-1:0] epoch,
+    input logic [NUM_PORTS-1:0] blocked,
+    input logic [NUM_PORTS-1:0] epoch_event,
 
     // axi4 manager write channels and read address channel
     output logic [AXI_MGR_ID_W-1:0] m_axi_awid,
@@ -83,6 +82,7 @@ module wk_host_mgr
   // unit holds up to 4, when it sees room, so all 14 must still fit.
   localparam int NP_ROOM = NP_DEPTH - 14;
   localparam int NP_COUNT_W = $clog2(NP_DEPTH + 1);
+  localparam int NP_INDEX_W = $clog2(NP_DEPTH);
 
   typedef enum logic [1:0] {
     ROUTE_WRITE,
@@ -104,7 +104,6 @@ module wk_host_mgr
     logic [ORDER_SEQ_W-1:0] snap;
     logic                   ur;
     logic                   stale;
-    logic [EPOCH_W-1:0]     epoch;
   } np_t;
 
   logic                                                             live_q;
@@ -144,9 +143,25 @@ module wk_host_mgr
   logic                                                             take;
   logic                                                             write_take;
   logic                                                             np_push;
-  logic      [NP_COUNT_W-1:0]                                       np_count;
+  logic      [NP_COUNT_W-1:0]                                       np_count_q;
   logic                                                             np_in_ready;
   np_t                                                              np_in;
+
+  // one list of waiting reads per input in a shared pool of entries
+  np_t       [  NP_DEPTH-1:0]                                       np_entry_q;
+  logic      [  NP_DEPTH-1:0][     NP_INDEX_W-1:0]                  np_next_q;
+  logic      [  NP_DEPTH-1:0]                                       np_used_q;
+  logic      [  NP_DEPTH-1:0]                                       np_stale_q;
+  logic      [ NUM_PORTS-1:0][     NP_INDEX_W-1:0]                  np_head_q;
+  logic      [ NUM_PORTS-1:0][     NP_INDEX_W-1:0]                  np_tail_q;
+  logic      [ NUM_PORTS-1:0][     NP_COUNT_W-1:0]                  np_len_q;
+  logic      [NP_INDEX_W-1:0]                                       np_free;
+  logic                                                             np_free_found;
+  logic      [ NUM_PORTS-1:0]                                       np_go;
+  logic      [    PORT_W-1:0]                                       np_turn_q;
+  logic      [    PORT_W-1:0]                                       np_pick;
+  logic                                                             np_pick_found;
+  logic                                                             np_load;
 
   // write engine
   logic                                                             we_busy_q;
@@ -291,28 +306,129 @@ module wk_host_mgr
     np_in.snap = tlp_ido(f_data) ? w_seq_hash_q[src][hash] : w_seq_q[src];
     np_in.ur = !mem_read;
     np_in.stale = blocked[src];
-    np_in.epoch = epoch[src];
   end
 
   assign np_push = take && f_sop && f_cls == CLS_NP;
 
   // output 8 starts a read only while the reads already on their way fit
-  assign np_room = rst_n && np_count <= NP_COUNT_W'(NP_ROOM);
+  assign np_room = rst_n && np_count_q <= NP_COUNT_W'(NP_ROOM);
 
-  wk_fifo #(
-      .WIDTH($bits(np_t)),
-      .DEPTH(NP_DEPTH)
-  ) u_np_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (np_push),
-      .in_ready (np_in_ready),
-      .in_data  (np_in),
-      .out_valid(np_valid),
-      .out_ready(np_pop),
-      .out_data (np),
-      .count    (np_count)
-  );
+  always_comb begin
+    np_free = '0;
+    np_free_found = 1'b0;
+    for (int entry = NP_DEPTH - 1; entry >= 0; entry--) begin
+      if (!np_used_q[entry]) begin
+        np_free = NP_INDEX_W'(entry);
+        np_free_found = 1'b1;
+      end
+    end
+  end
+
+  assign np_in_ready = rst_n && np_free_found;
+
+  // An input may send its head read once every write taken before it from
+  // that input has its b, or at once when the read is stale. Inputs take
+  // turns, so a read that waits for its own writes never holds back another.
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      logic [ NP_INDEX_W-1:0] head;
+      logic [ORDER_SEQ_W-1:0] gap;
+      head = np_head_q[port];
+      gap = np_entry_q[head].ido ?
+          (b_seq_hash_q[port][np_entry_q[head].hash] - np_entry_q[head].snap) :
+          (b_seq_q[port] - np_entry_q[head].snap);
+      np_go[port] = np_len_q[port] != '0 && (np_stale_q[head] || !gap[ORDER_SEQ_W-1]);
+    end
+  end
+
+  always_comb begin
+    np_pick = '0;
+    np_pick_found = 1'b0;
+    for (int step = NUM_PORTS - 1; step >= 0; step--) begin
+      logic [PORT_W:0] index;
+      index = {1'b0, np_turn_q} + (PORT_W + 1)'(step);
+      if (index >= (PORT_W + 1)'(NUM_PORTS)) index = index - (PORT_W + 1)'(NUM_PORTS);
+      if (np_go[index[PORT_W-1:0]]) begin
+        np_pick = index[PORT_W-1:0];
+        np_pick_found = 1'b1;
+      end
+    end
+  end
+
+  assign np_load = rst_n && !np_valid && np_pick_found;
+
+  // lists
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      np_used_q  <= '0;
+      np_len_q   <= '0;
+      np_head_q  <= '0;
+      np_tail_q  <= '0;
+      np_count_q <= '0;
+      np_turn_q  <= '0;
+    end else begin
+      if (np_push) np_used_q[np_free] <= 1'b1;
+      if (np_load) np_used_q[np_head_q[np_pick]] <= 1'b0;
+      np_count_q <= np_count_q + NP_COUNT_W'(np_push) - NP_COUNT_W'(np_pop);
+      if (np_load) begin
+        np_turn_q <= (np_pick == PORT_W'(NUM_PORTS - 1)) ? '0 : np_pick + 1'b1;
+      end
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        logic pushing;
+        logic popping;
+        pushing = np_push && src == PORT_W'(port);
+        popping = np_load && np_pick == PORT_W'(port);
+        np_len_q[port] <= np_len_q[port] + NP_COUNT_W'(pushing) - NP_COUNT_W'(popping);
+        if (pushing) np_tail_q[port] <= np_free;
+        if (pushing && (np_len_q[port] == '0 || (np_len_q[port] == NP_COUNT_W'(1) && popping))) begin
+          np_head_q[port] <= np_free;
+        end else if (popping) begin
+          np_head_q[port] <= np_next_q[np_head_q[port]];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (np_push) np_entry_q[np_free] <= np_in;
+    if (np_push && np_len_q[src] != '0) np_next_q[np_tail_q[src]] <= np_free;
+  end
+
+  // every waiting read of an input that closes becomes stale
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      np_stale_q <= '0;
+    end else begin
+      for (int entry = 0; entry < NP_DEPTH; entry++) begin
+        if (np_push && np_free == NP_INDEX_W'(entry)) begin
+          np_stale_q[entry] <= np_in.stale;
+        end else if (np_used_q[entry] && np_entry_q[entry].port < PORT_W'(NUM_PORTS) &&
+                     epoch_event[np_entry_q[entry].port]) begin
+          np_stale_q[entry] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // the read being sent, taken from the head of its input's list
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      np_valid <= 1'b0;
+    end else if (np_load) begin
+      np_valid <= 1'b1;
+    end else if (np_pop) begin
+      np_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (np_load) begin
+      np       <= np_entry_q[np_head_q[np_pick]];
+      np.stale <= np_stale_q[np_head_q[np_pick]] || epoch_event[np_pick];
+    end else if (np_valid && epoch_event[np.port]) begin
+      np.stale <= 1'b1;
+    end
+  end
 
   // writes answered and outstanding per input
   assign m_axi_bready = rst_n && live_q;
@@ -496,9 +612,9 @@ module wk_host_mgr
   assign ar_len       = second_q ? 8'(chunks - first_chunks - 1'b1) :
       8'(((chunks > first_chunks) ? first_chunks : chunks) - 1'b1);
 
-  // A read taken while its input was closed, or in an earlier epoch of its
-  // input, is dropped here without a burst or a completion.
-  assign np_stale = !second_q && (np.stale || np.epoch != epoch[np.port]);
+  // A read taken while its input was closed, or waiting when it closed, is
+  // dropped here without a burst or a completion.
+  assign np_stale = !second_q && np.stale;
   assign stale_read = np_valid && np_stale;
 
   assign ar_push = np_valid && !np_stale && np_order_ok && !np.ur && ar_in_ready &&
@@ -547,7 +663,6 @@ module wk_host_mgr
     plan.port         = np.port;
     plan.ur           = np.ur;
     plan.beats        = BEATS_W'(chunks);
-    plan.epoch        = np.epoch;
   end
 
 endmodule

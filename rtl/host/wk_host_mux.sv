@@ -22,6 +22,7 @@ module wk_host_mux
     input  logic                        cpl_eop,
     input  logic         [NBYTES_W-1:0] cpl_nbytes,
     input  wk_tlp_meta_t                cpl_meta,
+    input  logic                        cpl_closed,
 
     // msi writes
     input  logic                        msi_valid,
@@ -53,8 +54,12 @@ module wk_host_mux
     output logic                    enter_valid,
     output logic [ TAG_INDEX_W-1:0] enter_index,
 
-    // root ports closed by containment or a port reset
+    // root ports closed by containment or a port reset, and the cycle each input closes
     input logic [NUM_ROOT_PORTS-1:0] blocked,
+    input logic [     NUM_PORTS-1:0] epoch_event,
+
+    // a completion whose input closed and reopened before it entered was dropped
+    output logic stale_out,
 
     // host input
     output logic                        out_valid,
@@ -98,6 +103,8 @@ module wk_host_mux
   logic         [        TAG_W-1:0]                    out_tag_q;
   logic         [DATA_CREDIT_W-1:0]                    out_need_q;
   logic                                                sop_sent_q;
+  logic                                                closed_q;
+  logic                                                sink_q;
 
   logic                                                transfer;
   logic                                                can_load;
@@ -106,7 +113,10 @@ module wk_host_mux
   src_e                                                load_src;
   logic                                                load;
   logic                                                kill;
+  logic                                                tag_kill;
+  logic                                                cpl_kill;
   logic                                                port_blocked;
+  logic                                                reopened;
 
   // sources
   assign src_valid  = {msi_valid, cpl_valid, rd_valid, wr_valid};
@@ -170,20 +180,30 @@ module wk_host_mux
   // port once that port's flush is over, which holds only if nothing enters
   // input 8 toward a blocked port.
   assign port_blocked = out_tagged_q && blocked[out_meta.dest[2:0]];
-  assign out_valid = rst_n && out_valid_q && !(out_sop && sop_sent_q) && !port_blocked;
+  assign out_valid = rst_n && out_valid_q && !(out_sop && sop_sent_q) && !port_blocked && !reopened;
   assign transfer = out_valid && out_ready;
-  assign kill = out_valid_q && out_tagged_q && !transfer &&
+  assign tag_kill = out_valid_q && out_tagged_q && !transfer &&
       ((end_valid && end_tag == out_tag_q) || port_blocked);
+
+  // A completion that saw its input close still enters while the port is
+  // blocked, where input 8 discards it. Once the port has reopened it must
+  // not reach the new link partner, so it is dropped here with its beats.
+  assign reopened = out_src_q == SRC_CPL && out_sop &&
+      (closed_q || (out_meta.dest < PORT_W'(NUM_PORTS) && epoch_event[out_meta.dest])) &&
+      !(out_meta.dest < PORT_W'(NUM_ROOT_PORTS) && blocked[out_meta.dest[2:0]]);
+  assign cpl_kill = out_valid_q && reopened;
+  assign kill = tag_kill || cpl_kill;
+  assign stale_out = cpl_kill;
 
   assign enter_valid = transfer && out_sop && out_tagged_q;
   assign enter_index = out_tag_q[TAG_INDEX_W-1:0];
   assign can_load = rst_n && (!out_valid_q || transfer);
   assign load_src = locked_q ? lock_src_q : pick;
-  assign load = can_load && (locked_q ? src_valid[lock_src_q] : start);
+  assign load = can_load && !sink_q && (locked_q ? src_valid[lock_src_q] : start);
 
   assign wr_ready = load && load_src == SRC_WR;
   assign rd_ready = load && load_src == SRC_RD;
-  assign cpl_ready = load && load_src == SRC_CPL;
+  assign cpl_ready = (load && load_src == SRC_CPL) || sink_q;
   assign msi_ready = load && load_src == SRC_MSI;
 
   assign alloc_valid = load && !locked_q && src_tag[pick];
@@ -204,8 +224,19 @@ module wk_host_mux
       turn_q       <= '0;
       sop_sent_q   <= 1'b0;
       out_tagged_q <= 1'b0;
+      closed_q     <= 1'b0;
+      sink_q       <= 1'b0;
     end else begin
       sop_sent_q <= transfer && out_sop;
+      if (load) begin
+        closed_q <= load_src == SRC_CPL &&
+            (cpl_closed || (cpl_meta.dest < PORT_W'(NUM_PORTS) && epoch_event[cpl_meta.dest]));
+      end else if (out_meta.dest < PORT_W'(NUM_PORTS) && epoch_event[out_meta.dest]) begin
+        closed_q <= 1'b1;
+      end
+      if (cpl_kill && !out_eop) sink_q <= 1'b1;
+      else if (sink_q && cpl_valid && cpl_eop) sink_q <= 1'b0;
+      if (sink_q && cpl_valid && cpl_eop) locked_q <= 1'b0;
       if (load) begin
         out_valid_q  <= 1'b1;
         out_tagged_q <= !locked_q && src_tag[pick];

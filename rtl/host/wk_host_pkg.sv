@@ -33,7 +33,6 @@ package wk_host_pkg;
   localparam int DMABUF_FREE_W = DMABUF_ADDR_W + 1;
   localparam int DMA_SLOTS = 32;
   localparam int DMA_SLOT_W = 5;
-  localparam int EPOCH_W = 4;
 
   // an inbound read as its first burst issues on ar
   typedef struct packed {
@@ -48,7 +47,6 @@ package wk_host_pkg;
     logic [PORT_W-1:0]  port;
     logic               ur;
     logic [BEATS_W-1:0] beats;
-    logic [EPOCH_W-1:0] epoch;
   } wk_dma_plan_t;
 
   // one completion toward the host input
@@ -65,7 +63,7 @@ package wk_host_pkg;
     logic                    ido;
     logic [PORT_W-1:0]       port;
     wk_mps_e                 split;
-    logic [EPOCH_W-1:0]      epoch;
+    logic                    stale;
   } wk_dma_desc_t;
 
   // the buffer beats that one completion carries

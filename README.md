@@ -56,10 +56,12 @@ are decided inside the block. It runs on one 384 MHz clock.
 - An AXI4 host bridge with AXI ID mapping, a 16 KB read buffer for CPU reads, a
   16 KB SECDED DMA read-data buffer that lets the DMA reads of every root port
   be outstanding on AR together with R beats of different IDs interleaved, a
-  per-port epoch that consumes and counts the AXI responses of a contained or
-  reset port, and a completion tracker with 64 tags, a triplicated time base,
-  triplicated expiry stamps, a voted sweeper and a departure check that drops a
-  host request whose tag ended while it was queued.
+  read pool in which a read that waits for its own port's B responses is
+  passed by the reads of other ports, stale marks that consume and count the
+  AXI responses of a contained or reset port, and a completion tracker with 64
+  tags, a triplicated time base, triplicated expiry stamps, a voted sweeper and
+  a departure check that drops a host request whose tag ended while it was
+  queued.
 - Per-port containment on uncorrectable errors, with the steps of several ports
   running at once and a bound on every step, reinitialization of input 8 after
   a double-bit error in its queue memories, initialization of every SRAM word
@@ -164,7 +166,7 @@ Each line gives an open problem and its reason.
 - `make scrub-interval` is a listed known failure. Its intervals are met for every memory kind, but the test then fails its wait for the traffic to drain (344 TLPs pending after 400,000 cycles), because each link partner model has queued about 53,000 more TLPs than its link carried during the run, and four CPU reads wait behind that backlog. The offered load of the test is the fault, by reading, and it is not fixed.
 - A double-bit error that the scrubber finds in input 8's queue memories sets HOST_ERROR but does not reinitialize input 8 as the same error on a functional read does.
 - A double-bit error in the DMA read-data buffer is not tested, because neither bench injects upsets into it. The host memory latency that the buffer and the 32 read slots cover (about 1,100 cycles at 4.1 GB/s) is derived, not measured in the block.
-- DMA reads of all ports share one non-posted queue in release order in the host bridge, so a read that waits for its own port's B responses, a read slot or buffer space holds back other ports' reads behind it. Read slots and buffer words are reclaimed in allocation order, so a read whose R data comes late holds back space freed by later reads. The epoch field is 4 bits, so a read that waits through 16 closures of its port would be taken as current. A completion held in the bridge's output stages until its port reopens would still reach the endpoint, because input 8's discard acts only while the port is blocked.
+- The host bridge keeps waiting DMA reads in a pool of 24 with one list per port, and output 8 releases no read while more than 10 wait there, so more than 10 reads of ports that wait for their own B responses hold back the reads of other ports at output 8. Taking reads from output 8 per port would need per-port release at output 8, which is not built. Read slots and buffer words are reclaimed in allocation order, so a read whose R data comes late holds back space freed by later reads, and the host port chapter states that bound.
 - The index of a host request whose header beat takes a double-bit error in input 8 stays out of allocation until input 8 next holds no host request, and the request ends at its timeout, because its tag cannot be read. The reinitialization of input 8 waits for every TLP already crossing, so an output that stops taking cells without being flushed holds up the host input.
 - When a root port is blocked, the discards that its egress counts wait behind the data link layer's replay discards on the shared report, so they can reach the counters after step 3 has ended.
 - `make synth` of the whole block has not completed: the flat and hierarchical mappings of `wk_voq` and `wk_reasm` did not finish on the shared machine in an earlier attempt, so those units, the crossbar, output 8's quota and the scrubber entered the last linked timing run as black boxes and the paths between units are untimed. That run predates this RTL. The units were synthesized alone on this RTL and meet 384 MHz before placement (the table above), except `wk_host_bridge`, whose last run was before its stale count was registered. The root-port copies of a unit are timed with the netlist of port 0. Hold was not reported.
