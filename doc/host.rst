@@ -234,7 +234,10 @@ R data for one ID returns in AR order. The oldest outstanding read of an ID
 streams its completion data to R as it arrives. A read that is issued behind
 another read of the same ID, every WRAP read and every narrow read of more
 than one beat reserves its length in the read buffer before its request is
-sent, and waits for room. A narrow beat played back from the buffer carries
+sent. The AR handshake of such a burst, and of a FIXED burst of more than one
+beat, waits until the bursts taken before it have their read slots and the
+buffer has its room (one word per beat for a FIXED burst). Every other burst
+is taken on AR at once. A narrow beat played back from the buffer carries
 only its active lanes, and its other bytes are zero. It plays back
 from the buffer once all its data has arrived and every earlier read of its
 ID has finished on R. Beats of different IDs may interleave beat by beat.
@@ -659,7 +662,9 @@ input 8 and the tag protocol.
        completions reordered across requests
    * - ``rd_buffer``
      - Twelve 4 KB reads of one ID among other reads, with scrubbing. The
-       buffer fills (at least 384 words in use) and every beat is right
+       buffer fills (at least 384 words in use) and every beat is right. In
+       every test, the reads accepted on AR behind an open read of their ID
+       never hold more than 512 words at (ARLEN + 1) x 16 bytes each
    * - ``rd_many``
      - 64 reads of 4 KB with different IDs sent before any completion returns,
        without the read buffer

@@ -1948,6 +1948,31 @@ module wk_host_tb;
     if (rst_n && int'(dut.u_rdctl.used_q) > rdbuf_peak) rdbuf_peak = int'(dut.u_rdctl.used_q);
   end
 
+  // Every read accepted on ar behind an open read of its id holds (ARLEN + 1) x 16
+  // bytes of the read buffer, rounded up to 32, so those reads never add up to
+  // more than the buffer.
+  int sub_words[256][$];
+  int sub_held;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (sub_words[id]) sub_words[id].delete();
+      sub_held = 0;
+    end else begin
+      if (s_axi_rvalid && s_axi_rready && s_axi_rlast && sub_words[s_axi_rid].size() != 0) begin
+        void'(sub_words[s_axi_rid].pop_front());
+        if (sub_words[s_axi_rid].size() != 0) sub_held -= sub_words[s_axi_rid][0];
+      end
+      if (s_axi_arvalid && s_axi_arready) begin
+        if (sub_words[s_axi_arid].size() != 0) sub_held += (int'(s_axi_arlen) + 2) / 2;
+        sub_words[s_axi_arid].push_back((int'(s_axi_arlen) + 2) / 2);
+        if (sub_held > RDBUF_WORDS)
+          fail($sformatf(
+               "reads behind open reads of their id hold %0d words, over the buffer", sub_held));
+      end
+    end
+  end
+
   task automatic test_rd_buffer();
     ep_delay = 200;
     ep_cpl_blocks = 8;

@@ -213,22 +213,25 @@ module wk_host_bridge
   );
 
   // cpu reads
-  logic                        rdbuf_ready;
-  logic                        alloc_valid;
-  logic                        alloc_ready;
-  logic          [ SLOT_W-1:0] alloc_slot;
-  wk_host_slot_t               alloc_info;
-  logic          [WORDS_W-1:0] alloc_words;
-  logic                        alloc_force_buffer;
-  logic                        rd_req_valid;
-  logic                        rd_req_ready;
-  wk_host_req_t                rd_req;
-  logic                        mmio_rd_valid;
-  logic                        mmio_rd_ready;
-  logic                        mmio_rd_ecam;
-  logic          [       27:0] mmio_rd_addr;
-  logic          [        3:0] mmio_rd_be;
-  logic          [ SLOT_W-1:0] mmio_rd_slot;
+  logic                             rdbuf_ready;
+  logic                             alloc_valid;
+  logic                             alloc_ready;
+  logic          [      SLOT_W-1:0] alloc_slot;
+  wk_host_slot_t                    alloc_info;
+  logic          [     WORDS_W-1:0] alloc_words;
+  logic                             alloc_force_buffer;
+  logic          [AXI_SUB_ID_W-1:0] probe_id;
+  logic                             probe_busy;
+  logic          [  RDBUF_ADDR_W:0] free_words;
+  logic                             rd_req_valid;
+  logic                             rd_req_ready;
+  wk_host_req_t                     rd_req;
+  logic                             mmio_rd_valid;
+  logic                             mmio_rd_ready;
+  logic                             mmio_rd_ecam;
+  logic          [            27:0] mmio_rd_addr;
+  logic          [             3:0] mmio_rd_be;
+  logic          [      SLOT_W-1:0] mmio_rd_slot;
 
   wk_host_sub_rd u_sub_rd (
       .clk               (clk),
@@ -249,6 +252,9 @@ module wk_host_bridge
       .alloc_info        (alloc_info),
       .alloc_words       (alloc_words),
       .alloc_force_buffer(alloc_force_buffer),
+      .probe_id          (probe_id),
+      .probe_busy        (probe_busy),
+      .free_words        (free_words),
       .req_valid         (rd_req_valid),
       .req_ready         (rd_req_ready),
       .req               (rd_req),
@@ -285,6 +291,9 @@ module wk_host_bridge
       .alloc_info        (alloc_info),
       .alloc_words       (alloc_words),
       .alloc_force_buffer(alloc_force_buffer),
+      .probe_id          (probe_id),
+      .probe_busy        (probe_busy),
+      .free_words        (free_words),
       .done_valid        (done_valid),
       .done_slot         (done_slot),
       .done_error        (done_error),

@@ -33,7 +33,12 @@ module wk_host_rdctl
     input  logic          [SLOT_W-1:0] a_slot,
     output wk_host_slot_t              a_info,
     input  logic          [SLOT_W-1:0] b_slot,
-    output wk_host_slot_t              b_info
+    output wk_host_slot_t              b_info,
+
+    // the burst offered on ar, whether a read of its id is outstanding, and the room left
+    input  logic [AXI_SUB_ID_W-1:0] probe_id,
+    output logic                    probe_busy,
+    output logic [  RDBUF_ADDR_W:0] free_words
 );
 
   localparam int USED_W = RDBUF_ADDR_W + 1;
@@ -239,6 +244,15 @@ module wk_host_rdctl
   always_ff @(posedge clk) begin
     if (load_play) play_slot <= pick;
   end
+
+  always_comb begin
+    probe_busy = 1'b0;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (valid_q[slot] && info_q[slot].id == probe_id) probe_busy = 1'b1;
+    end
+  end
+
+  assign free_words = USED_W'(RDBUF_WORDS) - used_q;
 
   assign a_info = info_q[a_slot];
   assign b_info = info_q[b_slot];

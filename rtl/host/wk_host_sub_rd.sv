@@ -20,12 +20,15 @@ module wk_host_sub_rd
     input  wk_host_dec_t                  dec,
 
     // read slot allocation
-    output logic                        alloc_valid,
-    input  logic                        alloc_ready,
-    input  logic          [ SLOT_W-1:0] alloc_slot,
-    output wk_host_slot_t               alloc_info,
-    output logic          [WORDS_W-1:0] alloc_words,
-    output logic                        alloc_force_buffer,
+    output logic                             alloc_valid,
+    input  logic                             alloc_ready,
+    input  logic          [      SLOT_W-1:0] alloc_slot,
+    output wk_host_slot_t                    alloc_info,
+    output logic          [     WORDS_W-1:0] alloc_words,
+    output logic                             alloc_force_buffer,
+    output logic          [AXI_SUB_ID_W-1:0] probe_id,
+    input  logic                             probe_busy,
+    input  logic          [  RDBUF_ADDR_W:0] free_words,
 
     // requests toward the host input
     output logic         req_valid,
@@ -102,15 +105,46 @@ module wk_host_sub_rd
   wk_host_req_t                       req_in;
   logic                               req_in_ready;
   logic                               mmio_pending_q;
+  logic                               ar_buffered;
+  logic            [       WORDS_W:0] ar_words;
+  logic                               ar_room;
 
   always_ff @(posedge clk) begin
     if (!rst_n) live_q <= 1'b0;
     else live_q <= 1'b1;
   end
 
-  assign s_axi_arready = rst_n && live_q && enable && !ar_valid_q;
-  assign dec_addr      = ar_addr_q;
-  assign ar_take       = ar_valid_q && !bu_valid_q;
+  // A burst that will wait behind a read of its own id, and every wrap or
+  // narrow burst, is taken on ar only once the bursts ahead of it have their
+  // slots and the read buffer has its room, so that its ar handshake is what
+  // waits for the room. Other bursts are taken at once.
+  assign probe_id = s_axi_arid;
+  assign ar_buffered = probe_busy || (ar_valid_q && ar_id_q == s_axi_arid) ||
+      (bu_valid_q && bu_id_q == s_axi_arid) ||
+      (s_axi_arlen != '0 && (s_axi_arburst != BURST_INCR || s_axi_arsize != 3'd4));
+
+  always_comb begin
+    logic [BYTES_W-1:0] unit;
+    logic [BYTES_W-1:0] span;
+    logic [BYTES_W-1:0] first;
+    logic [BYTES_W-1:0] end_byte;
+    unit = BYTES_W'(1) << s_axi_arsize;
+    span = BYTES_W'({1'b0, s_axi_arlen} + 9'd1) << s_axi_arsize;
+    first = BYTES_W'(s_axi_araddr[11:0]) & ~(unit - 1'b1);
+    end_byte = first + span - 1'b1;
+    ar_words = (WORDS_W + 1)'((end_byte >> 5) - BYTES_W'(s_axi_araddr[11:5])) + 1'b1;
+    if (s_axi_arburst == BURST_WRAP && s_axi_arlen != '0) begin
+      first = BYTES_W'(s_axi_araddr[11:0]) & ~(span - 1'b1);
+      end_byte = first + span - 1'b1;
+      ar_words = (WORDS_W + 1)'((end_byte >> 5) - (first >> 5)) + 1'b1;
+    end
+    if (s_axi_arburst == BURST_FIXED) ar_words = (WORDS_W + 1)'(s_axi_arlen) + 1'b1;
+  end
+
+  assign ar_room = !ar_buffered || (!bu_valid_q && free_words >= (RDBUF_ADDR_W + 1)'(ar_words));
+  assign s_axi_arready = rst_n && live_q && enable && !ar_valid_q && ar_room;
+  assign dec_addr = ar_addr_q;
+  assign ar_take = ar_valid_q && !bu_valid_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
