@@ -779,11 +779,13 @@ of several IDs to one block are in flight, any of their serves is accepted.
 Every test passes with its fixed seed under ``make test-host``. The
 ``in_read``, ``in_reorder``, ``in_error``, ``in_ar_many``, ``in_interleave``,
 ``in_stale_contain``, ``in_stale_reset``, ``in_stale_random``,
-``in_error_one``, ``r_stall`` and ``msi`` tests also pass with seeds 2 to 8.
-The other tests were last run with seeds 2 to 16 on the earlier completion
-path, which had room for 16 beats. The bench has no upset injection into
-either buffer, so the poisoned completion of a double-bit error in the DMA
-read-data buffer is not tested.
+``in_error_one``, ``in_read_pass``, ``in_stale_wrap``, ``in_stale_held``,
+``rd_order``, ``rd_buffer``, ``rd_many``, ``fixed_wrap``, ``b_timing``,
+``timeout``, ``r_stall`` and ``msi`` tests also pass with seeds 2 to 8 on the
+current RTL. The other tests were last run with seeds 2 to 16 on the earlier
+completion path, which had room for 16 beats. The bench has no upset
+injection into either buffer, so the poisoned completion of a double-bit
+error in the DMA read-data buffer is not tested.
 
 ``make synth SYNTH_TOP=wk_host_bridge`` on the concurrent read path gave
 265,563 cells and 48,710 um2 with a worst setup slack of +719 ps at 384 MHz

@@ -466,6 +466,7 @@ module wk_host_tb;
     int                      len;
     int                      beat;
     longint                  due;
+    bit                      stale;
   } mem_cmd_t;
 
   typedef struct {
@@ -1335,7 +1336,7 @@ module wk_host_tb;
         if ({1'b0, m_axi_awaddr[11:4]} + m_axi_awlen > 255) fail("manager write crosses 4 KB");
         if (m_axi_awid > AXI_MGR_ID_W'(HOST_PORT)) fail("manager write id is no input");
         maw_q.push_back('{id: m_axi_awid, addr: m_axi_awaddr, len: int'(m_axi_awlen), beat: 0,
-                        due: 0});
+                        stale: 1'b0, due: 0});
       end
       if (m_axi_wvalid && m_axi_wready) begin
         mw_data_q.push_back(m_axi_wdata);
@@ -1471,9 +1472,9 @@ module wk_host_tb;
         in_reads[pick].bursts++;
         if (last <= page_end) in_reads.delete(pick);
       end
-      mar_q.push_back('{id: m_axi_arid, addr: m_axi_araddr, len: int'(m_axi_arlen), beat: 0,
-                      due: cycle + longint'(mem_r_latency) + longint'($urandom_range(mem_r_jitter))
-                      });
+      mar_q.push_back(
+          '{id: m_axi_arid, addr: m_axi_araddr, len: int'(m_axi_arlen), beat: 0, stale: 1'b0,
+          due: cycle + longint'(mem_r_latency) + longint'($urandom_range(mem_r_jitter))});
       if (mar_q.size() > mr_most) mr_most = mar_q.size();
       begin
         logic [31:0] ids;
@@ -2032,8 +2033,10 @@ module wk_host_tb;
       int len;
       port = $urandom_range(7);
       base = mem_addr(port, $urandom_range(32'hFFF0) & ~32'h0F);
+      // the narrow incrementing burst below reaches 44 bytes past the base and must not cross 4 KB
+      if (base[11:0] >= 12'hFD0) base = base - 64'h40;
       // fixed bursts, full and narrow, one request per beat
-      len  = $urandom_range(7);
+      len = $urandom_range(7);
       cpu_read(8'($urandom_range(3)), base + 64'($urandom_range(15) & 12), len, 4 - $urandom_range(1
                ) * 2, 2'b00, READ_MEM, 2'b00);
       // one request for each of the three bursts below
@@ -2644,11 +2647,14 @@ module wk_host_tb;
         counted_before = stale_seen;
         want = dma_taken[port] - b_count[port];
         want_b = want;
+        // beats still owed to reads of earlier closures are stale as well
         foreach (mar_q[i]) begin
-          if (mar_q[i].id == 5'(16 + port)) want += mar_q[i].len + 1 - mar_q[i].beat;
+          if (mar_q[i].id == 5'(16 + port) || mar_q[i].stale)
+            want += mar_q[i].len + 1 - mar_q[i].beat;
         end
       end
       blocked[port] = 1'b1;
+      foreach (mar_q[i]) if (mar_q[i].id == 5'(16 + port)) mar_q[i].stale = 1'b1;
       foreach (in_cpl[key]) begin
         if (in_cpl[key].src == port && !in_cpl[key].done && in_cpl[key].taken) begin
           forget_read(key[23:8], key[7:0]);
