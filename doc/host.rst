@@ -346,13 +346,14 @@ any order and interleave their beats, because the bridge stages all DMA read
 data (see `DMA read-data buffer`_).
 
 Reads wait in a pool of 24 entries, kept as one list per input, and the reads
-of one input leave in the order output 8 released them. The inputs whose
+of one input leave in the order output 8 released them. Of the inputs whose
 oldest read may go, because its earlier writes have their B responses or it
-is stale, take turns one read at a time. A read that waits for the B
-responses of its own input therefore holds back only the later reads of that
-input. The read whose turn it is keeps the turn while it waits for a read
-slot or buffer space, so space is granted in turn order and a long read is
-never starved by short ones. Output 8 starts a read only while at most 10
+is stale, the one whose read was released first sends it, one read at a time.
+While no read waits for B responses the reads therefore leave in release
+order, and a read that waits for the B responses of its own input holds back
+only the later reads of that input. The read chosen keeps its place while it
+waits for a read slot or buffer space, so space is granted in that order and
+a long read is never starved by short ones. Output 8 starts a read only while at most 10
 reads wait in the pool, so when more than 10 reads of inputs whose writes are
 still unanswered fill it, the reads of other inputs wait at output 8 until
 those B responses return.

@@ -198,9 +198,15 @@ module wk_host_bridge_chk
       m_axi_rvalid && m_axi_rready |-> mgr_busy[m_axi_rid])
   else $error("wk_host_bridge: read data for an id with no read outstanding");
 
-  // open transfers and output 8's offer at the end of a run, on request
-  final begin
-    if ($test$plusargs("host_state")) begin
+  // open transfers and output 8's offer at the cycle given by +host_state=CYCLE
+  longint unsigned state_cycle;
+  longint unsigned cycles = 0;
+
+  initial if (!$value$plusargs("host_state=%d", state_cycle)) state_cycle = 0;
+
+  always @(posedge clk) begin
+    cycles++;
+    if (state_cycle != 0 && cycles == state_cycle) begin
       int writes;
       int reads;
       writes = 0;

@@ -58,9 +58,15 @@ module wk_host_bridge_chk_dma
                   arr_count_q[6] != '0, arr_count_q[7] != '0}
   ) >= 4);
 
-  // slots and buffer words in use at the end of a run, on request
-  final begin
-    if ($test$plusargs("host_state")) begin
+  // slots and buffer words in use at the cycle given by +host_state=CYCLE
+  longint unsigned state_cycle;
+  longint unsigned cycles = 0;
+
+  initial if (!$value$plusargs("host_state=%d", state_cycle)) state_cycle = 0;
+
+  always @(posedge clk) begin
+    cycles++;
+    if (state_cycle != 0 && cycles == state_cycle) begin
       $display("host bridge dma reads: %0d slots in use, %0d buffer words free", used_q, free_q);
       for (int port = 0; port < NUM_PORTS; port++) begin
         if (arr_count_q[port] != '0 || em_count_q[port] != '0)

@@ -40,9 +40,15 @@ module wk_host_bridge_chk_np
   assert property (@(posedge clk) disable iff (!rst_n) np_load |-> !np_valid && !np_pop)
   else $error("wk_host_mgr: read loaded over the one being sent");
 
-  // reads waiting at the end of a run, on request
-  final begin
-    if ($test$plusargs("host_state")) begin
+  // reads waiting at the cycle given by +host_state=CYCLE
+  longint unsigned state_cycle;
+  longint unsigned cycles = 0;
+
+  initial if (!$value$plusargs("host_state=%d", state_cycle)) state_cycle = 0;
+
+  always @(posedge clk) begin
+    cycles++;
+    if (state_cycle != 0 && cycles == state_cycle) begin
       $display("host bridge read pool: %0d waiting, %0d being sent", $countones(np_used_q),
                np_valid);
       for (int port = 0; port < NUM_PORTS; port++) begin

@@ -83,6 +83,9 @@ module wk_host_mgr
   localparam int NP_ROOM = NP_DEPTH - 14;
   localparam int NP_COUNT_W = $clog2(NP_DEPTH + 1);
   localparam int NP_INDEX_W = $clog2(NP_DEPTH);
+  // Release stamps order the heads. A read that waits while 256 later reads
+  // pass it wraps round and only loses its place among the heads.
+  localparam int NP_STAMP_W = 8;
 
   typedef enum logic [1:0] {
     ROUTE_WRITE,
@@ -157,8 +160,9 @@ module wk_host_mgr
   logic      [ NUM_PORTS-1:0][     NP_COUNT_W-1:0]                  np_len_q;
   logic      [NP_INDEX_W-1:0]                                       np_free;
   logic                                                             np_free_found;
+  logic      [  NP_DEPTH-1:0][     NP_STAMP_W-1:0]                  np_stamp_q;
+  logic      [NP_STAMP_W-1:0]                                       np_next_stamp_q;
   logic      [ NUM_PORTS-1:0]                                       np_go;
-  logic      [    PORT_W-1:0]                                       np_turn_q;
   logic      [    PORT_W-1:0]                                       np_pick;
   logic                                                             np_pick_found;
   logic                                                             np_load;
@@ -327,8 +331,9 @@ module wk_host_mgr
   assign np_in_ready = rst_n && np_free_found;
 
   // An input may send its head read once every write taken before it from
-  // that input has its b, or at once when the read is stale. Inputs take
-  // turns, so a read that waits for its own writes never holds back another.
+  // that input has its b, or at once when the read is stale. Of those heads
+  // the one released first goes, so reads leave in release order until one
+  // waits for its own writes, and then the reads of other inputs pass it.
   always_comb begin
     for (int port = 0; port < NUM_PORTS; port++) begin
       logic [ NP_INDEX_W-1:0] head;
@@ -342,15 +347,17 @@ module wk_host_mgr
   end
 
   always_comb begin
+    logic [NP_STAMP_W-1:0] oldest;
     np_pick = '0;
     np_pick_found = 1'b0;
-    for (int step = NUM_PORTS - 1; step >= 0; step--) begin
-      logic [PORT_W:0] index;
-      index = {1'b0, np_turn_q} + (PORT_W + 1)'(step);
-      if (index >= (PORT_W + 1)'(NUM_PORTS)) index = index - (PORT_W + 1)'(NUM_PORTS);
-      if (np_go[index[PORT_W-1:0]]) begin
-        np_pick = index[PORT_W-1:0];
+    oldest = '0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      logic [NP_STAMP_W-1:0] age;
+      age = np_next_stamp_q - np_stamp_q[np_head_q[port]];
+      if (np_go[port] && (!np_pick_found || age > oldest)) begin
+        np_pick = PORT_W'(port);
         np_pick_found = 1'b1;
+        oldest = age;
       end
     end
   end
@@ -360,19 +367,17 @@ module wk_host_mgr
   // lists
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      np_used_q  <= '0;
-      np_len_q   <= '0;
-      np_head_q  <= '0;
-      np_tail_q  <= '0;
+      np_used_q <= '0;
+      np_len_q <= '0;
+      np_head_q <= '0;
+      np_tail_q <= '0;
       np_count_q <= '0;
-      np_turn_q  <= '0;
+      np_next_stamp_q <= '0;
     end else begin
       if (np_push) np_used_q[np_free] <= 1'b1;
       if (np_load) np_used_q[np_head_q[np_pick]] <= 1'b0;
       np_count_q <= np_count_q + NP_COUNT_W'(np_push) - NP_COUNT_W'(np_pop);
-      if (np_load) begin
-        np_turn_q <= (np_pick == PORT_W'(NUM_PORTS - 1)) ? '0 : np_pick + 1'b1;
-      end
+      if (np_push) np_next_stamp_q <= np_next_stamp_q + 1'b1;
       for (int port = 0; port < NUM_PORTS; port++) begin
         logic pushing;
         logic popping;
@@ -391,6 +396,7 @@ module wk_host_mgr
 
   always_ff @(posedge clk) begin
     if (np_push) np_entry_q[np_free] <= np_in;
+    if (np_push) np_stamp_q[np_free] <= np_next_stamp_q;
     if (np_push && np_len_q[src] != '0) np_next_q[np_tail_q[src]] <= np_free;
   end
 
