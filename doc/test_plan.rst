@@ -380,8 +380,12 @@ Data link layer (dll)
        unchanged
      - Exists
    * - ``replay_dbe``
-     - A double-bit error in a replay read nullifies the TLP and raises
-       ERR_UNCORR_INTERNAL
+     - A double-bit error in a replay read nullifies the TLP, counts it once
+       as uncorrectable and raises ERR_UNCORR_INTERNAL
+     - Exists
+   * - ``replay_dbe_tail``
+     - A double-bit error in replay-buffer bytes beyond the packet leaves the
+       closing beat zero beyond ``tx_nbytes``, with a complemented LCRC
      - Exists
    * - ``nak_scrub_replay``
      - A Nak arrives while the scrubber corrects the word being replayed
@@ -1121,9 +1125,23 @@ completion was delivered, and it must carry the Byte Count, Lower Address and
 RO still expected. Such an answer is expected once or twice in
 DISCARD_NONPOSTED, because the model cannot tell whether the request had been
 released at the port's output, where its drop and its table answer are both
-counted. Completions for CPU requests of different AXI IDs, or on the read and
+counted. A DMA read of a blocked port that had not issued on AR, and a
+completion built from a read whose data had all returned, are dropped in the
+host bridge if they had left input p, and are then counted in HOST_STALE
+instead of the port's counters. The model cannot see where they were, so it
+accepts either counter for each, and HOST_STALE must reach at least what the
+port's counters leave out. Completions for CPU requests of different AXI IDs, or on the read and
 write channels, may reach the CPU in any order, so their order is checked only
 within one ID and channel.
+
+An AR burst of the AXI manager is matched to the oldest DMA read of its port
+that has not issued. A read that a reset or containment may have flushed is
+passed over unless the burst carries its address and length, because the
+flush can drop it before AR. A wait for idle ends once the model has nothing in
+flight and the bench models have nothing queued. It does not wait for the TLPs
+that a link partner queued while its link is held down by containment, Link
+Disable, a hot reset or a partner that stops training, because they can leave
+only after the link returns.
 
 Most tests start with a short enumeration. It places the same bars and windows
 as the full walk of the ``enumerate`` test, but walks the endpoints behind
@@ -1220,6 +1238,14 @@ copy, at the next falling clock edge.
    * - ``claim_starvation``
      - A 512-byte write completes within a bound against a stream of 64-byte
        writes
+     - Exists
+   * - ``claim_many_inputs``
+     - Seven ports and the CPU send alternating 512-byte and 64-byte writes
+       to port 2, whose partner advertises PH 8 and PD 32 and returns
+       credits only in 16 of every 256 cycles. Every input claims the posted
+       class at output 2, every write arrives in order per source with its
+       data, and no source waits longer than 4 x CLAIM_WAIT cycles plus two
+       credit return periods and 256 cycles for each of the eight inputs
      - Exists
    * - ``credit_stall``
      - A partner that stops returning posted credits is contained and the
