@@ -786,6 +786,17 @@ Host bridge (host)
      - The top bench's DMA pattern of writes and reads at a dword offset,
        with RCB 64 and 128
      - Exists
+   * - ``in_read_pass``
+     - Reads of other ports pass reads of a port that wait for a held B, and
+       complete before the B returns
+     - Exists
+   * - ``in_stale_wrap``
+     - A read that waits through 16 closures of its port is never sent
+     - Exists
+   * - ``in_stale_held``
+     - Completions that wait in the bridge while their port closes and
+       reopens never enter input 8
+     - Exists
 
 Completion tracker (tracker)
 ----------------------------
