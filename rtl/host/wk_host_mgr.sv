@@ -165,6 +165,8 @@ module wk_host_mgr
   logic      [ NUM_PORTS-1:0]                                       np_go;
   logic      [    PORT_W-1:0]                                       np_pick;
   logic                                                             np_pick_found;
+  logic      [    PORT_W-1:0]                                       np_pick_q;
+  logic                                                             np_pick_valid_q;
   logic                                                             np_load;
 
   // write engine
@@ -346,23 +348,49 @@ module wk_host_mgr
     end
   end
 
+  // The oldest head is found by a tree of comparisons and registered, and the
+  // read is loaded from it in the next cycle. A head that may go keeps that
+  // right until it is loaded, and a load is followed by at least one cycle
+  // with a read being sent, so the registered choice is never out of date.
   always_comb begin
-    logic [NP_STAMP_W-1:0] oldest;
-    np_pick = '0;
-    np_pick_found = 1'b0;
-    oldest = '0;
+    logic [15:0] valid;
+    logic [15:0][NP_STAMP_W-1:0] age;
+    logic [15:0][PORT_W-1:0] leaf_port;
+    for (int leaf = 0; leaf < 16; leaf++) begin
+      valid[leaf]     = 1'b0;
+      age[leaf]       = '0;
+      leaf_port[leaf] = PORT_W'(leaf);
+    end
     for (int port = 0; port < NUM_PORTS; port++) begin
-      logic [NP_STAMP_W-1:0] age;
-      age = np_next_stamp_q - np_stamp_q[np_head_q[port]];
-      if (np_go[port] && (!np_pick_found || age > oldest)) begin
-        np_pick = PORT_W'(port);
-        np_pick_found = 1'b1;
-        oldest = age;
+      valid[port] = np_go[port];
+      age[port]   = np_next_stamp_q - np_stamp_q[np_head_q[port]];
+    end
+    for (int level = 0; level < 4; level++) begin
+      for (int node = 0; node < (8 >> level); node++) begin
+        logic right;
+        right           = valid[2*node+1] && (!valid[2*node] || age[2*node+1] > age[2*node]);
+        valid[node]     = valid[2*node] || valid[2*node+1];
+        age[node]       = right ? age[2*node+1] : age[2*node];
+        leaf_port[node] = right ? leaf_port[2*node+1] : leaf_port[2*node];
       end
+    end
+    np_pick_found = valid[0];
+    np_pick       = leaf_port[0];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      np_pick_valid_q <= 1'b0;
+    end else begin
+      np_pick_valid_q <= np_pick_found && !np_load;
     end
   end
 
-  assign np_load = rst_n && !np_valid && np_pick_found;
+  always_ff @(posedge clk) begin
+    np_pick_q <= np_pick;
+  end
+
+  assign np_load = rst_n && !np_valid && np_pick_valid_q;
 
   // lists
   always_ff @(posedge clk) begin
@@ -375,14 +403,14 @@ module wk_host_mgr
       np_next_stamp_q <= '0;
     end else begin
       if (np_push) np_used_q[np_free] <= 1'b1;
-      if (np_load) np_used_q[np_head_q[np_pick]] <= 1'b0;
+      if (np_load) np_used_q[np_head_q[np_pick_q]] <= 1'b0;
       np_count_q <= np_count_q + NP_COUNT_W'(np_push) - NP_COUNT_W'(np_pop);
       if (np_push) np_next_stamp_q <= np_next_stamp_q + 1'b1;
       for (int port = 0; port < NUM_PORTS; port++) begin
         logic pushing;
         logic popping;
         pushing = np_push && src == PORT_W'(port);
-        popping = np_load && np_pick == PORT_W'(port);
+        popping = np_load && np_pick_q == PORT_W'(port);
         np_len_q[port] <= np_len_q[port] + NP_COUNT_W'(pushing) - NP_COUNT_W'(popping);
         if (pushing) np_tail_q[port] <= np_free;
         if (pushing && (np_len_q[port] == '0 || (np_len_q[port] == NP_COUNT_W'(1) && popping))) begin
@@ -429,8 +457,8 @@ module wk_host_mgr
 
   always_ff @(posedge clk) begin
     if (np_load) begin
-      np       <= np_entry_q[np_head_q[np_pick]];
-      np.stale <= np_stale_q[np_head_q[np_pick]] || epoch_event[np_pick];
+      np       <= np_entry_q[np_head_q[np_pick_q]];
+      np.stale <= np_stale_q[np_head_q[np_pick_q]] || epoch_event[np_pick_q];
     end else if (np_valid && epoch_event[np.port]) begin
       np.stale <= 1'b1;
     end
