@@ -788,9 +788,10 @@ completion path, which had room for 16 beats. The bench has no upset
 injection into either buffer, so the poisoned completion of a double-bit
 error in the DMA read-data buffer is not tested.
 
-``make synth SYNTH_TOP=wk_host_bridge`` on the concurrent read path gave
-265,563 cells and 48,710 um2 with a worst setup slack of +719 ps at 384 MHz
-(slow corner, before placement, no failing path). The worst path then ran
-from ``m_axi_bid`` to ``stale_count``, which has since been registered.
-Every path ending in the read tracker or the completion path had at least
-+973 ps. The bridge has not been synthesized since that change.
+``make synth SYNTH_TOP=wk_host_bridge`` with the read pool, the stale marks
+and the AR room check gave 281,801 cells and 50,393 um2 with a worst setup
+slack of +482.9 ps at 384 MHz (slow corner, before placement, no failing
+path). That path runs from ``s_axi_arlen`` to ``s_axi_arready`` through the
+room check, with a fifth of the period as delay at each port, and the worst
+path between flops has +674.7 ps. Choosing the oldest read in the same cycle
+as loading it failed by 312.1 ps, so the choice is registered.

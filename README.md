@@ -136,7 +136,7 @@ not been measured.
 | Same, `wk_voq` for a root-port input alone | 215,383 cells, worst setup slack +13.4 ps, no failing path, after the VOQ discard counters were moved off the grant path (-115.6 ps before) | `make synth SYNTH_TOP=wk_voq SYNTH_PARAMS="INPUT 0"` |
 | Same, `wk_voq` for input 8 alone | 212,282 cells, worst setup slack +206.9 ps, no failing path | `make synth SYNTH_TOP=wk_voq SYNTH_PARAMS="INPUT 8"` |
 | Same, `wk_reasm` for a root-port output alone | 87,996 cells, 14,600 um2, worst setup slack +842.7 ps with the second short-cell read, no failing path | `make synth SYNTH_TOP=wk_reasm SYNTH_PARAMS="OUTPUT 0"` |
-| Same, `wk_host_bridge` alone | 265,563 cells, 48,710 um2, worst setup slack +718.7 ps with the DMA read-data buffer, no failing path | `make synth SYNTH_TOP=wk_host_bridge` |
+| Same, `wk_host_bridge` alone | 281,801 cells, 50,393 um2, worst setup slack +482.9 ps with the read pool, stale marks and AR room check (port to port through the room check), +674.7 ps between flops, no failing path | `make synth SYNTH_TOP=wk_host_bridge` |
 | Same, `wk_contain` alone | 28,087 cells, worst setup slack +1,502 ps (containment sequencing +1,643 ps, no multicycle path), hold +61.7 ps | `make synth SYNTH_TOP=wk_contain SYNTH_PARAMS="NUM_DISCARD_SRC 34"` |
 | Same, `wk_cpl_tracker`, `wk_xbar` and `wk_cfg` alone | +1,091 ps, +1,814 ps and +1,344 ps, measured on an earlier RTL | `make synth SYNTH_TOP=...` |
 | Same, block cut at its units and linked in one timing run | last run before this RTL: no failing setup path among the units that were linked (worst +190.6 ps), the inputs, outputs, crossbar, output 8's quota and scrubber not in the run | `make synth` |
@@ -168,7 +168,7 @@ Each line gives an open problem and its reason.
 - A double-bit error in the DMA read-data buffer is not tested, because neither bench injects upsets into it. The host memory latency that the buffer and the 32 read slots cover (about 1,100 cycles at 4.1 GB/s) is derived, not measured in the block.
 - The host bridge keeps waiting DMA reads in a pool of 24 with one list per port, and output 8 releases no read while more than 10 wait there, so more than 10 reads of ports that wait for their own B responses hold back the reads of other ports at output 8. Taking reads from output 8 per port would need per-port release at output 8, which is not built. Read slots and buffer words are reclaimed in allocation order, so a read whose R data comes late holds back space freed by later reads, and the host port chapter states that bound.
 - The index of a host request whose header beat takes a double-bit error in input 8 stays out of allocation until input 8 next holds no host request, and the request ends at its timeout, because its tag cannot be read. The reinitialization of input 8 waits for every TLP already crossing, so an output that stops taking cells without being flushed holds up the host input.
-- `make synth` of the whole block has not completed: the flat and hierarchical mappings of `wk_voq` and `wk_reasm` did not finish on the shared machine in an earlier attempt, so those units, the crossbar, output 8's quota and the scrubber entered the last linked timing run as black boxes and the paths between units are untimed. That run predates this RTL. The units were synthesized alone on this RTL and meet 384 MHz before placement (the table above), except `wk_host_bridge`, whose last run was before its stale count was registered. The root-port copies of a unit are timed with the netlist of port 0. Hold was not reported.
+- `make synth` of the whole block has not completed: the flat and hierarchical mappings of `wk_voq` and `wk_reasm` did not finish on the shared machine in an earlier attempt, so those units, the crossbar, output 8's quota and the scrubber entered the last linked timing run as black boxes and the paths between units are untimed. That run predates this RTL. The units were synthesized alone on this RTL and meet 384 MHz before placement (the table above). The root-port copies of a unit are timed with the netlist of port 0. Hold was not reported.
 - `make pnr` has not been run, no layout has been run, and the gate-level check from X in Icarus has not been run. `wk_sched` has not been timed after layout.
 - The root port is synthesized flat in `make synth`. With its submodules kept, the modport outputs that its ingress and egress leave unassigned become undriven output ports, which Yosys reports as 43 second drivers. None is a real driver, and `make synth SYNTH_TOP=wk_root_port` with the hierarchical unit configuration still stops at that check.
 - `make coverage` is not part of CI and was not rerun on this RTL. The last partial run (unit benches except switch_out and 4 top tests, on an earlier RTL) gave 96.1% of lines and 96.8% of branches, and the cover properties c_two_ports, c_cpl_with_timeout and c_cpl_with_own_timeout were never hit. A run with the top bench's tests has not been made.
