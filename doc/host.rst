@@ -792,6 +792,7 @@ error in the DMA read-data buffer is not tested.
 and the AR room check gave 281,801 cells and 50,393 um2 with a worst setup
 slack of +482.9 ps at 384 MHz (slow corner, before placement, no failing
 path). That path runs from ``s_axi_arlen`` to ``s_axi_arready`` through the
-room check, with a fifth of the period as delay at each port, and the worst
-path between flops has +674.7 ps. Choosing the oldest read in the same cycle
-as loading it failed by 312.1 ps, so the choice is registered.
+room check, with a fifth of the period as delay at each port. The worst path
+between flops has +709.0 ps, and the worst hold slack is +61.7 ps. Choosing
+the oldest read in the same cycle as loading it failed by 312.1 ps, so the
+choice is registered, and that path now has +880.3 ps.

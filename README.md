@@ -136,7 +136,7 @@ not been measured.
 | Same, `wk_voq` for a root-port input alone | 215,383 cells, worst setup slack +13.4 ps, no failing path, after the VOQ discard counters were moved off the grant path (-115.6 ps before) | `make synth SYNTH_TOP=wk_voq SYNTH_PARAMS="INPUT 0"` |
 | Same, `wk_voq` for input 8 alone | 212,282 cells, worst setup slack +206.9 ps, no failing path | `make synth SYNTH_TOP=wk_voq SYNTH_PARAMS="INPUT 8"` |
 | Same, `wk_reasm` for a root-port output alone | 87,996 cells, 14,600 um2, worst setup slack +842.7 ps with the second short-cell read, no failing path | `make synth SYNTH_TOP=wk_reasm SYNTH_PARAMS="OUTPUT 0"` |
-| Same, `wk_host_bridge` alone | 281,801 cells, 50,393 um2, worst setup slack +482.9 ps with the read pool, stale marks and AR room check (port to port through the room check), +674.7 ps between flops, no failing path | `make synth SYNTH_TOP=wk_host_bridge` |
+| Same, `wk_host_bridge` alone | 281,801 cells, 50,393 um2, worst setup slack +482.9 ps with the read pool, stale marks and AR room check (port to port through the room check), +709.0 ps between flops, hold +61.7 ps, no failing path | `make synth SYNTH_TOP=wk_host_bridge` |
 | Same, `wk_contain` alone | 28,087 cells, worst setup slack +1,502 ps (containment sequencing +1,643 ps, no multicycle path), hold +61.7 ps | `make synth SYNTH_TOP=wk_contain SYNTH_PARAMS="NUM_DISCARD_SRC 34"` |
 | Same, `wk_cpl_tracker`, `wk_xbar` and `wk_cfg` alone | +1,091 ps, +1,814 ps and +1,344 ps, measured on an earlier RTL | `make synth SYNTH_TOP=...` |
 | Same, block cut at its units and linked in one timing run | last run before this RTL: no failing setup path among the units that were linked (worst +190.6 ps), the inputs, outputs, crossbar, output 8's quota and scrubber not in the run | `make synth` |
