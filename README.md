@@ -166,6 +166,7 @@ Each line gives an open problem and its reason.
 - `make scrub-interval` is a listed known failure. Its intervals are met for every memory kind, but the test then fails its wait for the traffic to drain (344 TLPs pending after 400,000 cycles), because each link partner model has queued about 53,000 more TLPs than its link carried during the run, and four CPU reads wait behind that backlog. The offered load of the test is the fault, by reading, and it is not fixed.
 - A double-bit error that the scrubber finds in input 8's queue memories sets HOST_ERROR but does not reinitialize input 8 as the same error on a functional read does.
 - A double-bit error in the DMA read-data buffer is not tested, because neither bench injects upsets into it. The host memory latency that the buffer and the 32 read slots cover (about 1,100 cycles at 4.1 GB/s) is derived, not measured in the block.
+- HOST_UNCORRECTABLE counts every uncorrectable word read from the host bridge's two buffers, because the top level adds the bridge's ERR_UNCORR_INTERNAL events to it, although those words are returned poisoned or as SLVERR and no TLP is discarded (vb's top test `ecc_dma_buffer` reads 160 where the count should stay 0). The term has not been removed.
 - The host bridge keeps waiting DMA reads in a pool of 24 with one list per port, and output 8 releases no read while more than 10 wait there, so more than 10 reads of ports that wait for their own B responses hold back the reads of other ports at output 8. Taking reads from output 8 per port would need per-port release at output 8, which is not built. Read slots and buffer words are reclaimed in allocation order, so a read whose R data comes late holds back space freed by later reads, and the host port chapter states that bound.
 - The index of a host request whose header beat takes a double-bit error in input 8 stays out of allocation until input 8 next holds no host request, and the request ends at its timeout, because its tag cannot be read. The reinitialization of input 8 waits for every TLP already crossing, so an output that stops taking cells without being flushed holds up the host input.
 - `make synth` of the whole block has not completed: the flat and hierarchical mappings of `wk_voq` and `wk_reasm` did not finish on the shared machine in an earlier attempt, so those units, the crossbar, output 8's quota and the scrubber entered the last linked timing run as black boxes and the paths between units are untimed. That run predates this RTL. The units were synthesized alone on this RTL and meet 384 MHz before placement (the table above). The root-port copies of a unit are timed with the netlist of port 0. Hold was not reported.
