@@ -594,7 +594,9 @@ module wk_rc
   // Requests dropped by the bridge, and killed requests dropped at the root
   // port outputs. Tlps of the host port lost to a double-bit error are
   // counted apart: those of input 8 dropped at any output, those of output
-  // 8's pool, and those lost when input 8 reinitializes.
+  // 8's pool, and those lost when input 8 reinitializes. A double-bit error in
+  // one of the bridge's buffers loses no tlp, because its data leaves poisoned
+  // or as SLVERR, so it is not counted here.
   logic [HOST_DISCARD_W-1:0] host_discards;
   logic [HOST_DISCARD_W-1:0] host_uncorr;
   logic [NUM_ROOT_PORTS-1:0] killed;
@@ -616,8 +618,7 @@ module wk_rc
     host_discards = HOST_DISCARD_W'(host_contain.discard_pulse[HOST_PORT]);
     for (int j = 0; j < NUM_ROOT_PORTS; j++) host_discards += HOST_DISCARD_W'(killed[j]);
 
-    host_uncorr = HOST_DISCARD_W'(host_err.event_pulse[ERR_UNCORR_INTERNAL]) +
-        HOST_DISCARD_W'(discard[2*NUM_ROOT_PORTS+HOST_PORT].valid &&
+    host_uncorr = HOST_DISCARD_W'(discard[2*NUM_ROOT_PORTS+HOST_PORT].valid &&
                         discard[2*NUM_ROOT_PORTS+HOST_PORT].port == PORT_W'(HOST_PORT) &&
                         discard[2*NUM_ROOT_PORTS+HOST_PORT].kind == DISCARD_UNCORR);
     for (int j = 0; j < NUM_PORTS; j++) host_uncorr += HOST_DISCARD_W'(host_lost[j]);

@@ -165,7 +165,6 @@ Each line gives an open problem and its reason.
 - No test keeps six or more inputs waiting on one credit class at one output, the case in which a claim used to pass from input to input before any head was granted (the top test dma failed that way on two intermediate merges before the claim was held until its head's grant). The voq bench's `claim_until_grant` covers one claimant, and dma covers the case only through its timing.
 - A double-bit error that the scrubber finds in input 8's queue memories sets HOST_ERROR but does not reinitialize input 8 as the same error on a functional read does. The top test ecc_scrub_host_queue shows it for the link, descriptor and free-list memories (the CPU reads held in input 8 complete with data and HOST_UNCORRECTABLE stays 0) and is a listed known failure.
 - The top test ecc_dma_buffer places a double-bit error in each of the 160 words of the DMA read-data buffer that completion data waits in. The 40 completions that carry them arrive poisoned and the others intact, as the host chapter states, but HOST_UNCORRECTABLE rises by 160, one per word read, although no TLP is discarded, so the test is a listed known failure. The host memory latency that the buffer and the 32 read slots cover (about 1,100 cycles at 4.1 GB/s) is derived, not measured in the block.
-- HOST_UNCORRECTABLE counts every uncorrectable word read from the host bridge's two buffers, because the top level adds the bridge's ERR_UNCORR_INTERNAL events to it, although those words are returned poisoned or as SLVERR and no TLP is discarded (the top test `ecc_dma_buffer` reads 160 where the count should stay 0). The term has not been removed.
 - The host bridge keeps waiting DMA reads in a pool of 24 with one list per port, and output 8 releases no read while more than 10 wait there, so more than 10 reads of ports that wait for their own B responses hold back the reads of other ports at output 8. Taking reads from output 8 per port would need per-port release at output 8, which is not built. Read slots and buffer words are reclaimed in allocation order, so a read whose R data comes late holds back space freed by later reads, and the host port chapter states that bound.
 - The index of a host request whose header beat takes a double-bit error in input 8 stays out of allocation until input 8 next holds no host request, and the request ends at its timeout, because its tag cannot be read. The reinitialization of input 8 waits for every TLP already crossing, so an output that stops taking cells without being flushed holds up the host input.
 - `make synth` of the whole block has not completed: the flat and hierarchical mappings of `wk_voq` and `wk_reasm` did not finish on the shared machine in an earlier attempt, so those units, the crossbar, output 8's quota and the scrubber entered the last linked timing run as black boxes and the paths between units are untimed. That run predates this RTL. The units were synthesized alone on this RTL and meet 384 MHz before placement (the table above). The root-port copies of a unit are timed with the netlist of port 0. Hold was not reported.
