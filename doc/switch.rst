@@ -397,11 +397,15 @@ input i for a blocked port meets the same fate at its verdict.
 
 When p is input i itself, the input reinitializes. Every sub-queue, the free
 list (a stack pointer and a counter of never-used cells) and the ordering
-state are reset in one cycle, and no link is walked. The TLPs held, including
-one committed in that cycle, are counted as discards of port p by class. A TLP
-whose first cell has crossed is left to the output that drops its partial
-copy, which counts it. A TLP arriving at that moment is dropped up to its last
-beat, and a grant arriving in that cycle is ignored.
+state are reset in one cycle, and no link is walked. The reinitialization
+waits until the cells of every grant taken up to the cycle in which
+``flush_valid`` is first seen have crossed and returned to the free list, so
+a cell on the crossbar always keeps its four beats. From the next cycle until
+the reinitialization has ended every grant is ignored. The wait adds at most
+nine cycles. The TLPs held, including one committed in the reinitialization
+cycle, are counted as discards of port p by class. A TLP whose first cell has
+crossed is left to the output that drops its partial copy, which counts it. A
+TLP arriving at that moment is dropped up to its last beat.
 
 ``flush_done[INPUT]`` rises when the walk or the reinitialization has ended and
 every discard has been reported, and stays high while ``flush_valid`` is held
@@ -669,7 +673,7 @@ to the tracker, and any other TLP is expected on ``discard`` with port 8.
      - Reinitialization in mid-traffic, then 495 cells of new TLPs
      - Passes
    * - ``reinit_grant``
-     - ``reinit`` with a grant that lands in the reinitialization cycle
+     - ``reinit`` with a grant that lands in the first cycle of the flush
      - Passes
    * - ``reject_release``
      - Bad TLPs of up to nine cells, then 495 cells still fit
@@ -762,6 +766,15 @@ to the tracker, and any other TLP is expected on ``discard`` with port 8.
        first cycle of the flush. Contents, order, cells handed out and
        returned, and the discards by port and class, where a TLP half across
        is counted by the output and not by the input
+     - Passes
+   * - ``flush_mid_cell``
+     - Sixteen rounds of ``flush_stress`` traffic with half of the offered
+       second cells granted. Every other round reinitializes this input with
+       ``flush_valid`` raised in the second beat of a cell on the crossbar, or
+       in phase 2 after a two-cell grant whose banks are still being read.
+       Every cell keeps its four beats, no cell granted before the
+       reinitialization returns to the free list after it, and the discards
+       match by port and class
      - Passes
    * - ``dbe_bank0_beats``
      - Two check bits flipped in every bank 0 word of both inputs under

@@ -559,7 +559,7 @@ VOQ and ordering engine (voq)
      - Reinitialization of a contained input frees each cell once
      - Exists
    * - ``reinit_grant``
-     - A grant in the cycle of the reinitialization is ignored, so no cell is
+     - A grant in the first cycle of the flush is ignored, so no cell is
        freed twice
      - Exists
    * - ``reject_release``
@@ -608,6 +608,11 @@ VOQ and ordering engine (voq)
        split and packed TLPs and two-cell grants in flight, a grant in the
        flush cycle in half of them. Each cell is handed out and returned once,
        and a TLP half across is counted by the output only
+     - Exists
+   * - ``flush_mid_cell``
+     - A reinitialization requested while a cell crosses, or while a two-cell
+       grant is read from the banks, lets those cells cross whole and frees
+       none of them into the reinitialized free list
      - Exists
    * - ``dbe_bank0_beats``, ``dbe_bank1_beats``
      - Every beat read from a bank word with a double-bit error carries

@@ -8,7 +8,7 @@ voq_TESTS := basic pack_rules pack_relaxation posted_pass_np ido_ro_pass continu
   two_cell_flush two_cell_random two_cell_dbe two_cell_next_throughput two_cell_next_credits \
   two_cell_next_order two_cell_next_posted two_cell_pack_random host_reinit_link \
   host_reinit_desc host_reinit_free two_cell_host_reinit dbe_bank0_beats dbe_bank1_beats \
-  flush_stress
+  flush_stress flush_mid_cell
 voq_SEED := 1
 voq_KNOWN_FAIL :=
 # the unrolled sub-queue logic of two stores compiles faster in smaller functions

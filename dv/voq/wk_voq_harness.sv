@@ -63,6 +63,8 @@ module wk_voq_harness
   int cells_seen = 0;
   bit quiet = 0;
   bit flush_at_grant = 0;
+  bit flush_mid_cell = 0;
+  bit flush_after_pair = 0;
   bit verbose = 0;
   initial verbose = $test$plusargs("verbose");
 
@@ -1008,6 +1010,26 @@ module wk_voq_harness
       @(negedge clk);
       grant_enable = 0;
       if (!grant_valid_q) fail("no grant in the first cycle of the flush");
+    end
+    // A reinitialization raised with the block while a cell is in its second
+    // beat, or in phase 2 after a two-cell grant whose cells are still being
+    // read, as containment can do. The cells of earlier grants still cross,
+    // so the store holds what is left once they have.
+    if (flush_mid_cell && p == INPUT) begin
+      bit found;
+      start = cycle;
+      found = 0;
+      while (!found && cycle - start < 2000) begin
+        @(negedge clk);
+        if (flush_after_pair) begin
+          found = phase == 2'd2 && grants.size() != 0 && grants[$].two && grants[$].at == cycle - 2;
+        end else begin
+          found = phase == 2'd1 && cell_out.cell_valid[0];
+        end
+      end
+      if (!found) fail("no cell in flight to raise the flush with");
+      flush_valid = 1;
+      flush_port = PORT_W'(p);
     end
     blocked[p] = 1;
     quiet = 1;

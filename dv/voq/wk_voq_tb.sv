@@ -691,6 +691,42 @@ module wk_voq_tb;
     h.check_discards();
   endtask
 
+  // Reinitializations of this input raised while a cell is in its second
+  // beat, or while a two-cell grant is read from the banks, between flushes
+  // of other ports. Every cell keeps its four beats and no cell granted
+  // before the reinitialization returns to the free list after it.
+  task automatic t_flush_mid_cell();
+    h.pair_percent   = 50;
+    h.flush_mid_cell = 1;
+    for (int round = 0; round < 16; round++) begin
+      int p;
+      h.flush_after_pair = round % 4 == 2;
+      h.grant_enable = 0;
+      for (int j = 0; j < NUM_PORTS; j++) h.mps[j] = wk_mps_e'($urandom % 3);
+      for (int n = 0; n < 40; n++) begin
+        voq_tlp t;
+        int s = h.next_serial();
+        case ($urandom % 4)
+          0: t = make_mwr(s, addr_of(s) + 4 * ($urandom % 64), 1 + $urandom % 128);
+          1: t = make_cpl(s, 1 + $urandom % 3, 7'($urandom), 12);
+          2: t = make_mrd(s, addr_of(s), 1 + $urandom % 8);
+          default: t = make_mwr(s, addr_of(s), 1 + $urandom % 3);
+        endcase
+        t.dest = $urandom % NUM_PORTS;
+        h.send(t);
+      end
+      h.grant_enable  = 1;
+      h.grant_percent = 100;
+      repeat (20 + $urandom % 60) @(posedge clk);
+      p = (round % 2 == 0) ? PORT : $urandom % NUM_PORTS;
+      h.flush(p);
+      h.wait_drained();
+    end
+    h.flush_mid_cell   = 0;
+    h.flush_after_pair = 0;
+    h.check_discards();
+  endtask
+
   // rejected tlps give their cells back
   task automatic t_reject();
     for (int round = 0; round < 6; round++) begin
@@ -1343,6 +1379,7 @@ module wk_voq_tb;
       end
       "reject_release": t_reject();
       "flush_stress": t_flush_stress();
+      "flush_mid_cell": t_flush_mid_cell();
       "dbe_uerr": t_dbe();
       "dbe_bank0_beats": begin
         two_cell_on();

@@ -155,6 +155,7 @@ module wk_voq
   logic        [               1:0]                               flush_push_ready;
   logic        [     NUM_PORTS-1:0]                               flushing;
   logic                                                           flush_done;
+  logic                                                           flush_stopping;
   logic                                                           discard_idle;
 
   // banks
@@ -399,10 +400,10 @@ module wk_voq
       .stall_event(stall_event)
   );
 
-  // A grant applies to the head shown in phase 3. A voq under flush or an
-  // emptied input ignores it, and the reassembly returns what was reserved.
-  // That includes a grant in the reinitialization cycle itself, whose cells
-  // would otherwise be sent and freed into the reinitialized free list.
+  // A grant applies to the head shown in phase 3. A voq under flush ignores
+  // it, and so does an input from its flush request to its reinitialization,
+  // and the reassembly returns what was reserved. Cells granted there would
+  // otherwise be sent and freed into the reinitialized free list.
   // The grant is decoded per sub-queue from registers, because the end of the
   // head unit feeds the packing decision and the queue counts in this cycle.
   assign grant_voq = sched.grant_out;
@@ -412,7 +413,8 @@ module wk_voq
     localparam wk_class_e C = wk_class_e'(s % NUM_CLASSES);
 
     assign grant_hit[s] = sched.grant_valid && sched.phase == 2'd0 && grant_voq == PORT_W'(J) &&
-        !reinit && !flushing[J] && ord.sel_cls[J] == C && head_valid[s] && !head_busy[s];
+        !flush_stopping && !reinit && !flushing[J] && ord.sel_cls[J] == C && head_valid[s] &&
+        !head_busy[s];
     assign pair_hit[s] = grant_hit[s] && head_left[s] > CELLS_W'(1);
     assign next_hit[s] = grant_hit[s] && head_left[s] == CELLS_W'(1) && next_valid[s];
     assign take_hit[s] = grant_hit[s] || (flush_take && flush_sq == SQ_W'(s));
@@ -543,6 +545,7 @@ module wk_voq
       .flush_valid (contain.flush_valid),
       .flush_port  (contain.flush_port),
       .purge       (purge_go),
+      .send_idle   (send_idle),
       .phase       (sched.phase),
       .head_valid  (head_valid),
       .head_unit   (head_unit),
@@ -568,6 +571,7 @@ module wk_voq
       .move_valid  (move_valid),
       .move_unit   (move_unit),
       .move_ready  (move_ready),
+      .stopping    (flush_stopping),
       .reinit      (reinit),
       .clear       (ord.clear),
       .clear_voq   (ord.clear_voq),
@@ -671,7 +675,7 @@ module wk_voq
   end else begin : g_no_purge
     logic unused_idle;
 
-    assign unused_idle = send_idle || np_start || write_quiet;
+    assign unused_idle = np_start || write_quiet;
     assign host_empty  = 1'b1;
     assign purge_hold  = 1'b0;
     assign purge_go    = 1'b0;

@@ -10,6 +10,7 @@ module wk_voq_flush
     input logic               flush_valid,
     input logic [ PORT_W-1:0] flush_port,
     input logic               purge,
+    input logic               send_idle,
     input logic [PHASE_W-1:0] phase,
 
     // head units
@@ -44,6 +45,7 @@ module wk_voq_flush
     output wk_unit_t move_unit,
     input  logic     move_ready,
 
+    output logic                 stopping,
     output logic                 reinit,
     output logic                 clear,
     output logic [   PORT_W-1:0] clear_voq,
@@ -54,6 +56,9 @@ module wk_voq_flush
 
   typedef enum logic [3:0] {
     FLUSH_IDLE,
+    // The cells of grants taken before the input empties itself finish
+    // crossing first, because a cell cut short breaks the crossbar's timeslot.
+    FLUSH_SETTLE,
     FLUSH_REINIT,
     FLUSH_WALK,
     // Writes queued before the rewrite reach the banks within four cycles,
@@ -102,6 +107,7 @@ module wk_voq_flush
   assign free_valid = state_q == FLUSH_WALK && take_valid && !head_corrupt[sq];
   assign free_cell = head_cur[sq];
 
+  assign stopping = state_q == FLUSH_SETTLE;
   assign reinit = state_q == FLUSH_REINIT;
   assign clear = state_q == FLUSH_CLEAR;
   assign clear_voq = port_q;
@@ -109,7 +115,8 @@ module wk_voq_flush
 
   always_comb begin
     flushing = '0;
-    if (state_q != FLUSH_IDLE && state_q != FLUSH_REINIT && state_q != FLUSH_DONE) begin
+    if (state_q != FLUSH_IDLE && state_q != FLUSH_SETTLE && state_q != FLUSH_REINIT &&
+        state_q != FLUSH_DONE) begin
       flushing[port_q] = 1'b1;
     end
   end
@@ -176,13 +183,14 @@ module wk_voq_flush
           if (flush_valid) begin
             port_q  <= flush_port;
             cls_q   <= CLS_P;
-            state_q <= (flush_port == PORT_W'(INPUT)) ? FLUSH_REINIT : FLUSH_WALK;
+            state_q <= (flush_port == PORT_W'(INPUT)) ? FLUSH_SETTLE : FLUSH_WALK;
           end else if (purge) begin
             port_q  <= PORT_W'(INPUT);
             self_q  <= 1'b1;
-            state_q <= FLUSH_REINIT;
+            state_q <= FLUSH_SETTLE;
           end
         end
+        FLUSH_SETTLE: if (send_idle) state_q <= FLUSH_REINIT;
         FLUSH_REINIT: state_q <= FLUSH_DRAIN;
         FLUSH_WALK: begin
           if (unit_count[sq] == '0) begin

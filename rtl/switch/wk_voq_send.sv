@@ -105,22 +105,9 @@ module wk_voq_send
   // Grant in phase 0. The first cell reads bank 0 in phase 1 and bank 1 in
   // phase 3, the second bank 0 in phase 2 and bank 1 in the next phase 0.
   // Both lanes put beats 0 to 3 on the crossbar in phases 0 to 3 of the next timeslot.
+  // The valid bits are assigned last, because the whole-record copies above
+  // them would otherwise override a reset or reinitialization.
   always_ff @(posedge clk) begin
-    if (!rst_n || reinit) begin
-      read_q[0].valid <= 1'b0;
-      read_q[1].valid <= 1'b0;
-      out_q[0].valid  <= 1'b0;
-      out_q[1].valid  <= 1'b0;
-    end else begin
-      if (phase == 2'd0) begin
-        read_q[0].valid <= granted[0].valid;
-        read_q[1].valid <= granted[1].valid;
-      end
-      if (phase == 2'd3) begin
-        out_q[0].valid <= read_q[0].valid;
-        out_q[1].valid <= read_q[1].valid;
-      end
-    end
     if (phase == 2'd0 && grant) begin
       read_q[0]   <= granted[0];
       read_q[1]   <= granted[1];
@@ -135,6 +122,22 @@ module wk_voq_send
     if (phase == 2'd3) begin
       out_q[0] <= read_q[0];
       out_q[1] <= read_q[1];
+    end
+
+    if (!rst_n || reinit) begin
+      read_q[0].valid <= 1'b0;
+      read_q[1].valid <= 1'b0;
+      out_q[0].valid  <= 1'b0;
+      out_q[1].valid  <= 1'b0;
+    end else begin
+      if (phase == 2'd0) begin
+        read_q[0].valid <= granted[0].valid;
+        read_q[1].valid <= granted[1].valid;
+      end
+      if (phase == 2'd3) begin
+        out_q[0].valid <= read_q[0].valid;
+        out_q[1].valid <= read_q[1].valid;
+      end
     end
   end
 
