@@ -67,8 +67,9 @@ or by a functional read, raises ERR_CORR_INTERNAL. A double-bit error found by
 scrub raises ERR_UNCORR_INTERNAL, so it contains a root port as a double-bit
 error on a functional read does. A functional read's double-bit error is
 raised by the unit that read the word and not again here. On the host port the
-uncorrectable error sets HOST_ERROR, and it does not reinitialize input 8 as
-a functional read of its queue memories does.
+uncorrectable error sets HOST_ERROR, and one in the free list, link or
+descriptor memory of input 8 reinitializes input 8 as a functional read of
+that memory does.
 
 Start-up
 --------

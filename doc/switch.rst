@@ -422,9 +422,9 @@ drops its four cells. Each raises ERR_UNCORR_INTERNAL. A root port's input is
 then normally reinitialized by containment, which recovers the lost cells.
 
 Input 8 has no containment and reinitializes itself after a double-bit error
-in a functional read of its free list, link or descriptor memory. A
-double-bit error in a bank word does not reinitialize it. The sequence is as
-follows.
+in its free list, link or descriptor memory, whether a functional read or the
+scrubber finds it. A double-bit error in a bank word does not reinitialize
+it. The sequence is as follows.
 
 #. From the cycle after the error, the ordering engine is shown only head
    units whose first cell has crossed, and no unit behind a head is offered as
@@ -445,7 +445,8 @@ follows.
    which keeps its own ledger.
 
 A flush that arrives meanwhile is carried out first. The error itself raises
-ERR_UNCORR_INTERNAL as above, which sets HOST_ERROR.
+ERR_UNCORR_INTERNAL, from the store for a functional read and from the
+scrubber for its own find, and sets HOST_ERROR.
 
 Input 8 also counts the host requests it holds, from the first beat of each to
 its start beat on lane 0 of ``cell_out`` or its discard, and raises
@@ -758,6 +759,19 @@ to the tracker, and any other TLP is expected on ``discard`` with port 8.
      - Passes (2 requests, 1 TLP)
    * - ``two_cell_host_reinit``
      - ``host_reinit_link`` with 60% of the offered second cells granted
+     - Passes
+   * - ``host_scrub_link``
+     - A double-bit error in a link word of a cell never used since reset,
+       under 80 queued TLPs with a tenth of the grants taken. The scrubber
+       finds it and input 8 reinitializes once, with the outcome and checks
+       of ``host_reinit_link``
+     - Passes
+   * - ``host_scrub_desc``
+     - ``host_scrub_link`` with the descriptor memory
+     - Passes
+   * - ``host_scrub_free``
+     - ``host_scrub_link`` with the last free-list word, which no spill
+       reaches
      - Passes
    * - ``flush_stress``
      - Sixteen rounds of 60 small, split and packed TLPs with 60% of the

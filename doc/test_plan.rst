@@ -603,6 +603,10 @@ VOQ and ordering engine (voq)
        tracker, other TLPs are counted, no cell is leaked and every credit
        returns
      - Exists
+   * - ``host_scrub_link``, ``host_scrub_desc``, ``host_scrub_free``
+     - A double-bit error that only the scrubber reads in a queue memory of
+       input 8 reinitializes it as one on a functional read does
+     - Exists
    * - ``flush_stress``
      - Flushes of random ports and reinitializations of the input with small,
        split and packed TLPs and two-cell grants in flight, a grant in the

@@ -7,7 +7,8 @@ voq_TESTS := basic pack_rules pack_relaxation posted_pass_np ido_ro_pass continu
   throughput scrub reset_mid random depart_kill two_cell_throughput two_cell_continuation \
   two_cell_flush two_cell_random two_cell_dbe two_cell_next_throughput two_cell_next_credits \
   two_cell_next_order two_cell_next_posted two_cell_pack_random host_reinit_link \
-  host_reinit_desc host_reinit_free two_cell_host_reinit dbe_bank0_beats dbe_bank1_beats \
+  host_reinit_desc host_reinit_free host_scrub_link host_scrub_desc host_scrub_free \
+  two_cell_host_reinit dbe_bank0_beats dbe_bank1_beats \
   flush_stress flush_mid_cell
 voq_SEED := 1
 voq_KNOWN_FAIL :=

@@ -170,15 +170,18 @@ module wk_voq_harness
   bit scrub_on = 0;
   int scrub_acks[5];
   int scrub_fixed[5];
+  int scrub_uncorrectable[5];
   for (genvar k = 0; k < 5; k++) begin : g_scrub
     assign scrub[k].req = scrub_on;
     always @(posedge clk) begin
       if (!rst_n) begin
         scrub_acks[k]  <= 0;
         scrub_fixed[k] <= 0;
+        scrub_uncorrectable[k] <= 0;
       end else begin
         if (scrub[k].ack) scrub_acks[k] <= scrub_acks[k] + 1;
         if (scrub[k].ack && scrub[k].sbe) scrub_fixed[k] <= scrub_fixed[k] + 1;
+        if (scrub[k].ack && scrub[k].dbe) scrub_uncorrectable[k] <= scrub_uncorrectable[k] + 1;
       end
     end
   end

@@ -999,6 +999,61 @@ module wk_voq_tb;
     hh.check_discards();
   endtask
 
+  // two flipped bits in one lane of one word of a queue memory of input 8
+  task automatic flip_host(int memory, int word);
+    for (int b = 0; b < 2; b++) begin
+      case (memory)
+        HOST_LINK: hh.dut.u_head.u_link.u_ram.u_upset.flip(word, b);
+        HOST_DESC: hh.dut.u_head.u_desc.u_ram.u_upset.flip(word, b);
+        default: hh.dut.u_free.u_ram.u_ram.u_upset.flip(word, b);
+      endcase
+    end
+  endtask
+
+  // An uncorrectable word that only the scrubber reads reinitializes input 8
+  // as one found by a functional read does. The word lies beyond every cell
+  // and free-list word in use, and it is repaired once input 8 has
+  // reinitialized, as a later write to it would.
+  task automatic t_host_reinit_scrub(int memory);
+    int word;
+    int start;
+    int port;
+    port = (memory == HOST_FREE) ? 2 : (memory == HOST_LINK) ? 3 : 4;
+    hh.grant_enable = 0;
+    for (int n = 0; n < 80; n++) hh.send(host_tlp(n));
+
+    // a cell that has never been used since reset, so no functional read reaches its words
+    word = (memory == HOST_FREE) ? wk_voq_pkg::FREE_WORDS - 1 : int'(hh.dut.u_free.fresh_q) + 8;
+    if (word >= VOQ_CELLS) hh.fail("no unused cell to corrupt");
+    flip_host(memory, word);
+    hh.grant_enable  = 1;
+    hh.grant_percent = 10;
+    hh.scrub_on = 1;
+    start = hh.cycle;
+    while (hh.purges == 0 && hh.cycle - start < 20000) @(posedge clk);
+    if (hh.purges == 0) hh.fail("input 8 never reinitialized");
+    if (hh.scrub_uncorrectable[port] == 0) hh.fail("the scrubber found no uncorrectable word");
+    flip_host(memory, word);
+    hh.scrub_on = 0;
+    hh.grant_percent = 100;
+    for (int n = 0; n < 40; n++) hh.send(host_tlp(n), 1);
+    hh.wait_drained();
+    $display("%0d requests left to the tracker, %0d tlps counted, %0d uncorrectable scrub reads",
+             hh.ended_serials.size(), hh.host_lost, hh.scrub_uncorrectable[port]);
+    if (hh.purges != 1) hh.fail($sformatf("%0d reinitializations", hh.purges));
+    if (hh.ended_serials.size() == 0) hh.fail("no request was queued at the reinitialization");
+    if (hh.host_lost_expected == 0) hh.fail("no tlp was lost at the reinitialization");
+    if (hh.host_lost != hh.host_lost_expected) begin
+      hh.fail($sformatf("%0d host discards counted, %0d expected", hh.host_lost,
+                        hh.host_lost_expected));
+    end
+    if (hh.dut.free_cells != (VOQ_CELL_W + 1)'(VOQ_CELLS)) begin
+      hh.fail($sformatf("%0d cells free when idle", hh.dut.free_cells));
+    end
+    hh.check_returns();
+    hh.check_discards();
+  endtask
+
   // a voq with a deep queue of one-cell units sends a cell every timeslot
   task automatic t_throughput();
     int first;
@@ -1399,6 +1454,9 @@ module wk_voq_tb;
       "host_reinit_link": t_host_reinit(HOST_LINK);
       "host_reinit_desc": t_host_reinit(HOST_DESC);
       "host_reinit_free": t_host_reinit(HOST_FREE);
+      "host_scrub_link": t_host_reinit_scrub(HOST_LINK);
+      "host_scrub_desc": t_host_reinit_scrub(HOST_DESC);
+      "host_scrub_free": t_host_reinit_scrub(HOST_FREE);
       "two_cell_host_reinit": begin
         two_cell_on();
         hh.pair_percent = 60;

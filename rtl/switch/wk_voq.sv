@@ -585,9 +585,10 @@ module wk_voq
   assign discard_idle = discard_q == '0 && host_lost_q == '0;
 
   // Input 8 has no containment. An uncorrectable error in its free list,
-  // link or descriptor memory stops it from starting tlps across the
-  // crossbar, lets the tlps that have started finish, and then reinitializes
-  // it. The tracker ends the requests that were queued.
+  // link or descriptor memory, found by a functional read or by the
+  // scrubber, stops it from starting tlps across the crossbar, lets the tlps
+  // that have started finish, and then reinitializes it. The tracker ends
+  // the requests that were queued.
   if (INPUT == HOST_PORT) begin : g_purge
     logic                                           fault_q;
     logic                                           armed_q;
@@ -603,7 +604,9 @@ module wk_voq
         fault_q <= 1'b0;
         armed_q <= 1'b0;
       end else begin
-        if (free_dbe || link_dbe || desc_dbe) fault_q <= 1'b1;
+        if (free_dbe || link_dbe || desc_dbe || scrub[2].dbe || scrub[3].dbe || scrub[4].dbe) begin
+          fault_q <= 1'b1;
+        end
         if (fault_q && sched.phase == 2'd2) armed_q <= 1'b1;
       end
     end
