@@ -207,6 +207,8 @@ module wk_voq
   wk_class_e                                                      done_cls_q;
   logic        [          TLPS_W:0]                               done_hdr_q;
   logic        [     NEED_DATA_W:0]                               done_data_q;
+  logic                                                           late_commit_q;
+  wk_class_e                                                      late_cls_q;
 
   // nothing enters before every memory of the input is initialized
   assign init_done = scrub[0].init_done && scrub[1].init_done && scrub[2].init_done &&
@@ -582,7 +584,7 @@ module wk_voq
 
   assign contain.flush_done[INPUT] = flush_done && contain.flush_valid;
   assign contain.discard_pulse[INPUT] = discard.valid;
-  assign discard_idle = discard_q == '0 && host_lost_q == '0;
+  assign discard_idle = discard_q == '0 && host_lost_q == '0 && !late_commit_q;
 
   // Input 8 has no containment. An uncorrectable error in its free list,
   // link or descriptor memory, found by a functional read or by the
@@ -852,14 +854,26 @@ module wk_voq
     if (divert_valid && divert_port < PORT_W'(NUM_ROOT_PORTS)) begin
       discard_next[divert_port][divert_cls] += 1'b1;
     end
+    if (late_commit_q && INPUT < NUM_ROOT_PORTS) begin
+      discard_next[INPUT%NUM_ROOT_PORTS][late_cls_q] += 1'b1;
+    end
   end
 
   // A tlp whose first cell has crossed is counted by the output that drops
-  // its partial copy, so a reinitialization leaves it out.
+  // its partial copy, so a reinitialization leaves it out. One that commits
+  // in the reinitialization cycle is counted a cycle later, which keeps the
+  // commit decision off the path into the discard counters.
   logic [NUM_CLASSES-1:0][TOTAL_W-1:0] held_whole;
 
+  always_ff @(posedge clk) begin
+    if (!rst_n) late_commit_q <= 1'b0;
+    else late_commit_q <= reinit && stored;
+    late_cls_q <= stored_cls;
+  end
+
   always_comb begin
-    held_whole = stored_next;
+    held_whole = stored_q;
+    if (left_q) held_whole[left_cls_q] = held_whole[left_cls_q] - TOTAL_W'(left_tlps_q);
     for (int s = 0; s < NUM_SQ; s++) begin
       if (head_valid[s] && head_sent[s]) begin
         held_whole[s%NUM_CLASSES] = held_whole[s%NUM_CLASSES] - TOTAL_W'(head_unit[s].tlps);
