@@ -85,7 +85,7 @@ synth-unit:
 comma := ,
 SYNTH_UNITS ?= wk_root_port,PORT,0 wk_voq,INPUT,0 wk_voq,INPUT,8 wk_sched wk_xbar \
   wk_reasm,OUTPUT,0 wk_reasm,OUTPUT,8 wk_reasm_quota wk_host_bridge wk_cpl_tracker \
-  wk_contain,NUM_DISCARD_SRC,34 wk_cfg wk_scrub,NUM_RAMS,73,NUM_UPSET_SRC,17
+  wk_contain,NUM_DISCARD_SRC,42 wk_cfg wk_scrub,NUM_RAMS,73,NUM_UPSET_SRC,17
 
 synth-units:
 	$(foreach unit,$(SYNTH_UNITS),$(MAKE) synth-unit SYNTH_TOP=$(firstword $(subst $(comma), ,$(unit))) \
@@ -198,7 +198,8 @@ endef
 # one verilator build per bench, then every test of the bench
 define BENCH_RULES
 $(BUILD)/$(1)/V$$($(1)_TOP): $$(shell cat $$($(1)_F) 2>/dev/null | grep -v '^[-+]' | sed 's/#.*//') $$($(1)_F) \
-    $$(wildcard dv/$(1)/*.svh) $$(wildcard dv/chk/*.svh) $$(shell grep -h '^rtl/' rtl/wk_rc.f)
+    $$(wildcard dv/$(1)/*.svh) $$(wildcard dv/chk/*.svh) $$(wildcard dv/model/*.svh) \
+    $$(shell grep -h '^rtl/' rtl/wk_rc.f)
 	mkdir -p $(BUILD)/$(1)
 	@start=$$$$(date +%s); \
 	$(VERILATOR) $(VL_BUILD) $$(call bench_opt,$(1)) $$($(1)_VFLAGS) --top-module $$($(1)_TOP) -f $$($(1)_F) \

@@ -243,6 +243,11 @@ function bit completion_piece(wk_exp entry, wk_tlp tlp, int port, bit report);
     entry.next_byte = entry.data_end;
     return 1'b1;
   end
+  if (from_axi && tlp.ep()) begin
+    if (!entry.may_poison) error($sformatf("port %0d: %s arrived poisoned", port, tlp.sprint()));
+    entry.poisoned++;
+    poisoned_completions++;
+  end
   dwords = int'((finish - (entry.next_byte & ~longint'(3)) + 3) / 4);
   if (!tlp.has_data() || tlp.length_dw() != dwords)
     error($sformatf(
@@ -258,7 +263,7 @@ function bit completion_piece(wk_exp entry, wk_tlp tlp, int port, bit report);
               port
           )
           ));
-  else if (!entry.zero_length)
+  else if (!entry.zero_length && !(from_axi && tlp.ep()))
     for (longint unsigned a = entry.next_byte; a < finish; a++) begin
       int offset = int'(a - (entry.next_byte & ~longint'(3)));
       byte unsigned expected;
@@ -466,9 +471,9 @@ function void port_down(int port);
   port_blocked_ever[port] = 1'b1;
   for (int other = 0; other < NUM_PORTS; other++) begin
     foreach (pairs[port][other][k])
-    may_drop_until(pairs[port][other][k], cycle + 64'(SETTLE_CYCLES));
+    blocked_by(pairs[port][other][k], port, cycle + 64'(SETTLE_CYCLES));
     foreach (pairs[other][port][k])
-    may_drop_until(pairs[other][port][k], cycle + 64'(SETTLE_CYCLES));
+    blocked_by(pairs[other][port][k], port, cycle + 64'(SETTLE_CYCLES));
   end
 
   // a host request still in the bridge's output register when its port is blocked is dropped

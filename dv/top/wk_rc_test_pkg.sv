@@ -847,6 +847,124 @@ package wk_rc_test_pkg;
       wait_idle(100000);
     endtask
 
+    // seven ports and the cpu queue 512-byte and 64-byte writes to one port whose partner holds
+    // its posted credits back: every input ends up claiming the posted class at output 2
+    static task test_claim_many_inputs();
+      int port = 2;
+      int writes = 6;
+      int claim_wait = 16;
+      int return_period = 256;
+      int return_window = 16;
+      int sources[] = '{0, 1, 3, 4, 5, 6, 7, HOST_PORT};
+      int mark;
+      int claims_before;
+      logic [31:0] value;
+      longint unsigned start;
+      longint unsigned last_seen[];
+      longint unsigned worst_gap = 0;
+      longint unsigned bound;
+      longint unsigned last_addr[];
+      int delivered[];
+      bit returning = 1'b1;
+
+      lp[port].adv_hdr[0] = 8;
+      lp[port].adv_data[0] = 32;
+      lp[port].update_period = return_window;
+      setup(2);
+      cpu.reg_write('h018, 32'(claim_wait));
+      cpu.reg_read('h070, value);
+      claims_before = int'(value);
+      mark = ep[port].received.size();
+      last_seen = new[sources.size()];
+      last_addr = new[sources.size()];
+      delivered = new[sources.size()];
+
+      // the round robin of the claims serves each of the other inputs once before a head that
+      // has claimed, and each claimant reserves within two credit returns, because one head
+      // that has not claimed can take the credits in the cycle between two claims
+      bound = 64'(4 * claim_wait + sources.size() * (2 * return_period + 256));
+
+      start = cycle;
+      foreach (sources[s]) begin
+        last_seen[s] = start;
+        last_addr[s] = 0;
+        delivered[s] = 0;
+        for (int k = 0; k < writes; k++) begin
+          logic [63:0] addr = bar0(port, 'h1000 * s + 'h200 * k);
+          bytes_t data = pattern(k % 2 == 0 ? 512 : 64, 16 * s + k);
+          if (sources[s] == HOST_PORT) begin
+            wk_axi_txn txns[$];
+            cpu.start_write_bytes(addr, data, 3, txns);
+          end else ep[sources[s]].mem_write(addr, data);
+        end
+      end
+
+      // credits come back only in a short window of each return period
+      fork
+        while (returning) begin
+          lp[port].hold_updates[0] = 1'b1;
+          repeat (return_period - return_window) @(tick);
+          lp[port].hold_updates[0] = 1'b0;
+          repeat (return_window) @(tick);
+        end
+        begin
+          int next = mark;
+          int complete = 0;
+          while (complete < sources.size() && cycle - start < 10 * bound) begin
+            while (next < ep[port].received.size()) begin
+              wk_tlp tlp = ep[port].received[next];
+              int s;
+              next++;
+              if (tlp.kind() != KIND_MWR || tlp.address() < bar0(
+                      port, 0
+                  ) || tlp.address() >= bar0(
+                      port, 'h1000 * sources.size()
+                  ))
+                continue;
+              s = int'((tlp.address() - bar0(port, 0)) / 'h1000);
+              if (tlp.address() <= last_addr[s] && delivered[s] != 0)
+                error($sformatf(
+                      "source %0d: %s arrived after a later write", sources[s], tlp.sprint()));
+              if (tlp.seen - last_seen[s] > worst_gap) worst_gap = tlp.seen - last_seen[s];
+              last_seen[s] = tlp.seen;
+              last_addr[s] = tlp.address();
+              delivered[s]++;
+            end
+            complete = 0;
+            foreach (sources[s]) begin
+              if (last_addr[s] >= bar0(port, 'h1000 * s + 'h200 * (writes - 1))) complete++;
+              else if (cycle - last_seen[s] > bound) begin
+                error($sformatf(
+                      "source %0d waited over %0d cycles for its next write", sources[s], bound));
+                last_seen[s] = cycle;
+              end
+            end
+            @(tick);
+          end
+          returning = 1'b0;
+        end
+      join
+      lp[port].hold_updates[0] = 1'b0;
+      wait_idle(100000);
+
+      // every byte of every write is in place
+      foreach (sources[s])
+        for (int k = 0; k < writes; k++) begin
+          bytes_t data = pattern(k % 2 == 0 ? 512 : 64, 16 * s + k);
+          logic [63:0] addr = bar0(port, 'h1000 * s + 'h200 * k);
+          foreach (data[i])
+          if (ep[port].peek(addr + 64'(i)) != data[i]) begin
+            error($sformatf("source %0d write %0d: byte %0d wrong", sources[s], k, i));
+            break;
+          end
+        end
+      cpu.reg_read('h070, value);
+      $display("writes delivered in %0d cycles, longest wait of a source %0d cycles (bound %0d)",
+               cycle - start, worst_gap, bound);
+      $display("%0d claims raised", int'(value) - claims_before);
+      if (int'(value) - claims_before < 6) error("fewer than six claims were raised");
+    endtask
+
     // a partner that stops returning posted credits is contained, other ports carry on
     static task test_credit_stall();
       int port = 7;
@@ -1261,14 +1379,26 @@ package wk_rc_test_pkg;
     // memory queued and reads of both outstanding, and the cpu keeps writes and reads going to
     // every port. Reads never touch what the writes change.
     static bit busy;
+    static int busy_rounds;
+    static int busy_starved[NUM_ROOT_PORTS];
+
+    // New writes are queued only while the partner's transmit queue holds fewer TLPs than this.
+    // The queue then always has a TLP for its link, and it never builds a backlog that the
+    // drain at the end would have to empty.
+    localparam int BUSY_QUEUE_DEPTH = 8;
 
     static task keep_busy(int seed);
       int round = 0;
       wk_axi_txn cpu_txns[$];
+      busy_rounds = 0;
+      foreach (busy_starved[p]) busy_starved[p] = 0;
       while (busy) begin
+        busy_rounds++;
         for (int p = 0; p < NUM_ROOT_PORTS; p++) begin
           int peer = (p + 1 + (seed + round + p) % (NUM_ROOT_PORTS - 1)) % NUM_ROOT_PORTS;
-          if (ep[p].issue_q.size() < 6) begin
+          int queued = lp[p].tx_q.size() + ep[p].issue_q.size();
+          if (queued == 0) busy_starved[p]++;
+          if (queued < BUSY_QUEUE_DEPTH) begin
             ep[p].mem_write(bar0(peer, 'h4000 + 'h400 * p + 'h40 * (round % 8)),
                             pattern(256, seed + round * 8 + p));
             ep[p].mem_write(host_addr(p, 'h400 * (round % 16)), pattern(128, seed + round + p));
@@ -1359,6 +1489,9 @@ package wk_rc_test_pkg;
       if (!worst.exists(k)) error($sformatf("no ram of kind %s was measured", kind_name(k)));
       $display("scrub_pass: %0d cycles of traffic, %0d tlps delivered", cycle - start,
                ref_model.delivered);
+      foreach (busy_starved[p])
+      $display("scrub_pass: partner %0d had no tlp queued in %0d of %0d rounds", p,
+               busy_starved[p], busy_rounds);
 
       // the queues of the saturated host port take a long time to drain
       wait_idle(400000);
@@ -1409,6 +1542,7 @@ package wk_rc_test_pkg;
         "mps_split_credits": test_mps_split_credits();
         "continuation_credits": test_continuation_credits();
         "claim_starvation": test_claim_starvation();
+        "claim_many_inputs": test_claim_many_inputs();
         "credit_stall": test_credit_stall();
         "host_read_stall": test_host_read_stall();
         "host_arbitration": test_host_arbitration();
@@ -1438,6 +1572,8 @@ package wk_rc_test_pkg;
         "timer_upset_expiry": test_timer_upset_expiry();
         "ecc_single": test_ecc_single();
         "ecc_double": test_ecc_double();
+        "ecc_dma_buffer": test_ecc_dma_buffer();
+        "ecc_scrub_host_queue": test_ecc_scrub_host_queue();
         "link_disable_mid": test_link_disable_mid();
         "contain_two_held": test_contain_two_held();
         "contain_link_down_egress": test_contain_link_down_egress();
