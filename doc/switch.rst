@@ -819,16 +819,15 @@ slow corner before placement, on data pins, at 384 MHz (2604 ps).
      - Worst setup slack
      - Worst path
    * - 0 (root port)
-     - 215,383
-     - 44,727
-     - +13.4 ps
-     - Commit register of the write path through the queued counts into the
-       discard counters of a reinitialization (49 levels)
+     - 216,366
+     - 44,829
+     - +287.1 ps
+     - Grant into the address of the link memory (37 levels)
    * - 8 (host)
-     - 212,282
-     - 44,257
-     - +206.9 ps
-     - Grant through the posted departure count of the ordering engine (39
+     - 213,069
+     - 44,324
+     - +235.5 ps
+     - Grant through the posted departure count of the ordering engine (40
        levels)
 
 Hold before placement is +61.7 ps at worst in both, on flops driving output

@@ -131,8 +131,8 @@ not been measured.
 | Idle latency of a 64-byte posted write, 48 cycles or fewer | 35 cycles (met), 2 of them in the data link layer's write-through transmit path | `make latency` |
 | Link utilization at least 95% of the cycles with credits and traffic, every link, full peer-to-peer load | 16, 32, 64 and 128-byte TLPs 100%, 76, 140 and 268-byte TLPs 99.9%, 524-byte TLPs 99.8%, alternating 76 and 16-byte TLPs 99.8%, alternating 20 and 36-byte TLPs 100%, 68-byte TLPs 95.9% (met), 12-byte reads with alternating RO from three ports 44.3% (missed), each the worst link of its run | `make link-util` |
 | 384 MHz at the ASAP7 slow corner, `wk_sched` alone | 117,552 cells, 14,418 um2, worst setup slack +636 ps before placement (A1 to A3 iteration path +715 ps), no failing path | `make synth SYNTH_TOP=wk_sched` |
-| Same, `wk_voq` for a root-port input alone | 215,383 cells, worst setup slack +13.4 ps, no failing path, after the VOQ discard counters were moved off the grant path (-115.6 ps before) | `make synth SYNTH_TOP=wk_voq SYNTH_PARAMS="INPUT 0"` |
-| Same, `wk_voq` for input 8 alone | 212,282 cells, worst setup slack +206.9 ps, no failing path | `make synth SYNTH_TOP=wk_voq SYNTH_PARAMS="INPUT 8"` |
+| Same, `wk_voq` for a root-port input alone | 216,366 cells, worst setup slack +287.1 ps, no failing path, after the count of TLPs held at a reinitialization was taken off the commit decision (-34.9 ps before) | `make synth SYNTH_TOP=wk_voq SYNTH_PARAMS="INPUT 0"` |
+| Same, `wk_voq` for input 8 alone | 213,069 cells, worst setup slack +235.5 ps, no failing path | `make synth SYNTH_TOP=wk_voq SYNTH_PARAMS="INPUT 8"` |
 | Same, `wk_reasm` for a root-port output alone | 87,996 cells, 14,600 um2, worst setup slack +842.7 ps with the second short-cell read, no failing path | `make synth SYNTH_TOP=wk_reasm SYNTH_PARAMS="OUTPUT 0"` |
 | Same, `wk_host_bridge` alone | 265,563 cells, 48,710 um2, worst setup slack +718.7 ps with the DMA read-data buffer, no failing path | `make synth SYNTH_TOP=wk_host_bridge` |
 | Same, `wk_contain` alone | 28,087 cells, worst setup slack +1,502 ps (containment sequencing +1,643 ps, no multicycle path), hold +61.7 ps | `make synth SYNTH_TOP=wk_contain SYNTH_PARAMS="NUM_DISCARD_SRC 34"` |
@@ -161,8 +161,9 @@ Each line gives an open problem and its reason.
 - The top bench runs at 911 to 1,197 cycles per second of CPU time, 4.4 times the rate before, short of the tenfold aim. 82% of the time is the block's own generated evaluation code. -O2 and -Os measured no faster than -O1, and `--threads` was not tried.
 - These top tests fail and stay in `dv/top/bench.mk` as known failures, each for the reason given. hot_reset: input 2's VOQ checker sees cell 10 returned to the free list while it was free (cycle 17,333), and the cause is not found. contain_half_xbar: input 5's VOQ checker fails `a_cell_aligned` at about cycle 18,615, and on the earlier bench it saw cell 10 returned to the free list while free. host_quota: after the containment of port 7 its DISCARD_COMPLETION reads 5 where the reference model expects none, because the model takes every completion of a CPU read that reached the block as delivered, also when the read failed on the blocked port. peer_table_full: only 15 peer reads are on port 1's link while the table is full, so the table never fills, and the cause is not located. cpu_read_buffer: the sixty-four 4096-byte reads of different IDs now complete, but in the same-ID part 7 reads of one ID were outstanding where 1 + 16 KB / 4 KB = 5 are expected, so either the read buffer is over-committed or the test counts outstanding reads differently from the specification. ecc_double: a double-bit error in a replayed TLP of port 0 contains the port without counting DISCARD_UNCORRECTABLE, and after double-bit errors in input 1's bank 0 and input 2's bank 1 the ports' posted discard counters read 39 where the model expects none.
 - No test keeps six or more inputs waiting on one credit class at one output, the case in which a claim used to pass from input to input before any head was granted (the top test dma failed that way on two intermediate merges before the claim was held until its head's grant). The voq bench's `claim_until_grant` covers one claimant, and dma covers the case only through its timing.
-- A double-bit error that the scrubber finds in input 8's queue memories sets HOST_ERROR but does not reinitialize input 8 as the same error on a functional read does. The top test ecc_scrub_host_queue shows it for the link, descriptor and free-list memories (the CPU reads held in input 8 complete with data and HOST_UNCORRECTABLE stays 0) and is a listed known failure.
+- The top test ecc_scrub_host_queue, which checks that a double-bit error the scrubber finds in input 8's link, descriptor or free-list memory reinitializes input 8, stays a listed known failure until it has been run on the RTL that makes the scrubber's find reinitialize input 8. The voq tests host_scrub_link, host_scrub_desc and host_scrub_free pass on that RTL.
 - The top test ecc_dma_buffer places a double-bit error in each of the 160 words of the DMA read-data buffer that completion data waits in. The 40 completions that carry them arrive poisoned and the others intact, as the host chapter states, but HOST_UNCORRECTABLE rises by 160, one per word read, although no TLP is discarded, so the test is a listed known failure. The host memory latency that the buffer and the 32 read slots cover (about 1,100 cycles at 4.1 GB/s) is derived, not measured in the block.
+- A double-bit error stays in its word until the word is written again, because the scrubber never writes back a word with an uncorrectable lane. By reading, a word that no functional access writes again (a link or descriptor of a cell not reused, or a free-list word above the stack's reach) is found again on every scrub pass, so its root port is contained, or input 8 reinitialized, once per pass. No test runs a second pass over such a word.
 - DMA reads of all ports share one non-posted queue in release order in the host bridge, so a read that waits for its own port's B responses, a read slot or buffer space holds back other ports' reads behind it. Read slots and buffer words are reclaimed in allocation order, so a read whose R data comes late holds back space freed by later reads. The epoch field is 4 bits, so a read that waits through 16 closures of its port would be taken as current. A completion held in the bridge's output stages until its port reopens would still reach the endpoint, because input 8's discard acts only while the port is blocked.
 - The index of a host request whose header beat takes a double-bit error in input 8 stays out of allocation until input 8 next holds no host request, and the request ends at its timeout, because its tag cannot be read. The reinitialization of input 8 waits for every TLP already crossing, so an output that stops taking cells without being flushed holds up the host input.
 - `make synth` of the whole block has not completed: the flat and hierarchical mappings of `wk_voq` and `wk_reasm` did not finish on the shared machine in an earlier attempt, so those units, the crossbar, output 8's quota and the scrubber entered the last linked timing run as black boxes and the paths between units are untimed. That run predates this RTL. The units were synthesized alone on this RTL and meet 384 MHz before placement (the table above), except `wk_host_bridge`, whose last run was before its stale count was registered. The root-port copies of a unit are timed with the netlist of port 0. Hold was not reported.
