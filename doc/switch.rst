@@ -397,11 +397,15 @@ input i for a blocked port meets the same fate at its verdict.
 
 When p is input i itself, the input reinitializes. Every sub-queue, the free
 list (a stack pointer and a counter of never-used cells) and the ordering
-state are reset in one cycle, and no link is walked. The TLPs held, including
-one committed in that cycle, are counted as discards of port p by class. A TLP
-whose first cell has crossed is left to the output that drops its partial
-copy, which counts it. A TLP arriving at that moment is dropped up to its last
-beat, and a grant arriving in that cycle is ignored.
+state are reset in one cycle, and no link is walked. The reinitialization
+waits until the cells of every grant taken up to the cycle in which
+``flush_valid`` is first seen have crossed and returned to the free list, so
+a cell on the crossbar always keeps its four beats. From the next cycle until
+the reinitialization has ended every grant is ignored. The wait adds at most
+nine cycles. The TLPs held, including one committed in the reinitialization
+cycle, are counted as discards of port p by class. A TLP whose first cell has
+crossed is left to the output that drops its partial copy, which counts it. A
+TLP arriving at that moment is dropped up to its last beat.
 
 ``flush_done[INPUT]`` rises when the walk or the reinitialization has ended and
 every discard has been reported, and stays high while ``flush_valid`` is held
@@ -418,9 +422,9 @@ drops its four cells. Each raises ERR_UNCORR_INTERNAL. A root port's input is
 then normally reinitialized by containment, which recovers the lost cells.
 
 Input 8 has no containment and reinitializes itself after a double-bit error
-in a functional read of its free list, link or descriptor memory. A
-double-bit error in a bank word does not reinitialize it. The sequence is as
-follows.
+in its free list, link or descriptor memory, whether a functional read or the
+scrubber finds it. A double-bit error in a bank word does not reinitialize
+it. The sequence is as follows.
 
 #. From the cycle after the error, the ordering engine is shown only head
    units whose first cell has crossed, and no unit behind a head is offered as
@@ -441,7 +445,8 @@ follows.
    which keeps its own ledger.
 
 A flush that arrives meanwhile is carried out first. The error itself raises
-ERR_UNCORR_INTERNAL as above, which sets HOST_ERROR.
+ERR_UNCORR_INTERNAL, from the store for a functional read and from the
+scrubber for its own find, and sets HOST_ERROR.
 
 Input 8 also counts the host requests it holds, from the first beat of each to
 its start beat on lane 0 of ``cell_out`` or its discard, and raises
@@ -669,7 +674,7 @@ to the tracker, and any other TLP is expected on ``discard`` with port 8.
      - Reinitialization in mid-traffic, then 495 cells of new TLPs
      - Passes
    * - ``reinit_grant``
-     - ``reinit`` with a grant that lands in the reinitialization cycle
+     - ``reinit`` with a grant that lands in the first cycle of the flush
      - Passes
    * - ``reject_release``
      - Bad TLPs of up to nine cells, then 495 cells still fit
@@ -755,6 +760,19 @@ to the tracker, and any other TLP is expected on ``discard`` with port 8.
    * - ``two_cell_host_reinit``
      - ``host_reinit_link`` with 60% of the offered second cells granted
      - Passes
+   * - ``host_scrub_link``
+     - A double-bit error in a link word of a cell never used since reset,
+       under 80 queued TLPs with a tenth of the grants taken. The scrubber
+       finds it and input 8 reinitializes once, with the outcome and checks
+       of ``host_reinit_link``
+     - Passes
+   * - ``host_scrub_desc``
+     - ``host_scrub_link`` with the descriptor memory
+     - Passes
+   * - ``host_scrub_free``
+     - ``host_scrub_link`` with the last free-list word, which no spill
+       reaches
+     - Passes
    * - ``flush_stress``
      - Sixteen rounds of 60 small, split and packed TLPs with 60% of the
        offered second cells granted, each ended by a flush of a random port or
@@ -762,6 +780,15 @@ to the tracker, and any other TLP is expected on ``discard`` with port 8.
        first cycle of the flush. Contents, order, cells handed out and
        returned, and the discards by port and class, where a TLP half across
        is counted by the output and not by the input
+     - Passes
+   * - ``flush_mid_cell``
+     - Sixteen rounds of ``flush_stress`` traffic with half of the offered
+       second cells granted. Every other round reinitializes this input with
+       ``flush_valid`` raised in the second beat of a cell on the crossbar, or
+       in phase 2 after a two-cell grant whose banks are still being read.
+       Every cell keeps its four beats, no cell granted before the
+       reinitialization returns to the free list after it, and the discards
+       match by port and class
      - Passes
    * - ``dbe_bank0_beats``
      - Two check bits flipped in every bank 0 word of both inputs under
@@ -792,16 +819,15 @@ slow corner before placement, on data pins, at 384 MHz (2604 ps).
      - Worst setup slack
      - Worst path
    * - 0 (root port)
-     - 215,383
-     - 44,727
-     - +13.4 ps
-     - Commit register of the write path through the queued counts into the
-       discard counters of a reinitialization (49 levels)
+     - 216,366
+     - 44,829
+     - +287.1 ps
+     - Grant into the address of the link memory (37 levels)
    * - 8 (host)
-     - 212,282
-     - 44,257
-     - +206.9 ps
-     - Grant through the posted departure count of the ordering engine (39
+     - 213,069
+     - 44,324
+     - +235.5 ps
+     - Grant through the posted departure count of the ordering engine (40
        levels)
 
 Hold before placement is +61.7 ps at worst in both, on flops driving output

@@ -567,7 +567,7 @@ VOQ and ordering engine (voq)
      - Reinitialization of a contained input frees each cell once
      - Exists
    * - ``reinit_grant``
-     - A grant in the cycle of the reinitialization is ignored, so no cell is
+     - A grant in the first cycle of the flush is ignored, so no cell is
        freed twice
      - Exists
    * - ``reject_release``
@@ -611,11 +611,20 @@ VOQ and ordering engine (voq)
        tracker, other TLPs are counted, no cell is leaked and every credit
        returns
      - Exists
+   * - ``host_scrub_link``, ``host_scrub_desc``, ``host_scrub_free``
+     - A double-bit error that only the scrubber reads in a queue memory of
+       input 8 reinitializes it as one on a functional read does
+     - Exists
    * - ``flush_stress``
      - Flushes of random ports and reinitializations of the input with small,
        split and packed TLPs and two-cell grants in flight, a grant in the
        flush cycle in half of them. Each cell is handed out and returned once,
        and a TLP half across is counted by the output only
+     - Exists
+   * - ``flush_mid_cell``
+     - A reinitialization requested while a cell crosses, or while a two-cell
+       grant is read from the banks, lets those cells cross whole and frees
+       none of them into the reinitialized free list
      - Exists
    * - ``dbe_bank0_beats``, ``dbe_bank1_beats``
      - Every beat read from a bank word with a double-bit error carries

@@ -155,6 +155,7 @@ module wk_voq
   logic        [               1:0]                               flush_push_ready;
   logic        [     NUM_PORTS-1:0]                               flushing;
   logic                                                           flush_done;
+  logic                                                           flush_stopping;
   logic                                                           discard_idle;
 
   // banks
@@ -206,6 +207,8 @@ module wk_voq
   wk_class_e                                                      done_cls_q;
   logic        [          TLPS_W:0]                               done_hdr_q;
   logic        [     NEED_DATA_W:0]                               done_data_q;
+  logic                                                           late_commit_q;
+  wk_class_e                                                      late_cls_q;
 
   // nothing enters before every memory of the input is initialized
   assign init_done = scrub[0].init_done && scrub[1].init_done && scrub[2].init_done &&
@@ -399,10 +402,10 @@ module wk_voq
       .stall_event(stall_event)
   );
 
-  // A grant applies to the head shown in phase 3. A voq under flush or an
-  // emptied input ignores it, and the reassembly returns what was reserved.
-  // That includes a grant in the reinitialization cycle itself, whose cells
-  // would otherwise be sent and freed into the reinitialized free list.
+  // A grant applies to the head shown in phase 3. A voq under flush ignores
+  // it, and so does an input from its flush request to its reinitialization,
+  // and the reassembly returns what was reserved. Cells granted there would
+  // otherwise be sent and freed into the reinitialized free list.
   // The grant is decoded per sub-queue from registers, because the end of the
   // head unit feeds the packing decision and the queue counts in this cycle.
   assign grant_voq = sched.grant_out;
@@ -412,7 +415,8 @@ module wk_voq
     localparam wk_class_e C = wk_class_e'(s % NUM_CLASSES);
 
     assign grant_hit[s] = sched.grant_valid && sched.phase == 2'd0 && grant_voq == PORT_W'(J) &&
-        !reinit && !flushing[J] && ord.sel_cls[J] == C && head_valid[s] && !head_busy[s];
+        !flush_stopping && !reinit && !flushing[J] && ord.sel_cls[J] == C && head_valid[s] &&
+        !head_busy[s];
     assign pair_hit[s] = grant_hit[s] && head_left[s] > CELLS_W'(1);
     assign next_hit[s] = grant_hit[s] && head_left[s] == CELLS_W'(1) && next_valid[s];
     assign take_hit[s] = grant_hit[s] || (flush_take && flush_sq == SQ_W'(s));
@@ -543,6 +547,7 @@ module wk_voq
       .flush_valid (contain.flush_valid),
       .flush_port  (contain.flush_port),
       .purge       (purge_go),
+      .send_idle   (send_idle),
       .phase       (sched.phase),
       .head_valid  (head_valid),
       .head_unit   (head_unit),
@@ -568,6 +573,7 @@ module wk_voq
       .move_valid  (move_valid),
       .move_unit   (move_unit),
       .move_ready  (move_ready),
+      .stopping    (flush_stopping),
       .reinit      (reinit),
       .clear       (ord.clear),
       .clear_voq   (ord.clear_voq),
@@ -578,12 +584,13 @@ module wk_voq
 
   assign contain.flush_done[INPUT] = flush_done && contain.flush_valid;
   assign contain.discard_pulse[INPUT] = discard.valid;
-  assign discard_idle = discard_q == '0 && host_lost_q == '0;
+  assign discard_idle = discard_q == '0 && host_lost_q == '0 && !late_commit_q;
 
   // Input 8 has no containment. An uncorrectable error in its free list,
-  // link or descriptor memory stops it from starting tlps across the
-  // crossbar, lets the tlps that have started finish, and then reinitializes
-  // it. The tracker ends the requests that were queued.
+  // link or descriptor memory, found by a functional read or by the
+  // scrubber, stops it from starting tlps across the crossbar, lets the tlps
+  // that have started finish, and then reinitializes it. The tracker ends
+  // the requests that were queued.
   if (INPUT == HOST_PORT) begin : g_purge
     logic                                           fault_q;
     logic                                           armed_q;
@@ -599,7 +606,9 @@ module wk_voq
         fault_q <= 1'b0;
         armed_q <= 1'b0;
       end else begin
-        if (free_dbe || link_dbe || desc_dbe) fault_q <= 1'b1;
+        if (free_dbe || link_dbe || desc_dbe || scrub[2].dbe || scrub[3].dbe || scrub[4].dbe) begin
+          fault_q <= 1'b1;
+        end
         if (fault_q && sched.phase == 2'd2) armed_q <= 1'b1;
       end
     end
@@ -671,7 +680,7 @@ module wk_voq
   end else begin : g_no_purge
     logic unused_idle;
 
-    assign unused_idle = send_idle || np_start || write_quiet;
+    assign unused_idle = np_start || write_quiet;
     assign host_empty  = 1'b1;
     assign purge_hold  = 1'b0;
     assign purge_go    = 1'b0;
@@ -845,14 +854,26 @@ module wk_voq
     if (divert_valid && divert_port < PORT_W'(NUM_ROOT_PORTS)) begin
       discard_next[divert_port][divert_cls] += 1'b1;
     end
+    if (late_commit_q && INPUT < NUM_ROOT_PORTS) begin
+      discard_next[INPUT%NUM_ROOT_PORTS][late_cls_q] += 1'b1;
+    end
   end
 
   // A tlp whose first cell has crossed is counted by the output that drops
-  // its partial copy, so a reinitialization leaves it out.
+  // its partial copy, so a reinitialization leaves it out. One that commits
+  // in the reinitialization cycle is counted a cycle later, which keeps the
+  // commit decision off the path into the discard counters.
   logic [NUM_CLASSES-1:0][TOTAL_W-1:0] held_whole;
 
+  always_ff @(posedge clk) begin
+    if (!rst_n) late_commit_q <= 1'b0;
+    else late_commit_q <= reinit && stored;
+    late_cls_q <= stored_cls;
+  end
+
   always_comb begin
-    held_whole = stored_next;
+    held_whole = stored_q;
+    if (left_q) held_whole[left_cls_q] = held_whole[left_cls_q] - TOTAL_W'(left_tlps_q);
     for (int s = 0; s < NUM_SQ; s++) begin
       if (head_valid[s] && head_sent[s]) begin
         held_whole[s%NUM_CLASSES] = held_whole[s%NUM_CLASSES] - TOTAL_W'(head_unit[s].tlps);
