@@ -1502,20 +1502,20 @@ The other cover points of this plan have no cover property yet.
    * - Measure
      - Result
    * - Tests run
-     - The CI tests of every unit bench except switch_out, and 4 of the top
-       bench's 22 CI tests (peer, ordering, contain_cpl_race and
-       timeout_race), with seed 1
+     - The CI tests of every unit bench and the 45 CI tests of the top bench,
+       seed 1, all passing
    * - RTL lines
-     - 1,200 of 1,249 (96.1%), no exclusion
+     - 1,339 of 1,386 (96.6%), no exclusion
    * - RTL branches
-     - 2,028 of 2,094 (96.8%), no exclusion
+     - 2,272 of 2,314 (98.2%), no exclusion
    * - Cover points
-     - 18 of 21 hit, never ``c_two_ports``, ``c_cpl_with_timeout`` or
-       ``c_cpl_with_own_timeout``
+     - 20 of 22 hit, never ``c_cpl_with_timeout`` or ``c_cpl_with_own_timeout``
 
-The run is incomplete, so it does not show that the CI tests meet the target.
-The unit benches other than prim, sched, ingress and tracker were built with
-``VL_OPT=-O0`` for it, which changes no count.
+The unit benches alone give 1,314 of 1,346 lines (97.6%) and 2,221 of 2,268
+branches (97.9%). The two tracker cover properties are bound only in the top
+bench, where no test brings a completion and a timeout into the same cycle.
+The tracker bench's ``cpl_timeout_same_cycle`` test drives that case, but the
+properties are not bound there.
 
 Mutants (mutants)
 -----------------
