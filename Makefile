@@ -127,11 +127,20 @@ synth-glue: $(BLOCK_SPLIT)/units.txt
 	$(ORFS_BLOCK) DESIGN_NAME=wk_rc VERILOG_FILES=$(BLOCK_SPLIT)/wk_rc.v SYNTH_HIERARCHICAL=0 \
 	  SYNTH_BLACKBOXES="$$(tr "\n" " " < $(BLOCK_SPLIT)/units.txt)" $(BLOCK_RESULTS)/wk_rc/base/1_2_yosys.v
 
+# Linking all eight root-port copies of the port, input and output netlists
+# takes OpenSTA past 11 GB, so by default only copies 0 and 1 are linked and
+# the others become black boxes. Every path of a copy is timed on copy 0, and
+# copy 1 keeps the paths between two root ports.
+SYNTH_STA_COPIES ?= 0 1
+STA_UNLINKED = $(subst $(space),|,$(filter-out $(SYNTH_STA_COPIES),1 2 3 4 5 6 7))
+
 synth-block: $(BLOCK_SPLIT)/units.txt
 	xargs -P $(SYNTH_JOBS) -I {} $(MAKE) --no-print-directory synth-block-{} < $(BLOCK_SPLIT)/units.txt
 	$(MAKE) --no-print-directory synth-glue
 	mkdir -p $(BLOCK_REPORTS)
-	WK_LIBS="$(STA_LIBS)" WK_NETLIST="$(BLOCK_RESULTS)/wk_rc/base/1_2_yosys.v \
+	sed -E '$(if $(STA_UNLINKED),s/^(\s*)wk_(voq|reasm|root_port)_0 (\\g_(input|output|port)\[($(STA_UNLINKED))\]\.)/\1wk_\2_unlinked \3/)' \
+	  $(BLOCK_RESULTS)/wk_rc/base/1_2_yosys.v > $(BLOCK_REPORTS)/wk_rc_linked.v
+	WK_LIBS="$(STA_LIBS)" WK_NETLIST="$(BLOCK_REPORTS)/wk_rc_linked.v \
 	  $$(sed 's|.*|$(BLOCK_RESULTS)/&/base/1_2_yosys.v|' $(BLOCK_SPLIT)/units.txt)" \
 	  WK_SDC=$(CURDIR)/syn/constraint.sdc WK_REPORTS=$(BLOCK_REPORTS) WK_PATHS=$(SYNTH_PATHS) \
 	  DESIGN_NAME=wk_rc sta -no_splash -exit syn/sta.tcl > $(BLOCK_REPORTS)/sta.log

@@ -32,19 +32,19 @@ Constraints
 Whole block
 -----------
 
-``make synth`` synthesizes the block unit by unit. A flat run of the whole
-block did not reach technology mapping within 25 minutes, and a hierarchical
-run maps each of its 1,931 uniquified modules separately. The block is read
-once with slang and the hierarchy kept. The undefined constants that slang ties
-to the modport outputs that a unit leaves unassigned are dropped
-(``syn/canonicalize.tcl``), and the block is cut at the instances of
+``make synth`` synthesizes the block unit by unit, because a flat run of the
+whole block did not reach technology mapping within 25 minutes and a
+hierarchical run maps each of its 1,931 uniquified modules separately. The
+block is read once with slang and the hierarchy kept. The undefined constants
+that slang ties to the modport outputs that a unit leaves unassigned are
+dropped (``syn/canonicalize.tcl``), and the block is cut at the instances of
 ``wk_root_port``, ``wk_voq``, ``wk_sched``, ``wk_xbar``, ``wk_reasm``,
 ``wk_reasm_quota``, ``wk_host_bridge``, ``wk_cpl_tracker``, ``wk_contain``,
 ``wk_cfg`` and ``wk_scrub`` (``syn/split.tcl``). Each unit is written out with
 its own submodules and synthesized by the flow, ``SYNTH_JOBS`` at a time, with
 its larger submodules kept and mapped one at a time. The glue (``wk_rc`` with
 its containment views and error merges) is then synthesized with the units as
-black boxes, and one OpenSTA run links the glue and every unit netlist and
+black boxes, and one OpenSTA run links the glue and the unit netlists and
 reports the worst setup and hold paths by unit, within a unit and between
 units.
 
@@ -52,6 +52,14 @@ The root ports, root-port inputs and root-port outputs differ only in their
 port number, so the netlists of root port 0, input 0 and output 0 are placed
 for all eight. A path that selects a bit by port number is therefore timed on
 the bit of port 0 in every copy. Input 8 and output 8 have their own netlists.
+
+Copies 0 and 1 of the root port, input and output are linked in the timing
+run, and copies 2 to 7 enter it as black boxes (``SYNTH_STA_COPIES``). With
+every copy linked, OpenSTA grew past 11 GB before its first report and was
+stopped, because the machine was shared with other jobs. A black box
+has no timing arcs and no pin load, so the nets that fan out to all nine ports
+(grants, crossbar data, containment state) are timed with two of their eight
+root-port loads. ``SYNTH_STA_COPIES="0 1 2 3 4 5 6 7"`` links every copy.
 
 The root port is mapped flat (``SYNTH_FLAT``). Its ingress and egress share
 the port's configuration and containment interfaces with the data link layer
@@ -64,84 +72,155 @@ them, as in ``make elab``, so none of them is a real second driver.
 unit alone from the same config and constraints, and ``make synth-units`` does
 so for every distinct unit. A unit alone sees the port delays above on every
 port, so it is timed more strictly than inside the block, and no path between
-units is timed this way.
+units is timed this way. Its mapping also differs from the mapping inside the
+block, so the two slacks of one unit can differ.
 
 Results
 -------
 
-The glue and the units that had been synthesized were linked and timed in one
-OpenSTA run. The others entered that run as black boxes, so no path into or out
-of them was timed.
+``make synth`` ran to its end on this RTL, every unit synthesized from the
+block's own netlist. The block has 4,275,318 cells and 775,495 um2 before
+placement, memory macros included.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 14 14 14 28
+   :widths: 40 15 20 25
 
    * - Unit netlist
      - Instances
      - Cells
      - Area (um2)
-     - In the timing run
    * - Glue (``wk_rc``)
      - 1
-     - 10,653
-     - 998
-     - yes
+     - 10,522
+     - 1,027
+   * - ``wk_voq`` (input 0)
+     - 8
+     - 218,419
+     - 45,054
+   * - ``wk_voq`` (input 8)
+     - 1
+     - 213,525
+     - 44,396
    * - ``wk_root_port`` (port 0, flat)
      - 8
-     - 116,796
-     - 18,744
-     - yes
+     - 117,001
+     - 18,870
+   * - ``wk_reasm`` (output 0)
+     - 8
+     - 88,330
+     - 14,559
+   * - ``wk_reasm`` (output 8)
+     - 1
+     - 99,052
+     - 15,933
    * - ``wk_host_bridge``
      - 1
-     - 220,734
-     - 36,490
-     - yes
+     - 268,920
+     - 49,075
    * - ``wk_sched``
      - 1
-     - 83,596
-     - 10,496
-     - yes
-   * - ``wk_cpl_tracker``
-     - 1
-     - 33,169
-     - 4,183
-     - yes
-   * - ``wk_contain``
-     - 1
-     - 27,858
-     - 4,178
-     - yes
-   * - ``wk_cfg``
-     - 1
-     - 29,197
-     - 3,856
-     - no
+     - 120,697
+     - 14,668
    * - ``wk_xbar``
      - 1
      - 41,174
      - 4,739
-     - no
+   * - ``wk_cpl_tracker``
+     - 1
+     - 34,709
+     - 4,364
+   * - ``wk_contain``
+     - 1
+     - 30,597
+     - 4,515
+   * - ``wk_cfg``
+     - 1
+     - 29,296
+     - 3,889
    * - ``wk_reasm_quota``
      - 1
      - 21,522
      - 2,771
-     - no
    * - ``wk_scrub``
      - 1
-     - 13,268
-     - 2,093
-     - no
-   * - ``wk_voq`` (input 0 and input 8), ``wk_reasm`` (output 0 and output 8)
-     - 18
-     - not synthesized
-     - not synthesized
-     - no
+     - 15,304
+     - 2,250
 
-With these parts linked, no setup path fails at 384 MHz before placement. The
-worst is the scheduler's A1 to A3 iteration path (``u_sched.u_iter``, marks to
-marks, 50 cells) at +190.6 ps, followed by the iteration to merge path at
-+226.4 ps. A flat mapping of ``wk_voq`` did not finish within an hour on the
-shared machine, so the inputs, and with them the paths between the inputs and
-the scheduler, crossbar and completion tracker, have not been timed in the
-block.
+One setup path fails at 384 MHz. In every root-port input, the path from the
+write stage's commit register (``u_write/commit_q``) through the tail update
+to the discard counters (``discard_q``) of ``wk_voq`` has -17.5 ps of slack
+over 50 cells, at two endpoints per copy. On reinitialization the counters
+load the stored count of this cycle less the heads already sent, which puts
+the commit of the same cycle and nine subtractions per class on the path.
+Input 8's worst path, from the same register to ``host_lost_q``, has
++373.7 ps. The worst path inside each unit is given below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 56
+
+   * - Unit
+     - Setup slack (ps)
+     - Worst path
+   * - ``wk_voq`` (input 0)
+     - -17.5
+     - ``u_write/commit_q`` to ``discard_q``
+   * - ``wk_voq`` (input 8)
+     - +373.7
+     - ``u_write/commit_q`` to ``host_lost_q``
+   * - ``wk_root_port`` (port 0)
+     - +572.8
+     - ``u_dll.u_fc.state`` to ``u_egress`` credit counters, through the glue
+   * - ``wk_sched``
+     - +586.2
+     - ``phase`` to ``u_merge/delta``
+   * - ``wk_host_bridge``
+     - +588.3
+     - ``u_sub_rd/bu_len_q`` to ``u_sub_rd/u_req_fifo``
+
+Between units, no path fails. The worst ones start at the flow-control state
+of root port 0's data link layer (``u_dll.u_fc.state``) and reach input 8, the
+scheduler, the outputs, the host bridge and the egress of root port 1 through
+the glue.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 14 26
+
+   * - From
+     - To
+     - Setup slack (ps)
+     - Endpoint
+   * - ``wk_root_port`` (``u_dll.u_fc.state``)
+     - ``wk_voq`` (input 8)
+     - +508.2
+     - ``acc_data_q``
+   * - ``wk_root_port``
+     - ``wk_sched``
+     - +586.2
+     - ``u_merge/same_component``
+   * - ``wk_root_port``
+     - ``wk_reasm``
+     - +708.6
+     - ``dropped_q``
+   * - ``wk_host_bridge``
+     - ``wk_cfg``
+     - +753.9
+     - ``u_blk/u_host_discards``
+   * - ``wk_root_port``
+     - ``wk_host_bridge``
+     - +782.9
+     - ``u_mux/data_avail_q``
+
+The report keeps the worst path to each of the 20,000 worst endpoints, whose
+slack reaches +814.5 ps, so every other path has at least that much. Apart
+from the paths between units above, no endpoint of ``wk_reasm``, ``wk_cfg``,
+``wk_xbar``, ``wk_cpl_tracker``, ``wk_contain``, ``wk_reasm_quota`` or
+``wk_scrub`` is among them.
+
+The worst hold slack is +61.7 ps, on flops that drive output ports, with
+the clock still ideal.
+
+On the shared eight-core machine the units took 80 minutes, two or three at a
+time, and the timing run took 29 minutes with 5 GB.
