@@ -177,6 +177,14 @@ module wk_lp_phy
     wk_lp_port port_state;
     port_state = lp[port];
     if (!rst_n || state == PHY_DOWN || state == PHY_TRAINING) begin
+      // a tlp cut off by the link going down is reported with the header bytes that arrived
+      if (rst_n && tx_open && tx_open_type == PKT_TLP && tx_bytes.size() >= BEAT_BYTES) begin
+        wk_tlp cut = new();
+        for (int k = 2; k < tx_bytes.size(); k++) cut.b.push_back(tx_bytes[k]);
+        cut.port = port;
+        cut.seen = cycle;
+        log_link(EV_EGRESS_CUT, port, cut);
+      end
       tx_ready  <= 1'b0;
       tx_budget <= 0;
       tx_open = 1'b0;

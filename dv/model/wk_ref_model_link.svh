@@ -459,6 +459,45 @@ function void head_in_link(int src, int dst);
   end
 endfunction
 
+// a tlp whose transmission the link going down cut off, known by the header bytes that
+// reached the partner
+function bit cut_matches(wk_exp entry, wk_tlp cut, int port);
+  wk_tlp want = entry.tlp;
+  int known = cut.b.size();
+  if (cut.kind() != entry.kind) return 1'b0;
+  case (entry.kind)
+    KIND_MWR: begin
+      logic [63:0] next = 64'(entry.next_dw << 2);
+      if (cut.req_id() != want.req_id() || cut.tag() != want.tag()) return 1'b0;
+      if (!cut.b[0][5] || known >= 16) return cut.address() == next;
+      return {cut.b[8], cut.b[9], cut.b[10], cut.b[11], cut.b[12], cut.b[13]} == next[63:16];
+    end
+    KIND_CPL: return completion_piece(entry, cut, port, 1'b0);
+    default: begin
+      for (int i = 0; i < want.hdr_bytes() && i < known; i++) begin
+        if (entry.any_tag && i == 6) continue;
+        if (cut.b[i] != want.b[i]) return 1'b0;
+      end
+      return 1'b1;
+    end
+  endcase
+endfunction
+
+// The cut tlp had its sequence number and was written into the replay buffer as it went, so its
+// drop may be counted as a replay discard instead of in its class.
+function void egress_cut(int port, wk_tlp cut);
+  for (int src = 0; src < NUM_PORTS; src++)
+  foreach (pairs[src][port][k]) begin
+    wk_exp entry = pairs[src][port][k];
+    if (entry.done || entry.dropped || !cut_matches(entry, cut, port)) continue;
+    may_drop_until(entry, cycle + 64'(SETTLE_CYCLES));
+    entry.ambiguous = 1'b1;
+    note($sformatf("port %0d: link down cut off %s", port, entry.sprint()));
+    return;
+  end
+  note($sformatf("port %0d: link down cut off %s, which nothing expects", port, cut.sprint()));
+endfunction
+
 // link down, hot reset, link disable or containment of a root port
 function void port_down(int port);
   if (!port_blocked[port]) blocked_since[port] = cycle;
@@ -531,6 +570,7 @@ function void take_link_log();
         settled_after[item.port] = cycle + 64;
       end
       EV_INGRESS_LOST: lost_in_link(item.port, item.tlp);
+      EV_EGRESS_CUT: egress_cut(item.port, item.tlp);
       default: ;
     endcase
   end

@@ -619,7 +619,8 @@ package wk_tb_pkg;
     EV_EGRESS,
     EV_LINK_DOWN,
     EV_LINK_UP,
-    EV_INGRESS_LOST
+    EV_INGRESS_LOST,
+    EV_EGRESS_CUT
   } link_event_e;
 
   class wk_link_event;
