@@ -78,7 +78,7 @@ Serious findings
        reserves all its cells with its first cell
      - host bench, test ``in_ar_stall`` (passes). switch_out bench, tests
        ``host_order`` and ``host_quota`` (pass). top bench, tests
-       ``host_read_stall`` and ``host_quota`` (fails, listed in the known issues). Every switch_out test
+       ``host_read_stall`` and ``host_quota`` (pass). Every switch_out test
        also checks that the output 8 quotas return to their initial values
        when idle
    * - Eight devices stream DMA reads, so read completions always have a beat

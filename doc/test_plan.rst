@@ -1121,14 +1121,22 @@ completion was delivered, and it must carry the Byte Count, Lower Address and
 RO still expected. Such an answer is expected once or twice in
 DISCARD_NONPOSTED, because the model cannot tell whether the request had been
 released at the port's output, where its drop and its table answer are both
-counted. A DMA read of a blocked port that had not issued on AR, and a
-completion built from a read whose data had all returned, are dropped in the
-host bridge if they had left input p, and are then counted in HOST_STALE
-instead of the port's counters. The model cannot see where they were, so it
-accepts either counter for each, and HOST_STALE must reach at least what the
-port's counters leave out. Completions for CPU requests of different AXI IDs, or on the read and
+counted. Completions for CPU requests of different AXI IDs, or on the read and
 write channels, may reach the CPU in any order, so their order is checked only
 within one ID and channel.
+
+Some drops can land in more than one counter, and the model accepts each of
+them in any counter it can reach. A DMA read of a blocked port that had left
+input p but not issued on AR, and a completion built from a read whose data
+had all returned but not yet entered input 8, are dropped in the host bridge
+and counted in HOST_STALE instead of the port's counters. HOST_STALE must then
+reach at least what the port's counters leave out. A TLP that a link down cuts
+off in transmission, which the partner reports with the header bytes it got,
+already had its sequence number, so it may be counted in DISCARD_REPLAY
+instead of its class. The completions of a CPU read that failed on a blocked
+port, and whose bytes the CPU never got, are counted at the port if they were
+dropped in input p or while output 8 assembled them. They are not counted if
+they had reached the host bridge, where the end of their tag discards them.
 
 An AR burst of the AXI manager is matched to the oldest DMA read of its port
 that has not issued. A read that a reset or containment may have flushed is

@@ -377,6 +377,19 @@ function void deliver_host_completions(wk_host_req req, longint unsigned when,
   end
 endfunction
 
+// Completions of a read that failed because its port was blocked, and whose bytes the cpu never
+// got, were discarded with the port's flush or after their tag ended. Those dropped in input p or
+// while output 8 assembled them are counted at port p, and those already whole at output 8 are
+// not, so each may be counted.
+function void strand_host_completions(wk_host_req req);
+  foreach (req.completions[i]) begin
+    wk_exp entry = req.completions[i];
+    if (entry.done) continue;
+    may_drop_until(entry, cycle + 64'(SETTLE_CYCLES));
+    entry.ambiguous = 1'b1;
+  end
+endfunction
+
 function void check_host_responses();
   foreach (host_reqs[i]) begin
     wk_host_req req = host_reqs[i];
@@ -386,12 +399,15 @@ function void check_host_responses();
     // host completions leave as their first byte is returned
     if (req.target == TARGET_PORT_MEM && !txn.write && txn.burst == 2'd1) begin
       for (int beat = req.beats_done; beat < txn.beat_cycle.size(); beat++)
-      deliver_host_completions(req, txn.beat_cycle[beat],
-                               (txn.beat_addr(beat) & ~longint'(15)) + 16);
+      if (txn.resp[beat] == 2'b00)
+        deliver_host_completions(req, txn.beat_cycle[beat],
+                                 (txn.beat_addr(beat) & ~longint'(15)) + 16);
       req.beats_done = txn.beat_cycle.size();
     end
     if (!txn.done) continue;
-    deliver_host_completions(req, txn.t_resp, NEVER);
+    if (req.target == TARGET_PORT_MEM && !txn.write && txn.burst == 2'd1 && req.blocked)
+      strand_host_completions(req);
+    else deliver_host_completions(req, txn.t_resp, NEVER);
     req.checked = 1'b1;
     host_checked++;
     if (txn.responses != 1)
