@@ -380,8 +380,12 @@ Data link layer (dll)
        unchanged
      - Exists
    * - ``replay_dbe``
-     - A double-bit error in a replay read nullifies the TLP and raises
-       ERR_UNCORR_INTERNAL
+     - A double-bit error in a replay read nullifies the TLP, counts it once
+       as uncorrectable and raises ERR_UNCORR_INTERNAL
+     - Exists
+   * - ``replay_dbe_tail``
+     - A double-bit error in replay-buffer bytes beyond the packet leaves the
+       closing beat zero beyond ``tx_nbytes``, with a complemented LCRC
      - Exists
    * - ``nak_scrub_replay``
      - A Nak arrives while the scrubber corrects the word being replayed
@@ -1243,6 +1247,14 @@ copy, at the next falling clock edge.
      - A 512-byte write completes within a bound against a stream of 64-byte
        writes
      - Exists
+   * - ``claim_many_inputs``
+     - Seven ports and the CPU send alternating 512-byte and 64-byte writes
+       to port 2, whose partner advertises PH 8 and PD 32 and returns
+       credits only in 16 of every 256 cycles. Every input claims the posted
+       class at output 2, every write arrives in order per source with its
+       data, and no source waits longer than 4 x CLAIM_WAIT cycles plus two
+       credit return periods and 256 cycles for each of the eight inputs
+     - Exists
    * - ``credit_stall``
      - A partner that stops returning posted credits is contained and the
        CPU's writes to other ports complete
@@ -1278,7 +1290,25 @@ copy, at the next falling clock edge.
        TLPs occupy in an input's cell banks and descriptor memory, an
        output's pool banks and a replay buffer: no corrupted TLP delivered,
        the owning port contained, DISCARD_UNCORRECTABLE above zero and the
-       discards of that port within the model's count
+       discards of that port within the model's count. A double-bit error in
+       a replayed TLP must end its packet with ``tx_nullify``
+     - Exists
+   * - ``ecc_dma_buffer``
+     - Four 4 KB DMA reads of port 2 with its link held, so completion data
+       waits in the DMA read-data buffer, and a double-bit error in every
+       word that waits. Each completion that carries such a word arrives
+       with EP set, all others with their data, at least one poisoned
+       completion per five words read, ECC_UNCORRECTABLE up by the words
+       read, ECC_LAST with the kind and the host port, HOST_ERROR, and no
+       containment and no change of HOST_UNCORRECTABLE
+     - Exists
+   * - ``ecc_scrub_host_queue``
+     - For each of the link, descriptor and free-list memories of input 8,
+       thirty 256-byte CPU writes and four CPU reads wait at input 8 behind
+       port 4's held link when the scrubber finds a double-bit error there.
+       Input 8 must reinitialize: the waiting reads end with SLVERR,
+       HOST_UNCORRECTABLE rises and stays within the model's count of writes
+       held, and a CPU round trip then passes
      - Exists
    * - ``intx_msg``
      - INTx and ERR messages from each port
@@ -1286,9 +1316,12 @@ copy, at the next falling clock edge.
    * - ``scrub_pass``
      - Full peer-to-peer, DMA and CPU traffic until every word of every
        RAM has been scrubbed twice, with each word's scrub visits taken
-       from its RAM's scrub port. The longest interval of each RAM kind
-       is printed and must not pass 2^20 cycles, and SCRUB_PASSES, read
-       every 4096 cycles, must advance in every window of 2^20 cycles
+       from its RAM's scrub port. Each endpoint queues new writes whenever
+       its partner holds fewer than eight TLPs, so every link always has a
+       TLP to send and no backlog builds up. The longest interval of each
+       RAM kind is printed and must not pass 2^20 cycles, SCRUB_PASSES, read
+       every 4096 cycles, must advance in every window of 2^20 cycles, and
+       the traffic must then drain
      - Exists
    * - ``link_util`` (make target)
      - Link bytes of each egress over the cycles in which the block holds

@@ -10,7 +10,7 @@ top_TESTS := reset_first_access smoke enumerate cpu_mem cpu_cfg dma peer reset_m
   host_r_stall host_arbitration host_quota cpu_read_buffer fixed_wrap intx_msg seq_wrap_replay \
   nak_scrub_replay upset_tmr ecc_single ecc_double random_all peer_age \
   contain_two_held contain_link_down_egress dma_read_interleave dma_stale_link_down \
-  dma_stale_contain
+  dma_stale_contain claim_many_inputs ecc_dma_buffer ecc_scrub_host_queue
 # ci runs every top test that has passed
 top_CI_TESTS := reset_first_access smoke enumerate cpu_cfg peer intx_msg link_faults \
   continuation_credits ordering mps_split_credits cpu_mem timeout_race packed_relaxation \
@@ -20,7 +20,8 @@ top_CI_TESTS := reset_first_access smoke enumerate cpu_cfg peer intx_msg link_fa
   timeout_cfg_credits timeout contain_host_read timeout_departure contain_peer_released \
   contain_cpl_race contain_peer_half contain_two_held contain_link_down_egress peer_age \
   mps_change host_read_stall host_r_stall host_arbitration dma_stale_link_down \
-  dma_stale_contain ecc_single link_down_mid link_disable_mid contain_uncorr host_quota
+  dma_stale_contain ecc_single peer_table_full claim_many_inputs link_down_mid link_disable_mid \
+  contain_uncorr host_quota
 top_SEED := 1
 # the block simulates at about a thousand cycles a second, and a main-path test runs for tens of
 # thousands of cycles after its setup
@@ -29,7 +30,8 @@ top_TIMEOUT := 900
 top_LONG_TESTS := nak_scrub_replay upset_tmr ecc_single ecc_double scrub_pass
 top_LONG_TIMEOUT := 10800
 # failing tests, each listed in the README known issues
-top_KNOWN_FAIL := hot_reset contain_half_xbar peer_table_full cpu_read_buffer ecc_double
+top_KNOWN_FAIL := hot_reset contain_half_xbar cpu_read_buffer ecc_double ecc_dma_buffer \
+  ecc_scrub_host_queue
 # these waivers cover the whole bench build, while make lint still checks the rtl without them:
 # the bench packages hold several classes each, which verilator takes for a file naming fault,
 # verilator does not follow class members through handles, so it calls them unused or undriven,

@@ -126,7 +126,7 @@ not been measured.
 | Scheduler, diagonal traffic at 0.9 load: no input above 512 cells | peak 18 cells | `make sched-perf` |
 | Same: mean VOQ occupancy at most 1.5 times the model's | 49.64 against 37.53 cells, 1.323 times (met) | `make sched-perf` |
 | Same: matched weight at least 0.9 of the maximum | 0.9513 (met) | `make sched-perf` |
-| Scrubbing: every SRAM word within 2^20 cycles under full traffic | longest interval per memory kind under peer-to-peer, DMA and CPU traffic (1,052,174 cycles, 264,649 TLPs): replay buffer 262,145, VOQ bank 0 524,292, VOQ bank 1 524,290, free list 131,073, links 524,291, descriptors 524,289, pool bank 0 131,074, pool bank 1 131,072, CPU read buffer 524,288, DMA read-data buffer 524,288 cycles (met) | `make scrub-interval` |
+| Scrubbing: every SRAM word within 2^20 cycles under full traffic | longest interval per memory kind under peer-to-peer, DMA and CPU traffic that keeps a TLP queued at every link partner (1,052,179 cycles, 297,650 TLPs, each partner's queue empty in 1 of 32,881 rounds): replay buffer 262,145, VOQ bank 0 524,292, VOQ bank 1 524,290, free list 131,073, links 524,291, descriptors 524,289, pool bank 0 131,074, pool bank 1 131,072, CPU read buffer 524,289, DMA read-data buffer 524,288 cycles (met), and the traffic then drains | `make scrub-interval` |
 | Data link share of the idle latency, 2 cycles from the egress to the link | 2 cycles | `make test-dll` (test `tx_latency`) |
 | Idle latency of a 64-byte posted write, 48 cycles or fewer | 35 cycles (met), 2 of them in the data link layer's write-through transmit path | `make latency` |
 | Link utilization at least 95% of the cycles with credits and traffic, every link, full peer-to-peer load | 16, 32, 64 and 128-byte TLPs 100%, 76, 140 and 268-byte TLPs 99.9%, 524-byte TLPs 99.8%, alternating 76 and 16-byte TLPs 99.8%, alternating 20 and 36-byte TLPs 100%, 68-byte TLPs 95.9% (met), 12-byte reads with alternating RO from three ports 44.3% (missed), each the worst link of its run | `make link-util` |
@@ -162,12 +162,10 @@ Each line gives an open problem and its reason.
 - These top tests fail and stay in `dv/top/bench.mk` as known failures, each for the reason given. hot_reset: input 2's VOQ checker sees cell 10 returned to the free list while it was free (cycle 17,333), and the cause is not found. contain_half_xbar: input 5's VOQ checker fails `a_cell_aligned` at about cycle 18,615, and on the earlier bench it saw cell 10 returned to the free list while free. peer_table_full: only 15 peer reads are on port 1's link while the table is full, so the table never fills, and the cause is not located. cpu_read_buffer: the sixty-four 4096-byte reads of different IDs now complete, but in the same-ID part 7 reads of one ID were outstanding where 1 + 16 KB / 4 KB = 5 are expected, so either the read buffer is over-committed or the test counts outstanding reads differently from the specification. ecc_double: a double-bit error in a replayed TLP of port 0 contains the port without counting DISCARD_UNCORRECTABLE, and after double-bit errors in input 1's bank 0 and input 2's bank 1 the ports' posted discard counters read 39 where the model expects none.
 - The top bench's reference model does not predict DISCARD_REPLAY or HOST_STALE. HOST_STALE is checked only from below, against the host bridge drops that a port's counters leave out, and a TLP that a link down cuts off in transmission, or a completion of a CPU read that failed on a blocked port, is accepted whether or not its class counter took it. A drop that lands in the wrong one of those places is therefore not caught.
 - No test keeps six or more inputs waiting on one credit class at one output, the case in which a claim used to pass from input to input before any head was granted (the top test dma failed that way on two intermediate merges before the claim was held until its head's grant). The voq bench's `claim_until_grant` covers one claimant, and dma covers the case only through its timing.
-- `make scrub-interval` is a listed known failure. Its intervals are met for every memory kind, but the test then fails its wait for the traffic to drain (344 TLPs pending after 400,000 cycles), because each link partner model has queued about 53,000 more TLPs than its link carried during the run, and four CPU reads wait behind that backlog. The offered load of the test is the fault, by reading, and it is not fixed.
-- A double-bit error that the scrubber finds in input 8's queue memories sets HOST_ERROR but does not reinitialize input 8 as the same error on a functional read does.
-- A double-bit error in the DMA read-data buffer is not tested, because neither bench injects upsets into it. The host memory latency that the buffer and the 32 read slots cover (about 1,100 cycles at 4.1 GB/s) is derived, not measured in the block.
+- A double-bit error that the scrubber finds in input 8's queue memories sets HOST_ERROR but does not reinitialize input 8 as the same error on a functional read does. The top test ecc_scrub_host_queue shows it for the link, descriptor and free-list memories (the CPU reads held in input 8 complete with data and HOST_UNCORRECTABLE stays 0) and is a listed known failure.
+- The top test ecc_dma_buffer places a double-bit error in each of the 160 words of the DMA read-data buffer that completion data waits in. The 40 completions that carry them arrive poisoned and the others intact, as the host chapter states, but HOST_UNCORRECTABLE rises by 160, one per word read, although no TLP is discarded, so the test is a listed known failure. The host memory latency that the buffer and the 32 read slots cover (about 1,100 cycles at 4.1 GB/s) is derived, not measured in the block.
 - DMA reads of all ports share one non-posted queue in release order in the host bridge, so a read that waits for its own port's B responses, a read slot or buffer space holds back other ports' reads behind it. Read slots and buffer words are reclaimed in allocation order, so a read whose R data comes late holds back space freed by later reads. The epoch field is 4 bits, so a read that waits through 16 closures of its port would be taken as current. A completion held in the bridge's output stages until its port reopens would still reach the endpoint, because input 8's discard acts only while the port is blocked.
 - The index of a host request whose header beat takes a double-bit error in input 8 stays out of allocation until input 8 next holds no host request, and the request ends at its timeout, because its tag cannot be read. The reinitialization of input 8 waits for every TLP already crossing, so an output that stops taking cells without being flushed holds up the host input.
-- When a root port is blocked, the discards that its egress counts wait behind the data link layer's replay discards on the shared report, so they can reach the counters after step 3 has ended.
 - `make synth` of the whole block has not completed: the flat and hierarchical mappings of `wk_voq` and `wk_reasm` did not finish on the shared machine in an earlier attempt, so those units, the crossbar, output 8's quota and the scrubber entered the last linked timing run as black boxes and the paths between units are untimed. That run predates this RTL. The units were synthesized alone on this RTL and meet 384 MHz before placement (the table above), except `wk_host_bridge`, whose last run was before its stale count was registered. The root-port copies of a unit are timed with the netlist of port 0. Hold was not reported.
 - `make pnr` has not been run, no layout has been run, and the gate-level check from X in Icarus has not been run. `wk_sched` has not been timed after layout.
 - The root port is synthesized flat in `make synth`. With its submodules kept, the modport outputs that its ingress and egress leave unassigned become undriven output ports, which Yosys reports as 43 second drivers. None is a real driver, and `make synth SYNTH_TOP=wk_root_port` with the hierarchical unit configuration still stops at that check.
