@@ -1281,9 +1281,11 @@ copy, at the next falling clock edge.
        with ERR_UNCORR_INTERNAL and released. Then in every word that held
        TLPs occupy in an input's cell banks and descriptor memory, an
        output's pool banks and a replay buffer: no corrupted TLP delivered,
-       the owning port contained, DISCARD_UNCORRECTABLE above zero and the
-       discards of that port within the model's count. A double-bit error in
-       a replayed TLP must end its packet with ``tx_nullify``
+       the owning port contained, DISCARD_UNCORRECTABLE above zero (except
+       for the descriptor memory, which is read ahead, so its error can
+       contain the port before a flagged cell crosses) and the discards of
+       that port within the model's count. A double-bit error in a replayed
+       TLP must end its packet with ``tx_nullify``
      - Exists
    * - ``ecc_dma_buffer``
      - Four 4 KB DMA reads of port 2 with its link held, so completion data

@@ -862,13 +862,16 @@ package wk_rc_corner_pkg;
       ref_model.settle_dropped();
     endtask
 
-    // the discard counters of a port after a double-bit error: the tlps discarded for it are
-    // counted in DISCARD_UNCORRECTABLE or DISCARD_REPLAY instead of their class
-    static task check_uncorrectable_discards(int port, string what);
+    // The discard counters of a port after a double-bit error: the tlps discarded for it are
+    // counted in DISCARD_UNCORRECTABLE or DISCARD_REPLAY instead of their class. A descriptor is
+    // read ahead into the head registers, so its error can contain the port before any cell of
+    // the flagged unit crosses, and then nothing is discarded at reassembly.
+    static task check_uncorrectable_discards(int port, string what, bit must_count = 1'b1);
       logic [31:0] value;
       int low = 0;
       int high = 0;
       int total = 0;
+      int replay;
       int uncorrectable;
       ref_model.count_discards();
       for (int c = 0; c < 3; c++) begin
@@ -885,8 +888,12 @@ package wk_rc_corner_pkg;
       uncorrectable = int'(value);
       total += uncorrectable;
       read_port_reg(port, 'h140, value);
-      total += int'(value);
-      if (uncorrectable == 0) error($sformatf("%s: DISCARD_UNCORRECTABLE of port %0d is 0", what, port));
+      replay = int'(value);
+      total += replay;
+      $display("%s: port %0d discards %0d in all, %0d uncorrectable and %0d replay, expected %0d to %0d",
+               what, port, total, uncorrectable, replay, low, high);
+      if (must_count && uncorrectable == 0)
+        error($sformatf("%s: DISCARD_UNCORRECTABLE of port %0d is 0", what, port));
       if (total < low || total > high)
         error($sformatf("%s: port %0d discards %0d in all, expected %0d to %0d", what, port, total,
                         low, high));
@@ -1192,7 +1199,7 @@ package wk_rc_corner_pkg;
       lp[dst].hold_tx = 1'b0;
       wait_contained(owner, 5'(ERR_UNCORR_INTERNAL), 20000);
       wait_flushed(50000, what);
-      check_uncorrectable_discards(owner, what);
+      check_uncorrectable_discards(owner, what, kind != int'(MEM_VOQ_DESC));
       restore_words(site, words, hit);
       release_port(owner);
       wait_idle(50000);
