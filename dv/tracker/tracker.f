@@ -13,6 +13,7 @@ rtl/host/wk_cpl_tracker_sweep.sv
 rtl/host/wk_cpl_tracker_match.sv
 rtl/host/wk_cpl_tracker.sv
 dv/chk/wk_cpl_tracker_chk.sv
+dv/chk/wk_cpl_tracker_cover.sv
 dv/tracker/wk_tracker_model_pkg.sv
 +incdir+dv/chk
 dv/tracker/wk_tracker_tb.sv

@@ -37,6 +37,7 @@ module wk_tracker_tb;
   );
 
   `include "wk_cpl_tracker_chk_bind.svh"
+  `include "wk_cpl_tracker_cover_bind.svh"
 
   // clock, cycle count and watchdog
   initial begin
