@@ -656,6 +656,12 @@ within 48 cycles plus one per discard the output reports meanwhile.
        output is done within 64 cycles of the force, and the discards still
        waiting are counted afterwards
      - Passes
+   * - ``pool_dbe_scrub``
+     - Output 1's link takes nothing while six 256-byte writes wait in its
+       pool. The scrubber finds a double-bit error in the bank 1 word of the
+       last write, and port 1 is then contained. That write must be counted
+       in DISCARD_UNCORR and the five others by class
+     - Fails (known), the write is counted as posted
 
 Every test ends with every pool empty, every reservation returned, every ledger
 at the partner's initial credits and every quota full. In the tests that block
@@ -678,3 +684,6 @@ Limits
 * Discard records are reported one TLP per cycle from a four-entry queue.
   Flagged packed cells arriving on both lanes in every timeslot outrun it,
   which raises ERR_UNCORR_INTERNAL.
+* A double-bit error that the scrubber finds in a pool word is not tied to the
+  TLP that holds the word. The port is contained, and that TLP is dropped with
+  the rest of the pool and counted by class instead of in DISCARD_UNCORR.

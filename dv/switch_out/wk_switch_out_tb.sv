@@ -1931,6 +1931,73 @@ module wk_switch_out_tb;
     check_errors(uncorr, none);
   endtask
 
+  // A double-bit error that the scrubber finds in the bank 1 word of a write waiting in a
+  // stalled output's pool. The port is then contained. The write with the bad word is counted
+  // as an uncorrectable discard, and the writes waiting with it by class.
+  task automatic test_pool_dbe_scrub();
+    localparam int PORT = 1;
+    localparam int BANK = 2 * PORT + 1;
+    tlp_c tlps[6];
+    int walk;
+    int waited;
+    bit found;
+    mps_cfg[PORT]  = MPS_512;
+    hdr_inf[PORT]  = '1;
+    data_inf[PORT] = '1;
+    reset_dut();
+    wait_cycles(20);
+
+    ready_percent[PORT] = 0;
+    for (int k = 0; k < 6; k++) tlps[k] = generate_tlp(0, PORT, KIND_MWR, 64, 0, 0, 256 * k);
+    wait_until_sent();
+
+    // the cell in front of the tail holds beats 12 to 15 of the last write
+    walk = int'(g_out[PORT].u_reasm.u_list.queue_head[0]);
+    while (int'(g_out[PORT].u_reasm.u_list.link_q[walk]) !=
+           int'(g_out[PORT].u_reasm.u_list.queue_tail_q[0]))
+      walk = int'(g_out[PORT].u_reasm.u_list.link_q[walk]);
+    upset(PORT, 1, walk, 2);
+
+    found = 0;
+    waited = 0;
+    scrub_req[BANK] = 1'b1;
+    while (!found && waited < 8 * POOL_CELLS * CELL_BEATS) begin
+      @(negedge clk);
+      waited++;
+      if (scrub_acks[BANK] && int'(scrub_addrs[BANK][POOL_CELL_W-1:0]) == walk) begin
+        found = 1;
+        if (!scrub[BANK].dbe) sb.fail("the scrubber found no double-bit error in the upset word");
+      end
+    end
+    scrub_req[BANK] = 1'b0;
+    if (!found) sb.fail("the scrubber never reached the upset word");
+
+    // containment of the port, as the scrubber's error starts it
+    contain.blocked[PORT] = 1'b1;
+    in_block[PORT] = 1;
+    out_block[PORT] = 1;
+    wait_cycles(8);
+    flush_stores(PORT);
+    mark_toward(PORT);
+    mark(tlps[5], 0, PORT, DISCARD_UNCORR);
+    contain_port(PORT);
+
+    link_up[PORT] = 1'b0;
+    wait_cycles(20);
+    ready_percent[PORT] = 100;
+    link_up[PORT] = 1'b1;
+    while (!fc[PORT].init_done) wait_cycles(1);
+    contain.blocked[PORT] = 1'b0;
+    in_block[PORT] = 0;
+    out_block[PORT] = 0;
+    traffic(300, '1, '1);
+    drain();
+    check_idle();
+    merge_egress_counts(PORT);
+    check_discards();
+    no_errors();
+  endtask
+
   // The same stalled output, with the step forced 20 cycles after it starts, as the sequencer
   // does at its bound. Every output must then be done within 64 cycles, and the discards still
   // waiting are reported after done.
@@ -2074,6 +2141,7 @@ module wk_switch_out_tb;
       "contain_stalled": test_contain_stalled();
       "pool_dbe_second": test_pool_dbe_second();
       "contain_forced": test_contain_forced();
+      "pool_dbe_scrub": test_pool_dbe_scrub();
       default: $fatal(1, "TEST FAILED: unknown test %0s", test);
     endcase
     finish_test();
