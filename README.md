@@ -137,12 +137,12 @@ not been measured.
 | Same, `wk_voq` for input 8 alone | 213,069 cells, worst setup slack +235.5 ps, no failing path | `make synth SYNTH_TOP=wk_voq SYNTH_PARAMS="INPUT 8"` |
 | Same, `wk_reasm` for a root-port output alone | 87,996 cells, 14,600 um2, worst setup slack +842.7 ps with the second short-cell read, no failing path | `make synth SYNTH_TOP=wk_reasm SYNTH_PARAMS="OUTPUT 0"` |
 | Same, `wk_host_bridge` alone | 281,801 cells, 50,393 um2, worst setup slack +482.9 ps with the read pool, stale marks and AR room check (port to port through the room check), +709.0 ps between flops, hold +61.7 ps, no failing path | `make synth SYNTH_TOP=wk_host_bridge` |
-| Same, `wk_contain` alone | 28,087 cells, worst setup slack +1,502 ps (containment sequencing +1,643 ps, no multicycle path), hold +61.7 ps | `make synth SYNTH_TOP=wk_contain SYNTH_PARAMS="NUM_DISCARD_SRC 34"` |
+| Same, `wk_contain` alone | 28,087 cells, worst setup slack +1,502 ps (containment sequencing +1,643 ps, no multicycle path), hold +61.7 ps, measured with 34 discard sources before each egress had one of its own (42 now) | `make synth SYNTH_TOP=wk_contain SYNTH_PARAMS="NUM_DISCARD_SRC 34"` |
 | Same, `wk_cpl_tracker`, `wk_xbar` and `wk_cfg` alone | +1,091 ps, +1,814 ps and +1,344 ps, measured on an earlier RTL | `make synth SYNTH_TOP=...` |
-| Same, block cut at its units and linked in one timing run | last run before this RTL: no failing setup path among the units that were linked (worst +190.6 ps), the inputs, outputs, crossbar, output 8's quota and scrubber not in the run | `make synth` |
+| Same, whole block (`wk_rc`), every unit mapped from the block's netlist and linked in one timing run | 4,275,318 cells, 775,495 um2 with macros. Worst setup slack -17.5 ps in every root-port `wk_voq` (the count of TLPs held at a reinitialization, from the commit register to `discard_q`), on the RTL before that count was taken off the commit decision. No failing path between units (worst +508.2 ps, port 0's flow-control state to input 8). Hold +61.7 ps with an ideal clock. The timing run links root-port copies 0 and 1 of each unit | `make synth` |
 | Formal proofs: FIFO order and fill, triplicated register voting, peer table ownership, scheduler grants as revalidated matchings, VOQ free list, posted-first ordering, containment step bounds and turns | 9 full proofs pass, the tracker's exactly-once tag ends bounded to 16 cycles and the containment turns bounded to 26 cycles pass | `make formal` |
 | Mutants: 30 one-line faults, at most two waived | 28 killed, m12 and m19 waived. m29 and m32 lost their lines to the reworked containment sequencer and retention draw and were replaced by m36 and m37, drawn by the same script, both killed | `make mutants` |
-| Coverage: 90% of RTL lines and branches | 96.1% of lines and 96.8% of branches from a partial run on an earlier RTL (unit benches except switch_out, 4 top tests) | `make coverage` |
+| Coverage: 90% of RTL lines and branches, and the test plan's cover points | 96.6% of lines (1,339 of 1,386) and 98.2% of branches (2,272 of 2,314) over every unit bench and the top bench's CI tests, no exclusion, on the RTL before the last merges. 20 of 22 cover properties hit, and the other two (`c_cpl_with_timeout`, `c_cpl_with_own_timeout`, a completion and a timeout in one cycle) are hit 5,011 and 27 times by the tracker bench, which binds them since | `make coverage` |
 | Top bench speed (aim: ten times the rate before) | about 240 cycles per second of CPU time before (seed 1: smoke 254, random_all 230, peer 244, all C++ at -O0) and 911 to 1,197 after (the CI tests, evaluation code at -O1), 4.4 times | `make test-top` |
 | R busy share with the DMA reads of eight ports outstanding together | 71.6% (2,048 beats in 2,861 cycles, eight 4 KB reads at 300 to 450 cycles of memory latency, R beats of different IDs interleaved) | `make test-top` (test `dma_read_interleave`) |
 
@@ -162,16 +162,17 @@ Each line gives an open problem and its reason.
 - Link utilization misses 95% for 12-byte reads with alternating RO from three ports (44.3% on the worst link, `make link-util`, run `link_util_reads`). The cause is not measured. By reasoning, the 32-entry forwarded-request table bounds the peer reads in flight, and the run counts cycles without non-posted credit as cycles with traffic. Every other size and mix meets the target.
 - The top bench runs at 911 to 1,197 cycles per second of CPU time, 4.4 times the rate before, short of the tenfold aim. 82% of the time is the block's own generated evaluation code. -O2 and -Os measured no faster than -O1, and `--threads` was not tried.
 - These top tests fail and stay in `dv/top/bench.mk` as known failures, each for the reason given. hot_reset now passes, because a reinitialization of a VOQ input waits for the cells already crossing, and can leave the list. contain_half_xbar: trials 0 to 2 pass, and trial 3 stops on a data mismatch at port 2 (cycle 23,655), whose cause is not located. host_quota: after the containment of port 7 its DISCARD_COMPLETION reads 5 where the reference model expects none, because the model takes every completion of a CPU read that reached the block as delivered, also when the read failed on the blocked port. peer_table_full: only 15 peer reads are on port 1's link while the table is full, so the table never fills, and the cause is not located. cpu_read_buffer: the sixty-four 4096-byte reads of different IDs now complete, but in the same-ID part 7 reads of one ID were outstanding where 1 + 16 KB / 4 KB = 5 are expected, so either the read buffer is over-committed or the test counts outstanding reads differently from the specification. ecc_double: a double-bit error in a replayed TLP of port 0 contains the port without counting DISCARD_UNCORRECTABLE, and after double-bit errors in input 1's bank 0 and input 2's bank 1 the ports' posted discard counters read 39 where the model expects none.
-- No test keeps six or more inputs waiting on one credit class at one output, the case in which a claim used to pass from input to input before any head was granted (the top test dma failed that way on two intermediate merges before the claim was held until its head's grant). The voq bench's `claim_until_grant` covers one claimant, and dma covers the case only through its timing.
+- The top test claim_many_inputs keeps eight inputs waiting on the posted class of one output and passes, but it has not been shown to catch the old fault in which a claim passed from input to input before any head was granted, because that fault was not planted in a copy and run.
 - The top test ecc_scrub_host_queue is a listed known failure. Input 8 now reinitializes when the scrubber finds a double-bit error in its link, descriptor or free-list memory, but HOST_UNCORRECTABLE rises by 15 for each memory where the reference model allows 8, because the store counts each piece of a split write (two per 256-byte write at MPS 128) and the model counts writes.
-- The top test ecc_dma_buffer places a double-bit error in each of the 160 words of the DMA read-data buffer that completion data waits in. The 40 completions that carry them arrive poisoned and the others intact, as the host chapter states, but HOST_UNCORRECTABLE rises by 160, one per word read, although no TLP is discarded, so the test is a listed known failure. The host memory latency that the buffer and the 32 read slots cover (about 1,100 cycles at 4.1 GB/s) is derived, not measured in the block.
+- The host memory latency that the DMA read-data buffer and the 32 read slots cover (about 1,100 cycles at 4.1 GB/s) is derived, not measured in the block.
 - The host bridge keeps waiting DMA reads in a pool of 24 with one list per port, and output 8 releases no read while more than 10 wait there, so more than 10 reads of ports that wait for their own B responses hold back the reads of other ports at output 8. Taking reads from output 8 per port would need per-port release at output 8, which is not built. Read slots and buffer words are reclaimed in allocation order, so a read whose R data comes late holds back space freed by later reads, and the host port chapter states that bound.
+- The output bench test `pool_dbe_scrub` is a listed known failure. A double-bit error that the scrubber finds in a pool word is not tied to the TLP that holds the word, so that TLP is dropped at containment and counted by class instead of in DISCARD_UNCORRECTABLE.
 - A double-bit error stays in its word until the word is written again, because the scrubber never writes back a word with an uncorrectable lane. By reading, a word that no functional access writes again (a link or descriptor of a cell not reused, or a free-list word above the stack's reach) is found again on every scrub pass, so its root port is contained, or input 8 reinitialized, once per pass. No test runs a second pass over such a word.
 - The index of a host request whose header beat takes a double-bit error in input 8 stays out of allocation until input 8 next holds no host request, and the request ends at its timeout, because its tag cannot be read. The reinitialization of input 8 waits for every TLP already crossing, so an output that stops taking cells without being flushed holds up the host input.
-- `make synth` of the whole block has not completed: the flat and hierarchical mappings of `wk_voq` and `wk_reasm` did not finish on the shared machine in an earlier attempt, so those units, the crossbar, output 8's quota and the scrubber entered the last linked timing run as black boxes and the paths between units are untimed. That run predates this RTL. The units were synthesized alone on this RTL and meet 384 MHz before placement (the table above). The root-port copies of a unit are timed with the netlist of port 0. Hold was not reported.
+- `make synth` of the whole block ran to its end once, on the RTL before the last merges, and found one failing path (-17.5 ps in every root-port `wk_voq`). That path was then taken off the commit decision, and `wk_voq` alone meets 384 MHz again (+287.1 ps), but the whole block was not synthesized again. The block's timing run links root-port copies 0 and 1 of each unit only, because all eight copies took OpenSTA past 11 GB, so the black-boxed copies add no pin load to the nets that fan out to every port. Hold was timed with an ideal clock only.
 - `make pnr` has not been run, no layout has been run, and the gate-level check from X in Icarus has not been run. `wk_sched` has not been timed after layout.
 - The root port is synthesized flat in `make synth`. With its submodules kept, the modport outputs that its ingress and egress leave unassigned become undriven output ports, which Yosys reports as 43 second drivers. None is a real driver, and `make synth SYNTH_TOP=wk_root_port` with the hierarchical unit configuration still stops at that check.
-- `make coverage` is not part of CI and was not rerun on this RTL. The last partial run (unit benches except switch_out and 4 top tests, on an earlier RTL) gave 96.1% of lines and 96.8% of branches, and the cover properties c_two_ports, c_cpl_with_timeout and c_cpl_with_own_timeout were never hit. A run with the top bench's tests has not been made.
+- `make coverage` is not part of CI. Its last run (every unit bench and the top bench's CI tests) was on the RTL before the last merges, and the tracker bench's cover properties were bound after it, so their hits come from a coverage build of that bench alone.
 - Most cover points of the test plan have no cover property yet, and `c_peer_pair` counts the 56 peer pairs as one point, because Verilator merges the cover properties of a generate loop.
 - Not proved formally: the IDO relaxation of the ordering engine (the proof would need the per-hash posted counts), the scheduler's merge and fill stages (a bounded run over three timeslots did not finish within its time bound), the tracker's bound of timeout plus one sweep (it needs the prescaler's depth), and the bound on a whole containment sequence, which is asserted only in simulation (`a_sequence_bound`). The tracker's exactly-once proof is bounded to 16 cycles and the containment turns proof to 26 cycles. Each proof rests on assumptions stated in the test plan.
 - A grant takes the first cell of the unit behind a head with one cell left only when that unit is eligible, its class stays selected and, for a one-cell unit, at most one more unit follows it, so a deep queue of one-cell TLPs moves one cell per grant until three units are left.
@@ -183,5 +184,8 @@ Each line gives an open problem and its reason.
 - The prim bench's `lfsr` test needs the default `VL_OPT=-O1`; at `-O0` it passes the 300-second limit.
 - The elab check places the undefined constants that slang leaves on process paths which do not assign a variable (about 77,000), and fails if one reaches anything but a multiplexer data input. That they are never observed at a flop or output is not proven, because a two-copy equivalence check of the flattened block ran out of memory.
 - With the hierarchy kept, as the OpenROAD flow reads the design, slang ties every modport output that a unit leaves unassigned to an undefined constant, and flattening lets that constant replace the real driver in another unit. `syn/canonicalize.tcl` drops those drivers before flattening in both `make synth` and `make elab`, and `syn/shared_outputs.py` leaves one driver per bit of the interface arrays that several units drive in part.
+- A nullified replay whose last beat holds two bytes has only the last two LCRC bytes complemented when only its last word is in error, because the first two have already left. The LCRC is still wrong, as the data link layer chapter states.
+- DISCARD_REPLAY is counted one TLP per cycle and can still be rising for up to 250 cycles after DL_Inactive is entered, so after a port reset sequence has ended.
+- The reference model does not predict DISCARD_REPLAY or HOST_STALE. HOST_STALE is checked only from below, against the host bridge drops that a port's counters leave out. A TLP cut off by a link down, or a completion of a CPU read that failed on a blocked port, is accepted whether or not its class counter took it, and the model charges a discard to the first port whose reset or containment put the TLP at risk. The held-TLP steps of ecc_double do not record whether the scrubber found an upset word before a functional read did.
 - With 256 replay-buffer words at most 239 TLPs can be unacknowledged, so the 2048-outstanding limit is never reached.
 - The Murphi replay-pipeline model checks safety and deadlock but no progress property, because rumur's liveness proof over its 600,000 states would take over twenty minutes on two cores.
