@@ -161,7 +161,7 @@ Each line gives an open problem and its reason.
 - The scheduler misses the matched-weight target under uniform traffic: 0.8785 of the maximum against 0.9 (`make sched-perf`), after two forms of the weighted draw. Occupancy (1.453 and 1.323 times the model) and the diagonal weight (0.951) are met. The loss is the timeslot of arrivals that stage A cannot see: no model form that fits two timeslots exceeds 0.879, and only forms without the pipeline delay reach 0.940 (`make sched-perf SCHED_PERF_VARIANTS=...`). Two departures from the planned form are stated in the scheduler chapter: iteration 1 takes one cell off M(t-1) rather than off S(t-2) again, and the retention test compares 3-bit weights after the draw instead of bits prepared in A0.
 - Link utilization misses 95% for 12-byte reads with alternating RO from three ports (44.3% on the worst link, `make link-util`, run `link_util_reads`). The cause is not measured. By reasoning, the 32-entry forwarded-request table bounds the peer reads in flight, and the run counts cycles without non-posted credit as cycles with traffic. Every other size and mix meets the target.
 - The top bench runs at 919 to 1,375 cycles per second of CPU time (seed 1, the test binary run directly: smoke 1,375, peer 1,336, random_all 1,317, upset_tmr 930), short of the tenfold aim of about 2,400. In a perf profile of the test peer, about 87% of the time is the block's own generated evaluation code with its interfaces, about 4% the testbench models, and most of the rest assertion sampling and memory allocation. -O2 and -Os measured no faster than -O1, and `--threads 2` about three times slower.
-- Verilator evaluates the block's clocked logic in its active region rather than its NBA region, because the RAM upset hook `wk_ram_1rw_upset` waits with a zero delay. A build whose hook waited for its hooks' count instead moved that logic to the NBA region. It ran at 971 to 1,526 cycles per second (smoke, peer and random_all slower, timeout_race, reset_mid_traffic and upset_tmr about 1.5 times faster, 1.22 times over the nine tests together), and all nine tests passed, but random_all, ordering, timeout_race and reset_mid_traffic delivered one to seven TLPs more. The change was not kept, because it alters the stimulus. By reading, the cause is in the link partner models: at each rising edge the process of `wk_lp_dll` pushes packets into the port's `to_block` queue and reads `phy_up`, while the process of `wk_lp_phy` pops that queue and sets `phy_up`, and the order of the two processes at one edge is not defined, so it follows the simulator's scheduling. In the dll bench the same change fails replay_sbe and replay_dbe_tail.
+- Verilator evaluates the block's clocked logic in its active region rather than its NBA region, because the RAM upset hook `wk_ram_1rw_upset` waits with a zero delay. A build whose hook waited for its hooks' count instead moved that logic to the NBA region. It ran at 971 to 1,526 cycles per second (smoke, peer and random_all slower, timeout_race, reset_mid_traffic and upset_tmr 1.5 to 1.6 times faster, 1.22 times over the nine tests together), and all nine tests passed, but random_all, ordering, timeout_race and reset_mid_traffic delivered one to seven TLPs more. The change was not kept, because it alters the stimulus. By reading, the cause is in the link partner models: at each rising edge the process of `wk_lp_dll` pushes packets into the port's `to_block` queue and reads `phy_up`, while the process of `wk_lp_phy` pops that queue and sets `phy_up`, and the order of the two processes at one edge is not defined, so it follows the simulator's scheduling. In the dll bench the same change fails replay_sbe and replay_dbe_tail.
 - These top tests fail and stay in `dv/top/bench.mk` as known failures, each for the reason given. hot_reset now passes, because a reinitialization of a VOQ input waits for the cells already crossing, and can leave the list. contain_half_xbar: trials 0 to 2 pass, and trial 3 stops on a data mismatch at port 2 (cycle 23,655), whose cause is not located. host_quota: after the containment of port 7 its DISCARD_COMPLETION reads 5 where the reference model expects none, because the model takes every completion of a CPU read that reached the block as delivered, also when the read failed on the blocked port. peer_table_full: only 15 peer reads are on port 1's link while the table is full, so the table never fills, and the cause is not located. cpu_read_buffer: the sixty-four 4096-byte reads of different IDs now complete, but in the same-ID part 7 reads of one ID were outstanding where 1 + 16 KB / 4 KB = 5 are expected, so either the read buffer is over-committed or the test counts outstanding reads differently from the specification. ecc_double: a double-bit error in a replayed TLP of port 0 contains the port without counting DISCARD_UNCORRECTABLE, and after double-bit errors in input 1's bank 0 and input 2's bank 1 the ports' posted discard counters read 39 where the model expects none.
 - No test keeps six or more inputs waiting on one credit class at one output, the case in which a claim used to pass from input to input before any head was granted (the top test dma failed that way on two intermediate merges before the claim was held until its head's grant). The voq bench's `claim_until_grant` covers one claimant, and dma covers the case only through its timing.
 - The top test ecc_scrub_host_queue is a listed known failure. Input 8 now reinitializes when the scrubber finds a double-bit error in its link, descriptor or free-list memory, but HOST_UNCORRECTABLE rises by 15 for each memory where the reference model allows 8, because the store counts each piece of a split write (two per 256-byte write at MPS 128) and the model counts writes.
