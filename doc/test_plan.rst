@@ -1333,8 +1333,9 @@ copy, at the next falling clock edge.
        thirty 256-byte CPU writes and four CPU reads wait at input 8 behind
        port 4's held link when the scrubber finds a double-bit error there.
        Input 8 must reinitialize: the waiting reads end with SLVERR,
-       HOST_UNCORRECTABLE rises and stays within the model's count of writes
-       held, and a CPU round trip then passes
+       HOST_UNCORRECTABLE rises and stays within the model's count of held
+       pieces (two per write at MPS 128, each a TLP of its own), and a CPU
+       round trip then passes
      - Exists
    * - ``intx_msg``
      - INTx and ERR messages from each port

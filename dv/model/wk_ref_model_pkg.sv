@@ -404,6 +404,23 @@ package wk_ref_model_pkg;
       return pieces == 0 ? 1 : pieces;
     endfunction
 
+    // a held write toward a root port was cut into pieces at the store, and each piece is a tlp
+    // of its own, so a discard counts the pieces it has not yet delivered
+    function int write_pieces_left(wk_exp entry);
+      longint unsigned next = 4 * entry.next_dw;
+      longint unsigned finish = 4 * entry.end_dw;
+      longint unsigned mps;
+      int pieces = 0;
+      if (entry.kind != KIND_MWR || entry.dst >= NUM_ROOT_PORTS) return 1;
+      mps = longint'(port_mps(entry.dst));
+      if (4 * longint'(entry.tlp.length_dw()) <= mps) return 1;
+      while (next < finish) begin
+        next = (next / mps + 1) * mps;
+        pieces++;
+      end
+      return pieces == 0 ? 1 : pieces;
+    endfunction
+
     function bit axi_data_before(wk_axi_txn txn, longint unsigned when);
       if (txn.beat_cycle.size() <= txn.len) return 1'b0;
       foreach (txn.beat_cycle[i]) if (txn.beat_cycle[i] >= when) return 1'b0;
@@ -488,7 +505,8 @@ package wk_ref_model_pkg;
         end
         if (!entry.may_drop || entry.uncounted) continue;
         if (entry.host_uncorrectable) begin
-          host_uncorrectable_max += entry.axi != null ? host_pieces_left(entry) : 1;
+          host_uncorrectable_max += entry.axi != null ? host_pieces_left(entry) :
+              write_pieces_left(entry);
           continue;
         end
         port = discard_port(entry);
