@@ -2093,7 +2093,10 @@ bytes of link time and a DLLP 8 bytes.
        link capacity, counted over the cycles in which the port has traffic. A
        port has traffic in a cycle when a TLP toward it has not finished on its
        link and the TLP's last receive beat was presented at least 48 cycles
-       (the idle latency limit) earlier
+       (the idle latency limit) earlier. Because the forwarded-request table
+       is a credit class of the output, a cycle counts only while fewer than
+       32 peer non-posted requests toward the port have left on its link
+       without their final completion having left on the requester's link
      - At least 95% for each egress link
    * - Scrubbing
      - SCRUB_PASSES under full traffic with scrubbing enabled

@@ -297,9 +297,13 @@ Two completions per grant would not reach 95% either. Each 12-byte read
 returns a 16-byte completion, so port 3's receive link spends 24 bytes of link
 time for every 20 that its transmit link spends, and the reads can use at
 most about 85% of the transmit link. The table then fills with completions
-queued in the partner. The run counts those cycles as cycles with traffic,
-although the output offers no non-posted credit to root-port inputs while its
-table is full (see Forwarded peer requests in the interface specification).
+queued in the partner. The run leaves out every cycle in which 32 reads are
+out on the link without their final completion, because the output offers no
+non-posted credit to root-port inputs while its table is full (see Forwarded
+peer requests in the interface specification). That count reaches at most 30
+on port 3 and 29 on port 7, because the reads already granted toward the port
+and waiting in its pool or egress hold entries too, so no cycle is left out
+and the figure stays at 44.5%.
 
 ``tlp_out`` carries whole TLPs with ``valid`` and ``ready``. ``meta`` is set
 from the header on every beat: ``dest`` is the output, ``cls`` the class,

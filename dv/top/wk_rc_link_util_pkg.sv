@@ -2,6 +2,7 @@ package wk_rc_link_util_pkg;
   import wk_pkg::*;
   import wk_tb_pkg::*;
   import wk_lp_pkg::*;
+  import wk_ref_model_pkg::*;
   import wk_rc_util_pkg::*;
   import wk_rc_test_pkg::*;
 
@@ -18,10 +19,12 @@ package wk_rc_link_util_pkg;
       longint unsigned held_cycles[NUM_ROOT_PORTS];
       longint unsigned last_bytes[NUM_ROOT_PORTS];
       int issued[NUM_ROOT_PORTS];
+      int peak_out[NUM_ROOT_PORTS];
       bit feeding = 1'b1;
 
       util_setup();
       foreach (issued[p]) issued[p] = 0;
+      foreach (peak_out[p]) peak_out[p] = 0;
       fork
         while (feeding) begin
           for (int p = 0; p < NUM_ROOT_PORTS; p++) begin
@@ -46,7 +49,9 @@ package wk_rc_link_util_pkg;
             @(tick);
             foreach (measured[i]) begin
               int p = measured[i];
-              if (has_traffic(p)) begin
+              if (ref_model.forwarded[p].size() > peak_out[p])
+                peak_out[p] = ref_model.forwarded[p].size();
+              if (has_traffic(p) && has_credits(p)) begin
                 held_cycles[p]++;
                 busy_bytes[p] += lp[p].tx_bytes - last_bytes[p];
               end
@@ -61,10 +66,12 @@ package wk_rc_link_util_pkg;
         int p = measured[i];
         real busy = held_cycles[p] == 0 ? 0.0 :
             real'(busy_bytes[p]) / (LINK_BYTES_PER_CYCLE * real'(held_cycles[p]));
-        $display("LINK_UTIL 12-byte reads, alternating RO, from three ports port %0d: busy %0.1f%% of %0d cycles with traffic (target 95%%)",
+        $display("LINK_UTIL 12-byte reads, alternating RO, from three ports port %0d: busy %0.1f%% of %0d cycles with credits and traffic (target 95%%)",
                  p, 100.0 * busy, held_cycles[p]);
         if (busy < 0.95)
           error($sformatf("link utilization of port %0d is %0.3f with 12-byte reads", p, busy));
+        $display("port %0d: at most %0d peer reads out on the link without their final completion",
+                 p, peak_out[p]);
       end
       wait_idle(400000);
     endtask
