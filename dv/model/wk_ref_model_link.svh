@@ -372,6 +372,10 @@ endfunction
 
 function void egress(int port, wk_tlp tlp);
   wk_exp found = null;
+  while (egress_recent[port].size() != 0 &&
+         egress_recent[port][0] + longint'(ack_window) < cycle)
+    void'(egress_recent[port].pop_front());
+  egress_recent[port].push_back(cycle);
   for (int src = 0; src < NUM_PORTS && found == null; src++) begin
     foreach (pairs[src][port][k]) begin
       wk_exp entry = pairs[src][port][k];
@@ -506,6 +510,9 @@ endfunction
 // link down, hot reset, link disable or containment of a root port
 function void port_down(int port);
   if (!port_blocked[port]) blocked_since[port] = cycle;
+  foreach (egress_recent[port][i])
+  if (egress_recent[port][i] + longint'(ack_window) >= cycle) replay_maybe[port]++;
+  egress_recent[port].delete();
   port_blocked[port] = 1'b1;
   port_blocked_ever[port] = 1'b1;
   for (int other = 0; other < NUM_PORTS; other++) begin

@@ -50,6 +50,13 @@ package wk_ref_model_pkg;
     bit mps_unsettled[NUM_PORTS];
     int mps_previous[NUM_PORTS];
 
+    // A tlp the partner has received may still be unacknowledged in the replay buffer when the
+    // port enters DL_Inactive, and is then counted as a replay discard although it was delivered.
+    // Deliveries within the acknowledgement window before a port goes down are allowed for.
+    int ack_window = 128;
+    longint unsigned egress_recent[NUM_ROOT_PORTS][$];
+    int replay_maybe[NUM_ROOT_PORTS];
+
     // results
     int delivered;
     int dropped_certain[NUM_ROOT_PORTS][DISCARD_CLASSES];
@@ -322,6 +329,8 @@ package wk_ref_model_pkg;
       foreach (host_tags[i]) host_tags[i] = null;
       for (int p = 0; p < NUM_ROOT_PORTS; p++) begin
         forwarded[p].delete();
+        egress_recent[p].delete();
+        replay_maybe[p] = 0;
         port_blocked[p] = 1'b1;
         port_blocked_ever[p] = 1'b0;
         settled_after[p] = 0;

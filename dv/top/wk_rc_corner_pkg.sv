@@ -894,6 +894,7 @@ package wk_rc_corner_pkg;
       read_port_reg(port, 'h140, value);
       replay = int'(value);
       total += replay;
+      high += ref_model.replay_maybe[port];
       $display("%s: port %0d discards %0d in all, %0d uncorrectable and %0d replay, expected %0d to %0d",
                what, port, total, uncorrectable, replay, low, high);
       if (must_count && uncorrectable == 0)
