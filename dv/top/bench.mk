@@ -21,7 +21,8 @@ top_CI_TESTS := reset_first_access smoke enumerate cpu_cfg peer intx_msg link_fa
   contain_cpl_race contain_peer_half contain_two_held contain_link_down_egress peer_age \
   mps_change host_read_stall host_r_stall host_arbitration dma_stale_link_down \
   dma_stale_contain ecc_single peer_table_full claim_many_inputs link_down_mid link_disable_mid \
-  contain_uncorr host_quota contain_half_xbar ecc_scrub_host_queue
+  contain_uncorr host_quota contain_half_xbar ecc_scrub_host_queue hot_reset \
+  cpu_read_buffer ecc_dma_buffer
 top_SEED := 1
 # the block simulates at about a thousand cycles a second, and a main-path test runs for tens of
 # thousands of cycles after its setup
@@ -30,7 +31,7 @@ top_TIMEOUT := 900
 top_LONG_TESTS := nak_scrub_replay upset_tmr ecc_single ecc_double scrub_pass
 top_LONG_TIMEOUT := 10800
 # failing tests, each listed in the README known issues
-top_KNOWN_FAIL := hot_reset cpu_read_buffer ecc_double ecc_dma_buffer
+top_KNOWN_FAIL := ecc_double
 # these waivers cover the whole bench build, while make lint still checks the rtl without them:
 # the bench packages hold several classes each, which verilator takes for a file naming fault,
 # verilator does not follow class members through handles, so it calls them unused or undriven,

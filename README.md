@@ -161,9 +161,9 @@ Each line gives an open problem and its reason.
 - The scheduler misses the matched-weight target under uniform traffic: 0.8785 of the maximum against 0.9 (`make sched-perf`), after two forms of the weighted draw. Occupancy (1.453 and 1.323 times the model) and the diagonal weight (0.951) are met. The loss is the timeslot of arrivals that stage A cannot see: no model form that fits two timeslots exceeds 0.879, and only forms without the pipeline delay reach 0.940 (`make sched-perf SCHED_PERF_VARIANTS=...`). Two departures from the planned form are stated in the scheduler chapter: iteration 1 takes one cell off M(t-1) rather than off S(t-2) again, and the retention test compares 3-bit weights after the draw instead of bits prepared in A0.
 - Link utilization misses 95% for 12-byte reads with alternating RO from three ports (44.3% on the worst link, `make link-util`, run `link_util_reads`). The run leaves out the cycles in which 32 peer reads are out on the link without their final completion, but that count peaks at 30 and 29, because reads waiting in the output's pool hold forwarded-request entries as well, so every cycle still counts. Input 3 moves the completions one cell per grant and holds the entries (reassembly chapter). Every other size and mix meets the target.
 - The top bench runs at 911 to 1,197 cycles per second of CPU time, 4.4 times the rate before, short of the tenfold aim. 82% of the time is the block's own generated evaluation code. -O2 and -Os measured no faster than -O1, and `--threads` was not tried.
-- These top tests fail and stay in `dv/top/bench.mk` as known failures, each for the reason given. hot_reset now passes, because a reinitialization of a VOQ input waits for the cells already crossing, and can leave the list. host_quota: after the containment of port 7 its DISCARD_COMPLETION reads 5 where the reference model expects none, because the model takes every completion of a CPU read that reached the block as delivered, also when the read failed on the blocked port. peer_table_full: only 15 peer reads are on port 1's link while the table is full, so the table never fills, and the cause is not located. cpu_read_buffer: the sixty-four 4096-byte reads of different IDs now complete, but in the same-ID part 7 reads of one ID were outstanding where 1 + 16 KB / 4 KB = 5 are expected, so either the read buffer is over-committed or the test counts outstanding reads differently from the specification. ecc_double: a double-bit error in a replayed TLP of port 0 contains the port without counting DISCARD_UNCORRECTABLE, and after double-bit errors in input 1's bank 0 and input 2's bank 1 the ports' posted discard counters read 39 where the model expects none.
+- The top test ecc_double fails and stays in `dv/top/bench.mk` as a known failure. Its replay, input and output 6 steps pass, but after double-bit errors in the held words of output 7's pool bank 1 port 7 counts 96 discards in all with DISCARD_UNCORRECTABLE at 0, where the errors chapter counts the TLP read through the error as an uncorrectable discard. The cause is not located.
 - No test keeps six or more inputs waiting on one credit class at one output, the case in which a claim used to pass from input to input before any head was granted (the top test dma failed that way on two intermediate merges before the claim was held until its head's grant). The voq bench's `claim_until_grant` covers one claimant, and dma covers the case only through its timing.
-- The top test ecc_dma_buffer places a double-bit error in each of the 160 words of the DMA read-data buffer that completion data waits in. The 40 completions that carry them arrive poisoned and the others intact, as the host chapter states, but HOST_UNCORRECTABLE rises by 160, one per word read, although no TLP is discarded, so the test is a listed known failure. The host memory latency that the buffer and the 32 read slots cover (about 1,100 cycles at 4.1 GB/s) is derived, not measured in the block.
+- The host memory latency that the DMA read-data buffer and the 32 read slots cover (about 1,100 cycles at 4.1 GB/s) is derived, not measured in the block.
 - The host bridge keeps waiting DMA reads in a pool of 24 with one list per port, and output 8 releases no read while more than 10 wait there, so more than 10 reads of ports that wait for their own B responses hold back the reads of other ports at output 8. Taking reads from output 8 per port would need per-port release at output 8, which is not built. Read slots and buffer words are reclaimed in allocation order, so a read whose R data comes late holds back space freed by later reads, and the host port chapter states that bound.
 - A double-bit error stays in its word until the word is written again, because the scrubber never writes back a word with an uncorrectable lane. By reading, a word that no functional access writes again (a link or descriptor of a cell not reused, or a free-list word above the stack's reach) is found again on every scrub pass, so its root port is contained, or input 8 reinitialized, once per pass. No test runs a second pass over such a word.
 - The index of a host request whose header beat takes a double-bit error in input 8 stays out of allocation until input 8 next holds no host request, and the request ends at its timeout, because its tag cannot be read. The reinitialization of input 8 waits for every TLP already crossing, so an output that stops taking cells without being flushed holds up the host input.
