@@ -50,6 +50,13 @@ package wk_ref_model_pkg;
     bit mps_unsettled[NUM_PORTS];
     int mps_previous[NUM_PORTS];
 
+    // A tlp the partner has received may still be unacknowledged in the replay buffer when the
+    // port enters DL_Inactive, and is then counted as a replay discard although it was delivered.
+    // Deliveries within the acknowledgement window before a port goes down are allowed for.
+    int ack_window = 128;
+    longint unsigned egress_recent[NUM_ROOT_PORTS][$];
+    int replay_maybe[NUM_ROOT_PORTS];
+
     // results
     int delivered;
     int dropped_certain[NUM_ROOT_PORTS][DISCARD_CLASSES];
@@ -322,6 +329,8 @@ package wk_ref_model_pkg;
       foreach (host_tags[i]) host_tags[i] = null;
       for (int p = 0; p < NUM_ROOT_PORTS; p++) begin
         forwarded[p].delete();
+        egress_recent[p].delete();
+        replay_maybe[p] = 0;
         port_blocked[p] = 1'b1;
         port_blocked_ever[p] = 1'b0;
         settled_after[p] = 0;
@@ -399,6 +408,23 @@ package wk_ref_model_pkg;
       if (entry.dst >= NUM_ROOT_PORTS) return 1;
       while (next < entry.data_end) begin
         next = cpl_piece_end(next, entry.data_end, port_mps(entry.dst), port_rcb(entry.dst));
+        pieces++;
+      end
+      return pieces == 0 ? 1 : pieces;
+    endfunction
+
+    // a held write toward a root port was cut into pieces at the store, and each piece is a tlp
+    // of its own, so a discard counts the pieces it has not yet delivered
+    function int write_pieces_left(wk_exp entry);
+      longint unsigned next = 4 * entry.next_dw;
+      longint unsigned finish = 4 * entry.end_dw;
+      longint unsigned mps;
+      int pieces = 0;
+      if (entry.kind != KIND_MWR || entry.dst >= NUM_ROOT_PORTS) return 1;
+      mps = longint'(port_mps(entry.dst));
+      if (4 * longint'(entry.tlp.length_dw()) <= mps) return 1;
+      while (next < finish) begin
+        next = (next / mps + 1) * mps;
         pieces++;
       end
       return pieces == 0 ? 1 : pieces;
@@ -488,7 +514,8 @@ package wk_ref_model_pkg;
         end
         if (!entry.may_drop || entry.uncounted) continue;
         if (entry.host_uncorrectable) begin
-          host_uncorrectable_max += entry.axi != null ? host_pieces_left(entry) : 1;
+          host_uncorrectable_max += entry.axi != null ? host_pieces_left(entry) :
+              write_pieces_left(entry);
           continue;
         end
         port = discard_port(entry);
