@@ -925,21 +925,29 @@ Two-cell grants
 ~~~~~~~~~~~~~~~
 
 The crossbar has two 128-bit lanes per port, so one grant can move two cells
-of one VOQ in its timeslot. The second cell is the next cell of the same TLP.
-Its credits were reserved with the TLP's first cell, so it needs no credit
-test, and the grant moves it only when the output's reassembly pool has room
-for both cells. Otherwise the grant moves one cell and the second waits for
-the next grant. Both cells arrive at the output in the same timeslot and the
-TLP is released when its last cell has arrived, exactly as with one cell per
+of one VOQ in its timeslot. The second cell is the next cell of the same TLP,
+whose credits were reserved with the TLP's first cell, so it needs no credit
+test. When the head TLP has one cell left, the second cell may instead be the
+first cell of the queue entry behind it in the same sub-queue, which carries
+that entry's own credit need and is offered only under the conditions of the
+chapter Cell switching: VOQ store and ordering engine (Two-cell grants). The
+grant moves a second cell only when the output's reassembly pool has room for
+both cells. Otherwise the grant moves one cell and the second waits for the
+next grant. Both cells arrive at the output in the same timeslot and the TLP
+is released when its last cell has arrived, exactly as with one cell per
 grant. Where this rule meets the other rules of this section, the outcome is
 as follows.
 
 * A continuation cell skips every credit test and every claim, whether it
   travels first or second in a grant.
-* Packing is unchanged. A cell of packed TLPs is a queue entry of its own and
-  never travels as the second cell of a grant, so short TLPs in cells of their
-  own still move one cell per grant.
-* The ordering rules are unchanged, because both cells belong to one TLP.
+* Packing is unchanged. A cell of packed TLPs is a queue entry of its own, so
+  it travels second in a grant only as the entry behind a head with one cell
+  left, and for a one-cell entry only while at most one more entry follows
+  it. A deep queue of one-cell entries therefore moves one cell per grant
+  until three entries are left.
+* The ordering rules are unchanged. Two cells of one TLP are in order, and an
+  entry behind the head is offered only when it is eligible under the
+  ordering rules.
 * A grant toward a VOQ that is being flushed moves neither cell, and the
   reservations of both return when the flush ends.
 * When port p is contained, a grant issued before containment began may still
@@ -947,9 +955,8 @@ as follows.
   arrived, then drops the partial TLP like any other.
 
 A stream of TLPs that each take two cells (65 to 128 bytes) moves a whole TLP
-per grant, while a stream that alternates short TLPs in cells of their own
-(for example 20-byte and 36-byte writes) still takes one grant per cell, and
-is listed as a known issue against the link utilization target of
+per grant, while a deep queue of short TLPs in cells of their own moves one
+cell per grant. The figures are given with the link utilization target of
 `Performance`_.
 
 AXI subordinate
