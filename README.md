@@ -159,7 +159,7 @@ two threads) pass under `make model`. A `.ci/run` of the final code on a clean c
 Each line gives an open problem and its reason.
 
 - The scheduler misses the matched-weight target under uniform traffic: 0.8785 of the maximum against 0.9 (`make sched-perf`), after two forms of the weighted draw. Occupancy (1.453 and 1.323 times the model) and the diagonal weight (0.951) are met. The loss is the timeslot of arrivals that stage A cannot see: no model form that fits two timeslots exceeds 0.879, and only forms without the pipeline delay reach 0.940 (`make sched-perf SCHED_PERF_VARIANTS=...`). Two departures from the planned form are stated in the scheduler chapter: iteration 1 takes one cell off M(t-1) rather than off S(t-2) again, and the retention test compares 3-bit weights after the draw instead of bits prepared in A0.
-- Link utilization misses 95% for 12-byte reads with alternating RO from three ports (44.5% on the worst link, `make link-util`, run `link_util_reads`). Port 3's endpoint answers each read with a 16-byte completion, alternating RO gives each completion a cell of its own, and input 3 moves that deep queue one cell per grant (see the two-cell grant line below), so port 3's forwarded-request table fills with reads whose completions wait in input 3. The run leaves out the cycles in which 32 peer reads are out on the link without their final completion (interface specification, Performance), but that count peaks at 30 and 29, because reads waiting in the output's pool hold entries as well, so every cycle still counts. A monitor bound into an uncommitted build of the top bench measured 51.1% over the cycles in which the output offers a non-posted credit, and found that in 273 of 1,750 timeslots input 3 had weight toward idle outputs and got no grant, which was not traced to the matching or the revalidation. Each 12-byte read returns a 16-byte completion, so port 3's receive link caps the reads at about 85% of its transmit link under this stimulus. Every other size and mix meets the target.
+- Link utilization misses 95% for 12-byte reads with alternating RO from three ports (44.3% on the worst link, `make link-util`, run `link_util_reads`), after two attempts. Port 3's endpoint answers each read with a 16-byte completion, alternating RO gives each completion a cell of its own, and input 3 moves that deep queue one cell per grant (see the two-cell grant line below), so port 3's forwarded-request table fills with reads whose completions wait in input 3. The run leaves out the cycles in which 32 peer reads are out on the link without their final completion (interface specification, Performance), but that count peaks at 30 and 29, because reads waiting in the output's pool hold entries as well, so every cycle still counts. A monitor bound into an uncommitted build of the top bench measured 51.1% over the cycles in which the output offers a non-posted credit, and found that in 273 of 1,750 timeslots input 3 had weight toward idle outputs and got no grant, which was not traced to the matching or the revalidation. Each 12-byte read returns a 16-byte completion, so port 3's receive link caps the reads at about 85% of its transmit link under this stimulus. A second attempt kept the unit after the successor of each VOQ in a register, so that a deep queue of one-cell TLPs moved three cells per two grants. It raised the run to 67.8%, but host_arbitration (a CPU round trip of 7,164 cycles under DMA read load) and peer_table_full failed with it, so it is not in the design. Every other size and mix meets the target.
 - The top bench runs at 919 to 1,375 cycles per second of CPU time (seed 1, the test binary run directly: smoke 1,375, peer 1,336, random_all 1,317, upset_tmr 930), short of the tenfold aim of about 2,400. In a perf profile of the test peer, about 87% of the time is the block's own generated evaluation code with its interfaces, about 4% the testbench models, and most of the rest assertion sampling and memory allocation. -O2 and -Os measured no faster than -O1, and `--threads 2` about three times slower.
 - Verilator evaluates the block's clocked logic in its active region rather than its NBA region, because the RAM upset hook `wk_ram_1rw_upset` waits with a zero delay. A build whose hook waited for its hooks' count instead moved that logic to the NBA region. It ran at 971 to 1,526 cycles per second (smoke, peer and random_all slower, timeout_race, reset_mid_traffic and upset_tmr 1.5 to 1.6 times faster, 1.22 times over the nine tests together), and all nine tests passed, but random_all, ordering, timeout_race and reset_mid_traffic delivered one to seven TLPs more. The change was not kept, because it alters the stimulus. By reading, the cause is in the link partner models: at each rising edge the process of `wk_lp_dll` pushes packets into the port's `to_block` queue and reads `phy_up`, while the process of `wk_lp_phy` pops that queue and sets `phy_up`, and the order of the two processes at one edge is not defined, so it follows the simulator's scheduling. In the dll bench the same change fails replay_sbe and replay_dbe_tail.
 - The top test ecc_double fails and stays in `dv/top/bench.mk` as a known failure. Its replay, cell-bank, descriptor and output 6 steps pass. The double-bit errors placed in the held words of output 7's pool bank 1 are found by the scrubber before any egress read, so the 44 writes held there are dropped at containment and counted by class, and DISCARD_UNCORRECTABLE of port 7 stays 0. This is the design fault that the output bench test `pool_dbe_scrub` shows (below).
