@@ -68,7 +68,7 @@ Serious findings
      - The oldest read of each AXI ID streams to R. Only a read queued behind
        another of the same ID reserves buffer space
      - host bench, test ``rd_many`` (passes) and test ``rd_buffer`` (passes).
-       top bench, test ``cpu_read_buffer`` (fails, listed in the known issues)
+       top bench, test ``cpu_read_buffer`` (passes)
    * - AR stalls while devices keep DMA reads outstanding. One-cell reads
        fill output 8's pool, all weights toward output 8 drop to zero, and a
        later DMA write and its MSI wait behind them
@@ -303,8 +303,9 @@ Second review
        whose second cells may start a TLP. sched bench, tests ``two_cell_tlp``,
        ``two_cell_next``, ``two_cell_stays``, ``two_cell_weights`` and
        ``two_cell_mix``. top bench, ``make link-util``: the three mixes pass
-       (96.0%, 100% and 95.8% on the worst link), 16-byte TLPs miss at 91.5%
-       (listed in the known issues)
+       (99.8%, 100% and 95.9% on the worst link), 16-byte TLPs 100%, and
+       12-byte reads with alternating RO miss at 44.3% (listed in the known
+       issues)
 
 Review of the change
 --------------------
@@ -343,7 +344,7 @@ initialization, and the scheduler's retention and fill).
        lanes, with ``wk_peer_table_chk`` asserting that the table never
        overflows in every bench that holds it. A cell holds at most four
        requests, so the packing rule needs no change. top bench, test
-       ``peer_table_full`` (fails, listed in the known issues)
+       ``peer_table_full`` (passes)
    * - A final completion clears its entry on arrival in input p, containment
        then discards it inside input p, and the request is never answered. A
        device in function-level reset drops 32 peer reads and their entries
@@ -370,8 +371,7 @@ initialization, and the scheduler's retention and fill).
      - Built. tracker bench, tests ``depart_expiry_same_cycle``,
        ``depart_then_timeout`` and ``random`` (pass). voq bench, test
        ``depart_kill`` (passes). switch_out bench, test ``kill`` (passes). top
-       bench, tests ``timeout_cfg_credits`` and ``timeout_departure`` (see the
-       known issues)
+       bench, tests ``timeout_cfg_credits`` and ``timeout_departure`` (pass)
    * - Drawing each retention iteration over the unmarked ports puts rank,
        pair, weight select, compares, sum and marks into one cycle, twice in
        series in A3, which may not meet 384 MHz
