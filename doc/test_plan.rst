@@ -1594,10 +1594,11 @@ The other cover points of this plan have no cover property yet.
      - 20 of 22 hit, never ``c_cpl_with_timeout`` or ``c_cpl_with_own_timeout``
 
 The unit benches alone give 1,314 of 1,346 lines (97.6%) and 2,221 of 2,268
-branches (97.9%). The two tracker cover properties are bound only in the top
-bench, where no test brings a completion and a timeout into the same cycle.
-The tracker bench's ``cpl_timeout_same_cycle`` test drives that case, but the
-properties are not bound there.
+branches (97.9%). The run was made on the RTL before the last merges. No top
+test brings a completion and a timeout into the same cycle, so the two tracker
+cover properties were never hit there. The tracker bench binds them since, and
+a coverage build of that bench alone hits ``c_cpl_with_timeout`` 5,011 times
+and ``c_cpl_with_own_timeout`` 27 times (mostly in ``cpl_timeout_same_cycle``).
 
 Mutants (mutants)
 -----------------
