@@ -1598,7 +1598,8 @@ branches (97.9%). The run was made on the RTL before the last merges. No top
 test brings a completion and a timeout into the same cycle, so the two tracker
 cover properties were never hit there. The tracker bench binds them since, and
 a coverage build of that bench alone hits ``c_cpl_with_timeout`` 5,011 times
-and ``c_cpl_with_own_timeout`` 27 times (mostly in ``cpl_timeout_same_cycle``).
+and ``c_cpl_with_own_timeout`` 27 times, all in the tests ``random`` and
+``reset_mid``.
 
 Mutants (mutants)
 -----------------
