@@ -142,7 +142,7 @@ not been measured.
 | Same, whole block (`wk_rc`), every unit mapped from the block's netlist and linked in one timing run | 4,275,318 cells, 775,495 um2 with macros. Worst setup slack -17.5 ps in every root-port `wk_voq` (the count of TLPs held at a reinitialization, from the commit register to `discard_q`), on the RTL before that count was taken off the commit decision. No failing path between units (worst +508.2 ps, port 0's flow-control state to input 8). Hold +61.7 ps with an ideal clock. The timing run links root-port copies 0 and 1 of each unit | `make synth` |
 | Formal proofs: FIFO order and fill, triplicated register voting, peer table ownership, scheduler grants as revalidated matchings, VOQ free list, posted-first ordering, containment step bounds and turns | 9 full proofs pass, the tracker's exactly-once tag ends bounded to 16 cycles and the containment turns bounded to 26 cycles pass | `make formal` |
 | Mutants: 30 one-line faults, at most two waived | 28 killed, m12 and m19 waived. m29 and m32 lost their lines to the reworked containment sequencer and retention draw and were replaced by m36 and m37, drawn by the same script, both killed | `make mutants` |
-| Coverage: 90% of RTL lines and branches, and the test plan's cover points | 96.6% of lines (1,339 of 1,386) and 98.2% of branches (2,272 of 2,314) over every unit bench and the top bench's CI tests, no exclusion, on the RTL before the last merges. 20 of 22 cover properties hit, and the other two (`c_cpl_with_timeout`, `c_cpl_with_own_timeout`, a completion and a timeout in one cycle) are hit 5,011 and 27 times by the tracker bench, which binds them since | `make coverage` |
+| Coverage: 90% of RTL lines and branches, and the test plan's cover points | 96.6% of lines (1,339 of 1,386) and 98.2% of branches (2,272 of 2,314) over every unit bench and the top bench's CI tests, no exclusion, on the RTL before the last merges. 20 of 22 cover properties hit, and the other two (`c_cpl_with_timeout`, `c_cpl_with_own_timeout`, a completion and a timeout in one cycle) are bound in the tracker bench since, whose tests random and reset_mid hit them 5,011 and 27 times in a coverage build of that bench alone | `make coverage` |
 | Top bench speed (aim: ten times the rate before) | about 240 cycles per second of CPU time before (seed 1: smoke 254, random_all 230, peer 244, all C++ at -O0) and 911 to 1,197 after (the CI tests, evaluation code at -O1), 4.4 times (missed). A build with `--threads 2` ran at 216 to 251 cycles per second against 763 to 778 for the single-threaded build under the same machine load, so it was not kept | `make test-top` |
 | R busy share with the DMA reads of eight ports outstanding together | 71.6% (2,048 beats in 2,861 cycles, eight 4 KB reads at 300 to 450 cycles of memory latency, R beats of different IDs interleaved) | `make test-top` (test `dma_read_interleave`) |
 
