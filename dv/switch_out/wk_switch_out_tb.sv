@@ -35,6 +35,12 @@ module wk_switch_out_tb;
   wk_discard_if egress_discard[NUM_ROOT_PORTS] ();
   wk_err_if quota_err ();
   wk_fc_if fc[NUM_ROOT_PORTS] ();
+  logic [NUM_ROOT_PORTS-1:0] fc_init_done;
+
+  for (genvar port = 0; port < NUM_ROOT_PORTS; port++) begin : g_fc_init_done
+    assign fc_init_done[port] = fc[port].init_done;
+  end
+
   wk_port_cfg_if pcfg[NUM_ROOT_PORTS] ();
 
   logic [NUM_CLASSES-1:0] host_ready;
@@ -1833,6 +1839,25 @@ module wk_switch_out_tb;
     flush_stores(port);
   endtask
 
+  // the contained port's link retrains and the port is released, then traffic runs on every
+  // output and every count is checked
+  task automatic release_and_check(int port);
+    link_up[port] = 1'b0;
+    wait_cycles(20);
+    ready_percent[port] = 100;
+    link_up[port] = 1'b1;
+    while (!fc_init_done[port]) wait_cycles(1);
+    contain.blocked[port] = 1'b0;
+    in_block[port] = 0;
+    out_block[port] = 0;
+    traffic(300, '1, '1);
+    drain();
+    check_idle();
+    merge_egress_counts(port);
+    check_discards();
+    no_errors();
+  endtask
+
   // Output 2's link takes nothing while one-beat tlps, packed up to four to a cell, fill its
   // pool. The port is then contained, and the reassembly step must end within its bound, which
   // grows with the number of tlps it drops, since each is reported on its own.
@@ -1857,20 +1882,7 @@ module wk_switch_out_tb;
       sb.fail($sformatf("step 3 took %0d cycles for %0d tlps", took, dropped));
     end
 
-    link_up[PORT] = 1'b0;
-    wait_cycles(20);
-    ready_percent[PORT] = 100;
-    link_up[PORT] = 1'b1;
-    while (!fc[PORT].init_done) wait_cycles(1);
-    contain.blocked[PORT] = 1'b0;
-    in_block[PORT] = 0;
-    out_block[PORT] = 0;
-    traffic(300, '1, '1);
-    drain();
-    check_idle();
-    merge_egress_counts(PORT);
-    check_discards();
-    no_errors();
+    release_and_check(PORT);
   endtask
 
   // A double-bit error in the bank 0 word of a second short cell, which is read in the scrub
@@ -1982,20 +1994,7 @@ module wk_switch_out_tb;
     mark(tlps[5], 0, PORT, DISCARD_UNCORR);
     contain_port(PORT);
 
-    link_up[PORT] = 1'b0;
-    wait_cycles(20);
-    ready_percent[PORT] = 100;
-    link_up[PORT] = 1'b1;
-    while (!fc[PORT].init_done) wait_cycles(1);
-    contain.blocked[PORT] = 1'b0;
-    in_block[PORT] = 0;
-    out_block[PORT] = 0;
-    traffic(300, '1, '1);
-    drain();
-    check_idle();
-    merge_egress_counts(PORT);
-    check_discards();
-    no_errors();
+    release_and_check(PORT);
   endtask
 
   // The same stalled output, with the step forced 20 cycles after it starts, as the sequencer
@@ -2024,20 +2023,7 @@ module wk_switch_out_tb;
     if (reasm_done_seen != '0) sb.fail("reasm_done held after reasm_valid dropped");
     wait_cycles(600);
 
-    link_up[PORT] = 1'b0;
-    wait_cycles(20);
-    ready_percent[PORT] = 100;
-    link_up[PORT] = 1'b1;
-    while (!fc[PORT].init_done) wait_cycles(1);
-    contain.blocked[PORT] = 1'b0;
-    in_block[PORT] = 0;
-    out_block[PORT] = 0;
-    traffic(300, '1, '1);
-    drain();
-    check_idle();
-    merge_egress_counts(PORT);
-    check_discards();
-    no_errors();
+    release_and_check(PORT);
   endtask
 
   task automatic test_reset();
