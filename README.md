@@ -128,7 +128,7 @@ not been measured.
 | Scheduler, diagonal traffic at 0.9 load: no input above 512 cells | peak 18 cells | `make sched-perf` |
 | Same: mean VOQ occupancy at most 1.5 times the model's | 49.64 against 37.53 cells, 1.323 times (met) | `make sched-perf` |
 | Same: matched weight at least 0.9 of the maximum | 0.9513 (met) | `make sched-perf` |
-| Scrubbing: every SRAM word within 2^20 cycles under full traffic | longest interval per memory kind under peer-to-peer, DMA and CPU traffic that keeps a TLP queued at every link partner (1,052,179 cycles, 297,650 TLPs, each partner's queue empty in 1 of 32,881 rounds): replay buffer 262,145, VOQ bank 0 524,292, VOQ bank 1 524,290, free list 131,073, links 524,291, descriptors 524,289, pool bank 0 131,074, pool bank 1 131,072, CPU read buffer 524,289, DMA read-data buffer 524,288 cycles (met), and the traffic then drains | `make scrub-interval` |
+| Scrubbing: every SRAM word within 2^20 cycles under full traffic | longest interval per memory kind under peer-to-peer, DMA and CPU traffic that keeps a TLP queued at every link partner (1,052,175 cycles, 297,623 TLPs, each partner's queue empty in 1 of 32,881 rounds): replay buffer 262,145, VOQ bank 0 524,292, VOQ bank 1 524,290, free list 131,073, links 524,291, descriptors 524,289, pool bank 0 131,074, pool bank 1 131,072, CPU read buffer 524,289, DMA read-data buffer 524,288 cycles (met), and the traffic then drains | `make scrub-interval` |
 | Data link share of the idle latency, 2 cycles from the egress to the link | 2 cycles | `make test-dll` (test `tx_latency`) |
 | Idle latency of a 64-byte posted write, 48 cycles or fewer | 35 cycles (met), 2 of them in the data link layer's write-through transmit path | `make latency` |
 | Link utilization at least 95% of the cycles with credits and traffic, every link, full peer-to-peer load | 16, 32, 64 and 128-byte TLPs 100%, 76, 140 and 268-byte TLPs 99.9%, 524-byte TLPs 99.8%, alternating 76 and 16-byte TLPs 99.8%, alternating 20 and 36-byte TLPs 100%, 68-byte TLPs 95.9% (met), 12-byte reads with alternating RO from three ports 44.3% (missed), each the worst link of its run | `make link-util` |
