@@ -656,6 +656,22 @@ module wk_voq_tb;
     h.check_returns();
   endtask
 
+  // small, split, packed and non-posted tlps toward random outputs
+  task automatic send_mix(int count);
+    for (int n = 0; n < count; n++) begin
+      voq_tlp t;
+      int s = h.next_serial();
+      case ($urandom % 4)
+        0: t = make_mwr(s, addr_of(s) + 4 * ($urandom % 64), 1 + $urandom % 128);
+        1: t = make_cpl(s, 1 + $urandom % 3, 7'($urandom), 12);
+        2: t = make_mrd(s, addr_of(s), 1 + $urandom % 8);
+        default: t = make_mwr(s, addr_of(s), 1 + $urandom % 3);
+      endcase
+      t.dest = $urandom % NUM_PORTS;
+      h.send(t);
+    end
+  endtask
+
   // Flushes of other ports and reinitializations of this input, some with a
   // grant in the flush cycle, while small, split and packed tlps and two-cell
   // grants are in flight. The checker sees every cell handed out and returned.
@@ -665,18 +681,7 @@ module wk_voq_tb;
       int p;
       h.grant_enable = 0;
       for (int j = 0; j < NUM_PORTS; j++) h.mps[j] = wk_mps_e'($urandom % 3);
-      for (int n = 0; n < 60; n++) begin
-        voq_tlp t;
-        int s = h.next_serial();
-        case ($urandom % 4)
-          0: t = make_mwr(s, addr_of(s) + 4 * ($urandom % 64), 1 + $urandom % 128);
-          1: t = make_cpl(s, 1 + $urandom % 3, 7'($urandom), 12);
-          2: t = make_mrd(s, addr_of(s), 1 + $urandom % 8);
-          default: t = make_mwr(s, addr_of(s), 1 + $urandom % 3);
-        endcase
-        t.dest = $urandom % NUM_PORTS;
-        h.send(t);
-      end
+      send_mix(60);
       h.grant_enable  = 1;
       h.grant_percent = 30 + $urandom % 71;
       repeat ($urandom % 120) @(posedge clk);
@@ -703,18 +708,7 @@ module wk_voq_tb;
       h.flush_after_pair = round % 4 == 2;
       h.grant_enable = 0;
       for (int j = 0; j < NUM_PORTS; j++) h.mps[j] = wk_mps_e'($urandom % 3);
-      for (int n = 0; n < 40; n++) begin
-        voq_tlp t;
-        int s = h.next_serial();
-        case ($urandom % 4)
-          0: t = make_mwr(s, addr_of(s) + 4 * ($urandom % 64), 1 + $urandom % 128);
-          1: t = make_cpl(s, 1 + $urandom % 3, 7'($urandom), 12);
-          2: t = make_mrd(s, addr_of(s), 1 + $urandom % 8);
-          default: t = make_mwr(s, addr_of(s), 1 + $urandom % 3);
-        endcase
-        t.dest = $urandom % NUM_PORTS;
-        h.send(t);
-      end
+      send_mix(40);
       h.grant_enable  = 1;
       h.grant_percent = 100;
       repeat (20 + $urandom % 60) @(posedge clk);
@@ -924,7 +918,7 @@ module wk_voq_tb;
         case (memory)
           HOST_LINK: hh.dut.u_head.u_link.u_ram.u_upset.flip(w, b);
           HOST_DESC: hh.dut.u_head.u_desc.u_ram.u_upset.flip(w, b);
-          default: if (w < VOQ_CELLS / 4) hh.dut.u_free.u_ram.u_ram.u_upset.flip(w, b);
+          default:   if (w < VOQ_CELLS / 4) hh.dut.u_free.u_ram.u_ram.u_upset.flip(w, b);
         endcase
       end
     end
@@ -960,7 +954,7 @@ module wk_voq_tb;
     hh.grant_enable = 0;
     for (int n = 0; n < 80; n++) hh.send(host_tlp(n));
     if (memory != HOST_FREE) corrupt_host(memory);
-    hh.grant_enable  = 1;
+    hh.grant_enable = 1;
     hh.grant_percent = 50;
     start = hh.cycle;
     while (hh.purges == 0 && hh.cycle - start < 20000) @(posedge clk);
@@ -975,8 +969,8 @@ module wk_voq_tb;
     if (hh.ended_serials.size() == 0) hh.fail("no request was queued at the reinitialization");
     if (hh.host_lost_expected == 0) hh.fail("no tlp was lost at the reinitialization");
     if (hh.host_lost != hh.host_lost_expected) begin
-      hh.fail($sformatf("%0d host discards counted, %0d expected", hh.host_lost,
-                        hh.host_lost_expected));
+      hh.fail($sformatf(
+              "%0d host discards counted, %0d expected", hh.host_lost, hh.host_lost_expected));
     end
     if (hh.dut.free_cells != (VOQ_CELL_W + 1)'(VOQ_CELLS)) begin
       hh.fail($sformatf("%0d cells free when idle", hh.dut.free_cells));
@@ -1005,7 +999,7 @@ module wk_voq_tb;
       case (memory)
         HOST_LINK: hh.dut.u_head.u_link.u_ram.u_upset.flip(word, b);
         HOST_DESC: hh.dut.u_head.u_desc.u_ram.u_upset.flip(word, b);
-        default: hh.dut.u_free.u_ram.u_ram.u_upset.flip(word, b);
+        default:   hh.dut.u_free.u_ram.u_ram.u_upset.flip(word, b);
       endcase
     end
   endtask
@@ -1026,7 +1020,7 @@ module wk_voq_tb;
     word = (memory == HOST_FREE) ? wk_voq_pkg::FREE_WORDS - 1 : int'(hh.dut.u_free.fresh_q) + 8;
     if (word >= VOQ_CELLS) hh.fail("no unused cell to corrupt");
     flip_host(memory, word);
-    hh.grant_enable  = 1;
+    hh.grant_enable = 1;
     hh.grant_percent = 10;
     hh.scrub_on = 1;
     start = hh.cycle;
@@ -1044,8 +1038,8 @@ module wk_voq_tb;
     if (hh.ended_serials.size() == 0) hh.fail("no request was queued at the reinitialization");
     if (hh.host_lost_expected == 0) hh.fail("no tlp was lost at the reinitialization");
     if (hh.host_lost != hh.host_lost_expected) begin
-      hh.fail($sformatf("%0d host discards counted, %0d expected", hh.host_lost,
-                        hh.host_lost_expected));
+      hh.fail($sformatf(
+              "%0d host discards counted, %0d expected", hh.host_lost, hh.host_lost_expected));
     end
     if (hh.dut.free_cells != (VOQ_CELL_W + 1)'(VOQ_CELLS)) begin
       hh.fail($sformatf("%0d cells free when idle", hh.dut.free_cells));
