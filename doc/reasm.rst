@@ -459,10 +459,11 @@ reassembly unit first waits until no grant toward it in the last 12 cycles
 comes from p (at output p, no grant at all), so every cell that was granted has
 arrived and been settled. It then acts in phase 3.
 
-* Output p stops choosing cells, waits until its reader is idle and then
-  returns every cell to the free list at once, sets the pool counter back to
-  128, empties its release queues and contexts and drops the contents of its
-  output FIFO. A TLP already started on ``tlp_out`` is ended by one more beat
+* Output p stops choosing cells and waits until its reader is idle. If the
+  scrubber has flagged a word of its pool, it then walks the pool (see
+  Double-bit errors). It returns every cell to the free list at once, sets the
+  pool counter back to 128, empties its release queues and contexts and drops
+  the contents of its output FIFO. A TLP already started on ``tlp_out`` is ended by one more beat
   with ``eop`` and ``nullify``. ``clear`` tells the egress to drop every
   reservation of the port.
 * Every other output drops the context of input p if a unit from p is partial,
@@ -484,8 +485,10 @@ drops.
    * - Output
      - Cycles from ``reasm_valid`` to ``reasm_done``, at most
    * - p
-     - 32 + N, where N is the number of TLPs dropped at output p (at most
+     - 32 + W + N, where N is the number of TLPs dropped at output p (at most
        521, which is 128 cells of four one-beat TLPs and nine partial units)
+       and W the length of the pool walk (0 when no word is flagged, at most
+       150)
    * - Any other
      - 48
 
@@ -502,6 +505,10 @@ output whose ``reasm_valid`` falls before it is done returns to idle and takes
 the next request. Peer requests dropped at output p were entered in the
 forwarded-request table when their cells arrived, so step 4 answers them.
 
+A force also ends the pool walk. The TLPs that the walk has already found
+are counted in DISCARD_UNCORR and the others in their class. A force that
+comes before the walk has started leaves it out.
+
 Double-bit errors
 -----------------
 
@@ -516,6 +523,38 @@ nullified toward the host bridge in the same way.
 
 Single-bit errors are corrected on the fly and reported on ``rd_sbe`` of the
 scrub port of the bank.
+
+Errors found by the scrubber
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A root-port output keeps one flag per cell and bank (256 flip-flops) that is
+set when the scrubber of the bank reports a double-bit error in the word
+(``scrub_dbe`` with ``scrub_addr``) and cleared by every write of the word.
+The scrubber reads a word that a functional write overtakes as it was before
+the write, so a report for a word written in the two cycles before it sets no
+flag. A write in the cycle of the report wins. All flags are cleared when the
+pool is reinitialized. Output 8 keeps no flags, because its port is never
+contained and the reader finds every error in its pool.
+
+The report also leads to the containment of the port. When output p drops
+its pool and a flag is set, ``wk_reasm_scan`` first walks the release queue from its head to
+its tail and then the chain of every busy context, one cell per cycle and one
+cycle to pick each context, using the links and the beat sideband of the
+cells. A released TLP that has a valid beat in a flagged word is counted in
+DISCARD_UNCORR of port p instead of in its class, and so is a partial TLP
+whose chain holds such a beat. A flag on a word without valid beats, or on a
+free cell, counts nothing. The walk changes no list and drops nothing itself.
+It raises no ERR_UNCORR_INTERNAL, because the scrubber's report has already
+raised the error for the word. Without a flag there is no walk, and step 3
+takes no longer than before.
+
+A blocked port holds its output FIFO, so a TLP whose bad beat the reader has
+already placed there may not reach the head before the pool is dropped. Such
+a TLP has raised no error yet. The reader keeps a count of these TLPs per
+class, and the drop moves them to DISCARD_UNCORR without an error. A TLP
+that the reader has started and whose remaining cells are still in the pool
+is left out of the walk when a bad beat of it was read, so it is counted only
+once.
 
 Discard reporting
 -----------------
@@ -536,11 +575,16 @@ cycle, with the port and the counter of the errors and containment chapter.
    * - Partial from input p at any output, at containment of p
      - p
      - Its class
-   * - Partial or released at output p, at containment or reset of p
+   * - Partial or released at output p, at containment or reset of p, and
+       not in the row below
      - p
      - Its class
    * - Dropped or nullified for a double-bit error in the pool
      - This output (8 at the host port)
+     - DISCARD_UNCORR
+   * - Held at output p at containment of p, with a valid beat in a word
+       flagged by the scrubber or a bad beat in the output FIFO
+     - p
      - DISCARD_UNCORR
    * - Killed host request
      - 8
@@ -567,7 +611,12 @@ TLPs are the ones it queued. The checkers ``wk_reasm_chk``, ``wk_tl_egress_chk``
 ``wk_reasm_chk`` asserts that bank 0 is never written in phase 1, that no second
 read takes a phase 1 for which a scrub request was waiting, that a waiting
 scrub request of bank 0 is answered within 12 cycles, and that step 3 ends
-within 48 cycles plus one per discard the output reports meanwhile.
+within 48 cycles plus one per discard the output reports meanwhile and one per
+cycle of the pool walk. It also asserts that the walk ends within 150 cycles,
+that a walk runs only at a root-port output, that the TLPs moved to
+DISCARD_UNCORR never outnumber the released TLPs and the partial units of
+their class, and that the reader never counts more than 12 TLPs with a bad
+beat in its FIFO.
 
 .. list-table::
    :header-rows: 1
@@ -665,7 +714,28 @@ within 48 cycles plus one per discard the output reports meanwhile.
        pool. The scrubber finds a double-bit error in the bank 1 word of the
        last write, and port 1 is then contained. That write must be counted
        in DISCARD_UNCORR and the five others by class
-     - Fails (known), the write is counted as posted
+     - Passes
+   * - ``pool_dbe_scrub_packed``
+     - Two packed cells of two 2-beat writes each wait behind two long
+       writes. The scrubber finds errors in bank 0 of the first cell and bank
+       1 of the second. Only the write with beats in each flagged word is
+       counted in DISCARD_UNCORR, its partner by class
+     - Passes
+   * - ``pool_dbe_scrub_free``
+     - The scrubber finds an error in a free cell whose sideband still shows
+       the valid beats of an earlier write. At containment every held write
+       is counted by class and none in DISCARD_UNCORR
+     - Passes
+   * - ``pool_dbe_scrub_partial``
+     - Two 512-byte writes from inputs 0 and 4 are partial at output 1 when
+       port 1 is contained. The one whose first cell holds a flagged word is
+       counted in DISCARD_UNCORR, the other by class
+     - Passes
+   * - ``pool_dbe_fifo``
+     - A write whose header word takes a double-bit error is read into the
+       output FIFO behind other writes, where the blocked port holds it. It
+       raises no error and is counted in DISCARD_UNCORR at containment
+     - Passes
 
 Every test ends with every pool empty, every reservation returned, every ledger
 at the partner's initial credits and every quota full. In the tests that block
@@ -681,13 +751,15 @@ Limits
   the good TLPs that share the cell with the flagged one. The port of the
   flagged store is contained in any case.
 * The per-cell state outside the banks (links, beat sideband, split size,
-  class) is kept in flip-flops without SECDED, about 5,400 bits per output.
+  class) is kept in flip-flops without SECDED, about 5,400 bits per output,
+  and so are the 256 scrub flags of a root-port output.
 * One chain waits in the drop register for phase 3. If both cells of one
   grant break the cell rules, the chain of the first is not recovered until
   the pool is reinitialized. Both are reported as ERR_UNCORR_INTERNAL.
 * Discard records are reported one TLP per cycle from a four-entry queue.
   Flagged packed cells arriving on both lanes in every timeslot outrun it,
   which raises ERR_UNCORR_INTERNAL.
-* A double-bit error that the scrubber finds in a pool word is not tied to the
-  TLP that holds the word. The port is contained, and that TLP is dropped with
-  the rest of the pool and counted by class instead of in DISCARD_UNCORR.
+* A partial TLP from input q that output p drops at the containment of q is
+  counted in its class against q, even when the scrubber has flagged a word
+  of its chain. Only the containment of p walks the pool of output p.
+* A flag set while the walk runs is not seen in the cells already walked.

@@ -1093,6 +1093,25 @@ Crossbar, reassembly and egress (switch_out)
    * - ``pool_dbe_second``
      - A double-bit error in a second short cell's word drops only its TLP
      - Exists
+   * - ``pool_dbe_scrub``
+     - A held write whose word the scrubber found in error is counted in
+       DISCARD_UNCORR at containment, the other held writes by class
+     - Exists
+   * - ``pool_dbe_scrub_packed``
+     - In a packed cell only the TLP with beats in the word found in error is
+       counted in DISCARD_UNCORR, in bank 0 and in bank 1
+     - Exists
+   * - ``pool_dbe_scrub_free``
+     - An error found in a free cell counts no held TLP in DISCARD_UNCORR
+     - Exists
+   * - ``pool_dbe_scrub_partial``
+     - A partial TLP whose chain holds a word found in error is counted in
+       DISCARD_UNCORR at containment of the output's port
+     - Exists
+   * - ``pool_dbe_fifo``
+     - A TLP whose bad beat waits in the output FIFO of a blocked port is
+       counted in DISCARD_UNCORR at containment, without an error
+     - Exists
    * - ``contain_forced``
      - A step 3 forced by the sequencer ends at every output within 64
        cycles, and its late discards are still counted

@@ -72,6 +72,7 @@ rtl/switch/wk_sched.sv
 rtl/switch/wk_xbar.sv
 rtl/switch/wk_reasm_arrive.sv
 rtl/switch/wk_reasm_list.sv
+rtl/switch/wk_reasm_scan.sv
 rtl/switch/wk_reasm_quota.sv
 rtl/switch/wk_reasm_read.sv
 rtl/switch/wk_reasm.sv

@@ -3,39 +3,48 @@ module wk_reasm_chk
 #(
     parameter int OUTPUT = 0
 ) (
-    input logic                   clk,
-    input logic                   rst_n,
-    input logic [    PHASE_W-1:0] phase,
-    input logic                   cell_valid,
-    input logic [     PORT_W-1:0] cell_src,
-    input logic                   second_kill,
-    input logic                   sel_valid,
-    input logic [     PORT_W-1:0] sel_src,
-    input logic                   rsv_valid,
-    input logic [  POOL_CELL_W:0] available,
-    input logic [  POOL_CELL_W:0] free_count,
-    input logic                   out_valid,
-    input logic                   out_ready,
-    input logic [     BEAT_W-1:0] out_data,
-    input logic                   out_sop,
-    input logic                   out_eop,
-    input logic [   NBYTES_W-1:0] out_nbytes,
-    input logic                   out_nullify,
-    input logic                   reasm_valid,
-    input logic                   reasm_done,
-    input logic                   protocol_error,
-    input logic                   list_collision,
-    input logic                   overflow,
-    input logic                   bank0_read,
-    input logic                   bank0_write,
-    input logic                   take_two,
-    input logic [POOL_CELL_W-1:0] take_last,
-    input logic [POOL_CELL_W-1:0] take_link,
-    input logic                   scrub_req,
-    input logic                   scrub_ack,
-    input logic                   scrub_ready,
-    input logic                   discard_valid,
-    input logic                   force_abort
+    input logic                                         clk,
+    input logic                                         rst_n,
+    input logic      [    PHASE_W-1:0]                  phase,
+    input logic                                         cell_valid,
+    input logic      [     PORT_W-1:0]                  cell_src,
+    input logic                                         second_kill,
+    input logic                                         sel_valid,
+    input logic      [     PORT_W-1:0]                  sel_src,
+    input logic                                         rsv_valid,
+    input logic      [  POOL_CELL_W:0]                  available,
+    input logic      [  POOL_CELL_W:0]                  free_count,
+    input logic                                         out_valid,
+    input logic                                         out_ready,
+    input logic      [     BEAT_W-1:0]                  out_data,
+    input logic                                         out_sop,
+    input logic                                         out_eop,
+    input logic      [   NBYTES_W-1:0]                  out_nbytes,
+    input logic                                         out_nullify,
+    input logic                                         reasm_valid,
+    input logic                                         reasm_done,
+    input logic                                         protocol_error,
+    input logic                                         list_collision,
+    input logic                                         overflow,
+    input logic                                         bank0_read,
+    input logic                                         bank0_write,
+    input logic                                         take_two,
+    input logic      [POOL_CELL_W-1:0]                  take_last,
+    input logic      [POOL_CELL_W-1:0]                  take_link,
+    input logic                                         scrub_req,
+    input logic                                         scrub_ack,
+    input logic                                         scrub_ready,
+    input logic                                         discard_valid,
+    input logic                                         force_abort,
+    input logic                                         reinit,
+    input logic                                         scan_walking,
+    input logic      [NUM_CLASSES-1:0][POOL_CELL_W+2:0] held,
+    input logic                                         tlp_gone,
+    input wk_class_e                                    gone_cls,
+    input logic      [NUM_CLASSES-1:0][POOL_CELL_W+4:0] busy_count,
+    input logic      [NUM_CLASSES-1:0][POOL_CELL_W+2:0] queue_hits,
+    input logic      [NUM_CLASSES-1:0][POOL_CELL_W+2:0] context_hits,
+    input logic      [NUM_CLASSES-1:0][            3:0] fifo_bad
 );
 
   localparam int ARRIVE = XBAR_SEL_DELAY + 1;
@@ -192,32 +201,92 @@ module wk_reasm_chk
   assert property (@(posedge clk) disable iff (!rst_n) scrub_wait_q <= SCRUB_WAIT)
   else $error("wk_reasm %0d: bank 0 scrub request waited %0d cycles", OUTPUT, scrub_wait_q);
 
-  // step 3 ends within a fixed number of cycles plus one per discard it reports
+  // step 3 ends within a fixed number of cycles plus one per discard it reports and one per
+  // cycle of the pool scan
   localparam int STEP_CYCLES = 48;
 
   int step_cycles_q;
   int step_discards_q;
+  int step_scan_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n || !reasm_valid || reasm_done) begin
       step_cycles_q   <= 0;
       step_discards_q <= 0;
+      step_scan_q     <= 0;
     end else begin
       step_cycles_q   <= step_cycles_q + 1;
       step_discards_q <= step_discards_q + int'(discard_valid);
+      step_scan_q     <= step_scan_q + int'(scan_walking);
     end
   end
 
   a_step_bounded :
   assert property (@(posedge clk) disable iff (!rst_n)
-      step_cycles_q <= STEP_CYCLES + step_discards_q)
+      step_cycles_q <= STEP_CYCLES + step_discards_q + step_scan_q)
   else
     $error(
-        "wk_reasm %0d: step 3 still running after %0d cycles and %0d discards",
+        "wk_reasm %0d: step 3 still running after %0d cycles, %0d discards and %0d scan cycles",
         OUTPUT,
         step_cycles_q,
-        step_discards_q
+        step_discards_q,
+        step_scan_q
     );
+
+  // scan of a dropped pool, one cell a cycle and one cycle to pick each busy context
+  localparam int SCAN_CYCLES = POOL_CELLS + 2 * NUM_PORTS + 4;
+
+  int scan_cycles_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !scan_walking) scan_cycles_q <= 0;
+    else scan_cycles_q <= scan_cycles_q + 1;
+  end
+
+  a_scan_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) scan_cycles_q <= SCAN_CYCLES)
+  else $error("wk_reasm %0d: pool scan still walking after %0d cycles", OUTPUT, scan_cycles_q);
+
+  a_scan_root_only :
+  assert property (@(posedge clk) disable iff (!rst_n) scan_walking |-> OUTPUT != HOST_PORT)
+  else $error("wk_reasm %0d: pool scan at the host output", OUTPUT);
+
+  // the tlps moved to the uncorrectable count are among those the drop counts by class
+  for (genvar cls = 0; cls < NUM_CLASSES; cls++) begin : g_scan_class
+    int held_left;
+    int from_pool;
+
+    assign held_left = int'(held[cls]) - int'(tlp_gone && gone_cls == wk_class_e'(cls));
+    assign from_pool = int'(queue_hits[cls]) + int'(fifo_bad[cls]);
+
+    a_scan_within_held :
+    assert property (@(posedge clk) disable iff (!rst_n) reinit |-> from_pool <= held_left)
+    else
+      $error(
+          "wk_reasm %0d class %0d: %0d tlps marked uncorrectable of %0d held",
+          OUTPUT,
+          cls,
+          from_pool,
+          held_left
+      );
+
+    a_scan_within_contexts :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        reinit |-> int'(context_hits[cls]) <= int'(busy_count[cls]))
+    else
+      $error(
+          "wk_reasm %0d class %0d: %0d partial tlps marked uncorrectable of %0d",
+          OUTPUT,
+          cls,
+          context_hits[cls],
+          busy_count[cls]
+      );
+
+    a_fifo_bad_bounded :
+    assert property (@(posedge clk) disable iff (!rst_n) int'(fifo_bad[cls]) <= 12)
+    else
+      $error("wk_reasm %0d class %0d: %0d bad tlps in a 12-beat fifo", OUTPUT, cls, fifo_bad[cls]);
+  end
 
   a_done_only_asked :
   assert property (@(posedge clk) disable iff (!rst_n) reasm_done |-> reasm_valid)

@@ -33,5 +33,14 @@ bind wk_reasm wk_reasm_chk #(
     .scrub_ack     (scrub[0].ack),
     .scrub_ready   (scrub[0].init_done),
     .discard_valid (discard.valid),
-    .force_abort   (force_abort)
+    .force_abort   (force_abort),
+    .reinit        (reinit),
+    .scan_walking  (scan_walking),
+    .held          (held_q),
+    .tlp_gone      (tlp_gone),
+    .gone_cls      (gone_cls),
+    .busy_count    (busy_count),
+    .queue_hits    (queue_hits),
+    .context_hits  (context_hits),
+    .fifo_bad      (fifo_bad)
 );

@@ -20,6 +20,7 @@ rtl/prim/wk_fifo.sv
 rtl/switch/wk_reasm_ledger_if.sv
 rtl/switch/wk_xbar.sv
 rtl/switch/wk_reasm_list.sv
+rtl/switch/wk_reasm_scan.sv
 rtl/switch/wk_reasm_arrive.sv
 rtl/switch/wk_reasm_read.sv
 rtl/switch/wk_reasm.sv

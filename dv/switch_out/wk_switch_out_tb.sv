@@ -94,6 +94,7 @@ module wk_switch_out_tb;
   logic [2*NUM_PORTS-1:0] scrub_req;
   logic [2*NUM_PORTS-1:0] scrub_acks;
   logic [2*NUM_PORTS-1:0] scrub_sbes;
+  logic [2*NUM_PORTS-1:0] scrub_dbes;
   logic [2*NUM_PORTS-1:0][8:0] scrub_addrs;
   wk_mps_e [NUM_ROOT_PORTS-1:0] mps_cfg;
   logic [NUM_ROOT_PORTS-1:0] rcb128_cfg;
@@ -151,6 +152,7 @@ module wk_switch_out_tb;
       assign scrub_acks[2*port+bank]  = scrub[2*port+bank].ack;
       assign scrub_addrs[2*port+bank] = scrub[2*port+bank].addr;
       assign scrub_sbes[2*port+bank]  = scrub[2*port+bank].sbe || scrub[2*port+bank].rd_sbe;
+      assign scrub_dbes[2*port+bank]  = scrub[2*port+bank].dbe;
     end
 
     wk_reasm #(
@@ -1689,7 +1691,7 @@ module wk_switch_out_tb;
   endtask
 
   // Streams of one-beat reads and writes from three inputs each to outputs 3 and 7, one tlp to a
-  // cell at output 3 and one or two at output 7. Each output must drain two short cells a timeslot, less
+  // cell at output 3 and one or two at output 7. Each output must drain two short cells a timecell, less
   // the scrub cycles that bank 0 of output 3 gives back to its scrub requests.
   task automatic feed_short(input int dst, input int first_src, input int count, input bit single);
     for (int k = 0; k < count; k++) begin
@@ -1751,7 +1753,7 @@ module wk_switch_out_tb;
     $display(
         "short cells: %0d tlps at output 3 and %0d at output 7 in %0d cycles, %0d scrub words, longest wait %0d cycles",
         start_count[3], start_count[7], WINDOW, scrub_waits, scrub_longest);
-    // two cells a timeslot, at least one tlp each, with a few cycles of margin
+    // two cells a timecell, at least one tlp each, with a few cycles of margin
     foreach (start_count[port]) begin
       if ((port == 3 || port == 7) && start_count[port] < (2 * WINDOW / CELL_BEATS) * 95 / 100) begin
         sb.fail($sformatf(
@@ -1943,16 +1945,114 @@ module wk_switch_out_tb;
     check_errors(uncorr, none);
   endtask
 
+  // pool state of outputs 1 and 2, used only to find where a tlp of the bench sits
+  function automatic int queue_head_of(input int port);
+    case (port)
+      1: return int'(g_out[1].u_reasm.u_list.queue_head[0]);
+      2: return int'(g_out[2].u_reasm.u_list.queue_head[0]);
+      default: $fatal(1, "no pool probe for output %0d", port);
+    endcase
+    return 0;
+  endfunction
+
+  function automatic int queue_tail_of(input int port);
+    case (port)
+      1: return int'(g_out[1].u_reasm.u_list.queue_tail_q[0]);
+      2: return int'(g_out[2].u_reasm.u_list.queue_tail_q[0]);
+      default: $fatal(1, "no pool probe for output %0d", port);
+    endcase
+    return 0;
+  endfunction
+
+  function automatic int link_of(input int port, input int slot);
+    case (port)
+      1: return int'(g_out[1].u_reasm.u_list.link_q[slot]);
+      2: return int'(g_out[2].u_reasm.u_list.link_q[slot]);
+      default: $fatal(1, "no pool probe for output %0d", port);
+    endcase
+    return 0;
+  endfunction
+
+  function automatic int free_tail_of(input int port);
+    case (port)
+      1: return int'(g_out[1].u_reasm.u_list.free_tail_q);
+      2: return int'(g_out[2].u_reasm.u_list.free_tail_q);
+      default: $fatal(1, "no pool probe for output %0d", port);
+    endcase
+    return 0;
+  endfunction
+
+  // first cell of the partial unit from src, or -1 when there is none
+  function automatic int context_first_of(input int port, input int src);
+    case (port)
+      1:
+      if (g_out[1].u_reasm.u_arrive.busy_q[src])
+        return int'(g_out[1].u_reasm.u_arrive.first_q[src]);
+      2:
+      if (g_out[2].u_reasm.u_arrive.busy_q[src])
+        return int'(g_out[2].u_reasm.u_arrive.first_q[src]);
+      default: $fatal(1, "no pool probe for output %0d", port);
+    endcase
+    return -1;
+  endfunction
+
+  // the cells of the release queue from its head, in release order
+  function automatic void queue_cells(input int port, ref int cells[$]);
+    int slot;
+    cells.delete();
+    slot = queue_head_of(port);
+    cells.push_back(slot);
+    while (slot != queue_tail_of(
+        port
+    ) && cells.size() <= POOL_CELLS) begin
+      slot = link_of(port, slot);
+      cells.push_back(slot);
+    end
+  endfunction
+
+  // the bank's scrubber runs until it has reported the word, which must hold a double-bit error
+  task automatic scrub_word(input int port, input int bank, input int word);
+    int index;
+    int waited;
+    bit found;
+    index = 2 * port + bank;
+    found = 0;
+    waited = 0;
+    scrub_req[index] = 1'b1;
+    while (!found && waited < 8 * POOL_CELLS * CELL_BEATS) begin
+      @(negedge clk);
+      waited++;
+      if (scrub_acks[index] && int'(scrub_addrs[index][POOL_CELL_W-1:0]) == word) begin
+        found = 1;
+        if (!scrub_dbes[index]) begin
+          sb.fail($sformatf(
+                  "output %0d bank %0d: no double-bit error found in word %0d", port, bank, word));
+        end
+      end
+    end
+    scrub_req[index] = 1'b0;
+    if (!found)
+      sb.fail($sformatf("output %0d bank %0d: word %0d never scrubbed", port, bank, word));
+  endtask
+
+  // steps 1 and 2 of a containment of the port, as the scrubber's error starts it, with every
+  // tlp toward the port allowed to be dropped and counted by class
+  task automatic block_port(input int port);
+    contain.blocked[port] = 1'b1;
+    in_block[port] = 1;
+    out_block[port] = 1;
+    wait_cycles(8);
+    flush_stores(port);
+    mark_toward(port);
+  endtask
+
   // A double-bit error that the scrubber finds in the bank 1 word of a write waiting in a
   // stalled output's pool. The port is then contained. The write with the bad word is counted
   // as an uncorrectable discard, and the writes waiting with it by class.
   task automatic test_pool_dbe_scrub();
     localparam int PORT = 1;
-    localparam int BANK = 2 * PORT + 1;
-    tlp_c tlps[6];
-    int walk;
-    int waited;
-    bit found;
+    tlp_c tlps [6];
+    int   cells[$];
     mps_cfg[PORT]  = MPS_512;
     hdr_inf[PORT]  = '1;
     data_inf[PORT] = '1;
@@ -1964,34 +2064,176 @@ module wk_switch_out_tb;
     wait_until_sent();
 
     // the cell in front of the tail holds beats 12 to 15 of the last write
-    walk = int'(g_out[PORT].u_reasm.u_list.queue_head[0]);
-    while (int'(g_out[PORT].u_reasm.u_list.link_q[walk]) !=
-           int'(g_out[PORT].u_reasm.u_list.queue_tail_q[0]))
-      walk = int'(g_out[PORT].u_reasm.u_list.link_q[walk]);
-    upset(PORT, 1, walk, 2);
+    queue_cells(PORT, cells);
+    upset(PORT, 1, cells[cells.size()-2], 2);
+    scrub_word(PORT, 1, cells[cells.size()-2]);
 
-    found = 0;
+    block_port(PORT);
+    mark(tlps[5], 0, PORT, DISCARD_UNCORR);
+    contain_port(PORT);
+
+    release_and_check(PORT);
+  endtask
+
+  // Two packed cells, each of two writes of two beats, wait behind two long writes. The
+  // scrubber finds a double-bit error in bank 0 of the first cell and in bank 1 of the second,
+  // so the first write of the first cell and the second write of the second are uncorrectable
+  // discards, and their partners in the cells are counted by class.
+  task automatic test_pool_dbe_scrub_packed();
+    localparam int PORT = 1;
+    tlp_c packed_tlps[2][2];
+    int cells[$];
+    hdr_inf[PORT]  = '1;
+    data_inf[PORT] = '1;
+    reset_dut();
+    wait_cycles(20);
+
+    ready_percent[PORT] = 0;
+    for (int k = 0; k < 2; k++) void'(generate_tlp(0, PORT, KIND_MWR, 64, 0, 0, 256 * k));
+    for (int index = 0; index < 2; index++) begin
+      for (int k = 0; k < 2; k++) begin
+        packed_tlps[index][k] = generate_tlp(0, PORT, KIND_MWR, 4, 0, 0, 512 + 64 * index + 16 * k);
+        if (packed_tlps[index][k].nbeats() != 2)
+          $fatal(1, "TEST FAILED: %0s, write not 2 beats", test);
+      end
+      if (voq[0][PORT][$].tlps.size() != 2) $fatal(1, "TEST FAILED: %0s, writes not packed", test);
+      voq[0][PORT][$].packable = 0;
+    end
+    wait_until_sent();
+
+    queue_cells(PORT, cells);
+    if (cells.size() < 3) $fatal(1, "TEST FAILED: %0s, packed cells already read", test);
+    upset(PORT, 0, cells[cells.size()-2], 2);
+    upset(PORT, 1, cells[cells.size()-1], 2);
+    scrub_word(PORT, 0, cells[cells.size()-2]);
+    scrub_word(PORT, 1, cells[cells.size()-1]);
+
+    block_port(PORT);
+    mark(packed_tlps[0][0], 0, PORT, DISCARD_UNCORR);
+    mark(packed_tlps[1][1], 0, PORT, DISCARD_UNCORR);
+    contain_port(PORT);
+
+    release_and_check(PORT);
+  endtask
+
+  // The scrubber finds a double-bit error in bank 0 of a free cell that an earlier write used,
+  // so that its beat sideband still shows valid beats. The writes waiting in the pool are
+  // counted by class and none as uncorrectable.
+  task automatic test_pool_dbe_scrub_free();
+    localparam int PORT = 2;
+    int free_cell;
+    int cells[$];
+    hdr_inf[PORT]  = '1;
+    data_inf[PORT] = '1;
+    reset_dut();
+    wait_cycles(20);
+
+    for (int k = 0; k < 20; k++) void'(generate_tlp(4 * (k % 2), PORT, KIND_MWR, 8, 0, 0, 16 * k));
+    drain();
+    free_cell = free_tail_of(PORT);
+
+    ready_percent[PORT] = 0;
+    for (int k = 0; k < 4; k++) void'(generate_tlp(0, PORT, KIND_MWR, 64, 0, 0, 256 * k));
+    wait_until_sent();
+    queue_cells(PORT, cells);
+    foreach (cells[k]) begin
+      if (cells[k] == free_cell) $fatal(1, "TEST FAILED: %0s, cell %0d is held", test, free_cell);
+    end
+
+    upset(PORT, 0, free_cell, 2);
+    scrub_word(PORT, 0, free_cell);
+
+    block_port(PORT);
+    contain_port(PORT);
+
+    release_and_check(PORT);
+  endtask
+
+  // Two 512-byte writes from inputs 0 and 4 are partial at output 1 when its port is contained.
+  // The scrubber has found a double-bit error in bank 1 of the first cell of the write from
+  // input 0, which is then an uncorrectable discard, while the write from input 4 is counted by
+  // class.
+  task automatic test_pool_dbe_scrub_partial();
+    localparam int PORT = 1;
+    localparam int SOURCES[2] = '{0, 4};
+    tlp_c tlps[2];
+    int first;
+    int waited;
+    mps_cfg[PORT]  = MPS_512;
+    hdr_inf[PORT]  = '1;
+    data_inf[PORT] = '1;
+    reset_dut();
+    wait_cycles(20);
+
+    // each input stops after five of its nine cells
+    ready_percent[PORT] = 0;
+    foreach (SOURCES[k]) tlps[k] = generate_tlp(SOURCES[k], PORT, KIND_MWR, 128, 0, 0, 0);
     waited = 0;
-    scrub_req[BANK] = 1'b1;
-    while (!found && waited < 8 * POOL_CELLS * CELL_BEATS) begin
+    while (!(in_block[SOURCES[0]] && in_block[SOURCES[1]])) begin
       @(negedge clk);
       waited++;
-      if (scrub_acks[BANK] && int'(scrub_addrs[BANK][POOL_CELL_W-1:0]) == walk) begin
-        found = 1;
-        if (!scrub[BANK].dbe) sb.fail("the scrubber found no double-bit error in the upset word");
-      end
+      if (waited > 2000) $fatal(1, "TEST FAILED: %0s, cells were never granted", test);
+      foreach (SOURCES[k]) if (voq[SOURCES[k]][PORT].size() <= 4) in_block[SOURCES[k]] = 1;
     end
-    scrub_req[BANK] = 1'b0;
-    if (!found) sb.fail("the scrubber never reached the upset word");
+    while (!crossed()) wait_cycles(1);
+    wait_cycles(40);
 
-    // containment of the port, as the scrubber's error starts it
-    contain.blocked[PORT] = 1'b1;
-    in_block[PORT] = 1;
-    out_block[PORT] = 1;
-    wait_cycles(8);
-    flush_stores(PORT);
-    mark_toward(PORT);
-    mark(tlps[5], 0, PORT, DISCARD_UNCORR);
+    first = context_first_of(PORT, SOURCES[0]);
+    if (first < 0 || context_first_of(PORT, SOURCES[1]) < 0) begin
+      $fatal(1, "TEST FAILED: %0s, no partial unit at output %0d", test, PORT);
+    end
+    upset(PORT, 1, first, 2);
+    scrub_word(PORT, 1, first);
+
+    block_port(PORT);
+    foreach (SOURCES[k]) in_block[SOURCES[k]] = 0;
+    mark(tlps[0], 1, PORT, DISCARD_UNCORR);
+    contain_port(PORT);
+
+    release_and_check(PORT);
+  endtask
+
+  // One-cell writes wait behind a full output fifo. A double-bit error is placed in the header
+  // word of the first cell left in the pool, and the link then takes beats until the reader has
+  // pushed that write's bad beat into the fifo, where the port is blocked. The write never
+  // reaches the head of the fifo, raises no error of its own, and is counted as an
+  // uncorrectable discard when the pool is dropped.
+  task automatic test_pool_dbe_fifo();
+    localparam int PORT = 2;
+    localparam int WRITES = 8;
+    tlp_c tlps[WRITES];
+    int cells[$];
+    int waited;
+    hdr_inf[PORT]  = '1;
+    data_inf[PORT] = '1;
+    reset_dut();
+    wait_cycles(20);
+
+    ready_percent[PORT] = 0;
+    for (int k = 0; k < WRITES; k++) begin
+      tlps[k] = generate_tlp(0, PORT, KIND_MWR, 13, 0, 0, 16 * k);
+      if (tlps[k].nbeats() != CELL_BEATS) $fatal(1, "TEST FAILED: %0s, write not one cell", test);
+    end
+    wait_until_sent();
+
+    // the writes still in the pool are the last ones queued
+    queue_cells(PORT, cells);
+    if (cells.size() < 2 || cells.size() > WRITES - 2) begin
+      $fatal(1, "TEST FAILED: %0s, %0d writes left in the pool", test, cells.size());
+    end
+    upset(PORT, 0, cells[0], 2);
+
+    ready_percent[PORT] = 100;
+    waited = 0;
+    while (!(g_out[PORT].u_reasm.u_read.push && g_out[PORT].u_reasm.u_read.push_bad)) begin
+      @(negedge clk);
+      waited++;
+      if (waited > 200) $fatal(1, "TEST FAILED: %0s, the bad word was never read", test);
+    end
+    ready_percent[PORT] = 0;
+
+    block_port(PORT);
+    mark(tlps[WRITES-cells.size()], 0, PORT, DISCARD_UNCORR);
     contain_port(PORT);
 
     release_and_check(PORT);
@@ -2128,6 +2370,10 @@ module wk_switch_out_tb;
       "pool_dbe_second": test_pool_dbe_second();
       "contain_forced": test_contain_forced();
       "pool_dbe_scrub": test_pool_dbe_scrub();
+      "pool_dbe_scrub_packed": test_pool_dbe_scrub_packed();
+      "pool_dbe_scrub_free": test_pool_dbe_scrub_free();
+      "pool_dbe_scrub_partial": test_pool_dbe_scrub_partial();
+      "pool_dbe_fifo": test_pool_dbe_fifo();
       default: $fatal(1, "TEST FAILED: unknown test %0s", test);
     endcase
     finish_test();

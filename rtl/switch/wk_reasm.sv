@@ -31,6 +31,7 @@ module wk_reasm
 
   localparam int HELD_W = POOL_CELL_W + 3;
   localparam int BACKLOG_W = HELD_W + 2;
+  localparam int FIFO_BAD_W = 4;
 
   // timeslot phase, realigned by every grant toward this output
   logic [PHASE_W-1:0] phase_q;
@@ -170,6 +171,19 @@ module wk_reasm
   logic                                         drop_pending;
   logic                                         protocol_error;
 
+  // verilator lint_off UNUSEDSIGNAL
+  // output 8 has no scan of its pool
+  logic      [  NUM_PORTS-1:0][POOL_CELL_W-1:0] context_first;
+  logic      [  NUM_PORTS-1:0][    CELLS_W-1:0] context_cells;
+  logic      [     QUEUES-1:0][POOL_CELL_W-1:0] queue_tail;
+  logic      [POOL_CELL_W-1:0]                  walk_next;
+  logic      [ CELL_BEATS-1:0]                  probe_valid;
+  logic      [ CELL_BEATS-1:0]                  probe_sop;
+  logic      [ CELL_BEATS-1:0]                  probe_eop;
+  wk_class_e                                    probe_cls;
+  logic                                         open_bad;
+  // verilator lint_on UNUSEDSIGNAL
+
   wk_reasm_arrive u_arrive (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -237,6 +251,8 @@ module wk_reasm
       .context_port  (context_port),
       .context_busy  (context_busy),
       .context_cls   (context_cls),
+      .context_first (context_first),
+      .context_cells (context_cells),
       .drop_pending  (drop_pending),
       .protocol_error(protocol_error)
   );
@@ -254,6 +270,7 @@ module wk_reasm
   logic [     QUEUES-1:0]                  queue_valid;
   logic [     QUEUES-1:0][POOL_CELL_W-1:0] queue_next;
   logic [     QUEUES-1:0]                  queue_more;
+  logic [POOL_CELL_W-1:0]                  walk_cell;
   logic                                    list_collision;
 
   assign release_valid = done_valid && !done_drop;
@@ -295,38 +312,43 @@ module wk_reasm
       .queue_valid  (queue_valid),
       .queue_next   (queue_next),
       .queue_more   (queue_more),
+      .queue_tail   (queue_tail),
+      .walk_cell    (walk_cell),
+      .walk_next    (walk_next),
       .collision    (list_collision)
   );
 
   // reader and output stage
-  logic                        read0;
-  logic                        read1;
-  logic      [POOL_CELL_W-1:0] read_cell;
-  logic                        rvalid0;
-  logic                        rvalid1;
-  logic      [   2*BEAT_W-1:0] rdata0;
-  logic      [   2*BEAT_W-1:0] rdata1;
-  logic                        sbe0;
-  logic      [POOL_CELL_W-1:0] read_addr0;
-  logic      [POOL_CELL_W-1:0] read_addr1;
-  logic                        sbe1;
-  logic                        dbe0;
-  logic                        dbe1;
-  logic                        reader_stop;
-  logic                        force_abort;
-  logic                        abort;
-  logic                        reader_idle;
-  logic                        abort_busy;
-  logic                        overflow;
-  logic                        tlp_gone;
-  wk_class_e                   gone_cls;
-  logic                        error_valid;
-  logic                        kill_valid;
-  logic                        error_hdr_valid;
-  logic      [     BEAT_W-1:0] error_hdr;
+  logic                                        read0;
+  logic                                        read1;
+  logic      [POOL_CELL_W-1:0]                 read_cell;
+  logic                                        rvalid0;
+  logic                                        rvalid1;
+  logic      [   2*BEAT_W-1:0]                 rdata0;
+  logic      [   2*BEAT_W-1:0]                 rdata1;
+  logic                                        sbe0;
+  logic      [POOL_CELL_W-1:0]                 read_addr0;
+  logic      [POOL_CELL_W-1:0]                 read_addr1;
+  logic                                        sbe1;
+  logic                                        dbe0;
+  logic                                        dbe1;
+  logic                                        reader_stop;
+  logic                                        force_abort;
+  logic                                        abort;
+  logic                                        reader_idle;
+  logic                                        abort_busy;
+  logic                                        overflow;
+  logic                                        tlp_gone;
+  wk_class_e                                   gone_cls;
+  logic                                        error_valid;
+  logic                                        kill_valid;
+  logic                                        error_hdr_valid;
+  logic      [     BEAT_W-1:0]                 error_hdr;
+  logic      [NUM_CLASSES-1:0][FIFO_BAD_W-1:0] fifo_bad;
 
   wk_reasm_read #(
-      .OUTPUT(OUTPUT)
+      .OUTPUT    (OUTPUT),
+      .FIFO_BAD_W(FIFO_BAD_W)
   ) u_read (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -382,7 +404,14 @@ module wk_reasm
       .refund_hdr     (ledger.refund_hdr),
       .refund_data    (ledger.refund_data),
       .error_hdr_valid(error_hdr_valid),
-      .error_hdr      (error_hdr)
+      .error_hdr      (error_hdr),
+      .probe_cell     (walk_cell),
+      .probe_valid    (probe_valid),
+      .probe_sop      (probe_sop),
+      .probe_eop      (probe_eop),
+      .probe_cls      (probe_cls),
+      .open_bad       (open_bad),
+      .fifo_bad       (fifo_bad)
   );
 
   localparam int SCRUB_ADDR_W = scrub[0].ADDR_W;
@@ -505,6 +534,7 @@ module wk_reasm
   logic                  own_q;
   logic                  settled;
   logic                  act;
+  logic                  scan_done;
 
   always_comb begin
     settled = 1'b1;
@@ -514,7 +544,58 @@ module wk_reasm
   end
 
   assign act = contain_q == C_SETTLE && (settled || force_step) && phase_q == 2'd3 &&
-      (own_q ? reader_idle : !drop_pending);
+      (own_q ? reader_idle && (scan_done || force_step) : !drop_pending);
+
+  // tlps that hold a word with a double-bit error, counted as uncorrectable when the pool is dropped
+  localparam int SCAN_W = POOL_CELL_W + 3;
+
+  logic [NUM_CLASSES-1:0][SCAN_W-1:0] queue_hits;
+  logic [NUM_CLASSES-1:0][SCAN_W-1:0] context_hits;
+  // verilator lint_off UNUSEDSIGNAL
+  // only the checker looks at the walk
+  logic                               scan_walking;
+  // verilator lint_on UNUSEDSIGNAL
+
+  if (OUTPUT != HOST_PORT) begin : g_scan
+    wk_reasm_scan u_scan (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .reinit       (reinit),
+        .bank_write   ({bank1_write, bank0_write}),
+        .bank_cell    ({bank1_cell, bank0_cell}),
+        .scrub_dbe    ({scrub[1].dbe, scrub[0].dbe}),
+        .scrub_cell   ({scrub_addr1, scrub_addr0}),
+        .request      (contain_q == C_SETTLE && own_q),
+        .ready        (settled && reader_idle),
+        .force_step   (force_step),
+        .done         (scan_done),
+        .queue_valid  (queue_valid[0]),
+        .queue_head   (queue_head[0]),
+        .queue_tail   (queue_tail[0]),
+        .context_busy (context_busy),
+        .context_first(context_first),
+        .context_cells(context_cells),
+        .context_cls  (context_cls),
+        .walk_cell    (walk_cell),
+        .walk_next    (walk_next),
+        .probe_valid  (probe_valid),
+        .probe_sop    (probe_sop),
+        .probe_eop    (probe_eop),
+        .probe_cls    (probe_cls),
+        .open_bad     (open_bad),
+        .walking      (scan_walking),
+        .queue_count  (queue_hits),
+        .context_count(context_hits)
+    );
+  end else begin : g_no_scan
+    // output 8 is never contained, and the reader finds every error in its pool
+    assign scan_done    = 1'b1;
+    assign scan_walking = 1'b0;
+    assign walk_cell    = '0;
+    assign queue_hits   = '0;
+    assign context_hits = '0;
+  end
+
   assign reinit = act && own_q;
   assign abort = reinit;
   assign context_drop = act && !own_q;
@@ -550,9 +631,28 @@ module wk_reasm
   logic                                     send_killed;
   logic    [NUM_CLASSES-1:0]                send_dropped;
 
+  // at the drop of the pool, tlps with a bad beat in the fifo or a marked word in the pool move
+  // from their class to the uncorrectable count
+  logic    [NUM_CLASSES-1:0][BACKLOG_W-1:0] busy_count;
+  logic    [NUM_CLASSES-1:0][BACKLOG_W-1:0] uncorr_class;
+  logic    [  BACKLOG_W-1:0]                uncorr_held;
+
+  always_comb begin
+    uncorr_held = '0;
+    for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+      busy_count[cls] = '0;
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        busy_count[cls] += BACKLOG_W'(context_busy[port] && context_cls[port] == wk_class_e'(cls));
+      end
+      uncorr_class[cls] = BACKLOG_W'(fifo_bad[cls]) + BACKLOG_W'(queue_hits[cls]) +
+          BACKLOG_W'(context_hits[cls]);
+      uncorr_held += uncorr_class[cls];
+    end
+  end
+
   // verilator lint_off UNUSEDSIGNAL
   // only in_ready of the record fifo matters, an overflow is reported as an error
-  logic    [            2:0]                record_count;
+  logic [2:0] record_count;
   // verilator lint_on UNUSEDSIGNAL
 
   always_comb begin
@@ -609,18 +709,14 @@ module wk_reasm
       if (record_take) record_sent_q <= '0;
       else if (send_record) record_sent_q <= record_sent_q + 1'b1;
 
-      uncorr_q <= uncorr_q + BACKLOG_W'(error_valid) - BACKLOG_W'(send_uncorr);
+      uncorr_q <= uncorr_q + BACKLOG_W'(error_valid) - BACKLOG_W'(send_uncorr) +
+          (reinit ? uncorr_held : '0);
       killed_q <= killed_q + BACKLOG_W'(kill_valid) - BACKLOG_W'(send_killed);
 
       for (int cls = 0; cls < NUM_CLASSES; cls++) begin
-        logic [BACKLOG_W-1:0] busy_count;
-        busy_count = '0;
-        for (int port = 0; port < NUM_PORTS; port++) begin
-          busy_count += BACKLOG_W'(context_busy[port] && context_cls[port] == wk_class_e'(cls));
-        end
         dropped_q[cls] <= dropped_q[cls] - BACKLOG_W'(send_dropped[cls]) +
             (reinit ? BACKLOG_W'(held_q[cls]) - BACKLOG_W'(tlp_gone && gone_cls == wk_class_e'(cls))
-                + busy_count : '0);
+                + busy_count[cls] - uncorr_class[cls] : '0);
       end
     end
   end

@@ -82,12 +82,14 @@ module wk_reasm_arrive
     output logic                        drop_contained,
 
     // containment drop of one input's context, in phase 3
-    input  logic                      context_drop,
-    input  logic      [   PORT_W-1:0] context_port,
-    output logic      [NUM_PORTS-1:0] context_busy,
-    output wk_class_e [NUM_PORTS-1:0] context_cls,
-    output logic                      drop_pending,
-    output logic                      protocol_error
+    input  logic                                       context_drop,
+    input  logic      [   PORT_W-1:0]                  context_port,
+    output logic      [NUM_PORTS-1:0]                  context_busy,
+    output wk_class_e [NUM_PORTS-1:0]                  context_cls,
+    output logic      [NUM_PORTS-1:0][POOL_CELL_W-1:0] context_first,
+    output logic      [NUM_PORTS-1:0][  POOL_CELL_W:0] context_cells,
+    output logic                                       drop_pending,
+    output logic                                       protocol_error
 );
 
   localparam int CELLS_W = POOL_CELL_W + 1;
@@ -265,8 +267,10 @@ module wk_reasm_arrive
   logic      [NUM_PORTS-1:0]                  bad_q;
   wk_class_e [NUM_PORTS-1:0]                  ctx_cls_q;
 
-  assign context_busy = busy_q;
-  assign context_cls  = ctx_cls_q;
+  assign context_busy  = busy_q;
+  assign context_cls   = ctx_cls_q;
+  assign context_first = first_q;
+  assign context_cells = cells_q;
 
   // decision for the finished cell
   logic               busy;

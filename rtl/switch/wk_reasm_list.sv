@@ -45,7 +45,13 @@ module wk_reasm_list
     output logic [QUEUES-1:0]                  queue_valid,
     output logic [QUEUES-1:0][POOL_CELL_W-1:0] queue_next,
     output logic [QUEUES-1:0]                  queue_more,
-    output logic                               collision
+    output logic [QUEUES-1:0][POOL_CELL_W-1:0] queue_tail,
+
+    // containment scan of the held cells
+    input  logic [POOL_CELL_W-1:0] walk_cell,
+    output logic [POOL_CELL_W-1:0] walk_next,
+
+    output logic collision
 );
 
   typedef struct packed {
@@ -135,6 +141,8 @@ module wk_reasm_list
   assign read_next   = link_q[read_data];
   assign free_second = read_data;
   assign take_next   = link_q[take_last];
+  assign walk_next   = link_q[walk_cell];
+  assign queue_tail  = queue_tail_q;
 
   // the cell behind each queue head, for a second read
   for (genvar queue = 0; queue < QUEUES; queue++) begin : g_next

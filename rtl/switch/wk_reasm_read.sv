@@ -1,9 +1,10 @@
 module wk_reasm_read
   import wk_pkg::*;
 #(
-    parameter  int OUTPUT  = 0,
-    localparam int QUEUES  = (OUTPUT == HOST_PORT) ? NUM_CLASSES : 1,
-    localparam int QUEUE_W = (QUEUES > 1) ? $clog2(QUEUES) : 1
+    parameter  int OUTPUT     = 0,
+    parameter  int FIFO_BAD_W = 4,
+    localparam int QUEUES     = (OUTPUT == HOST_PORT) ? NUM_CLASSES : 1,
+    localparam int QUEUE_W    = (QUEUES > 1) ? $clog2(QUEUES) : 1
 ) (
     input logic               clk,
     input logic               rst_n,
@@ -85,7 +86,16 @@ module wk_reasm_read
     output logic      [DATA_CREDIT_W-1:0] refund_data,
 
     output logic              error_hdr_valid,
-    output logic [BEAT_W-1:0] error_hdr
+    output logic [BEAT_W-1:0] error_hdr,
+
+    // containment scan of the held cells, and the tlps whose bad beats wait in the fifo
+    input  logic      [POOL_CELL_W-1:0]                 probe_cell,
+    output logic      [ CELL_BEATS-1:0]                 probe_valid,
+    output logic      [ CELL_BEATS-1:0]                 probe_sop,
+    output logic      [ CELL_BEATS-1:0]                 probe_eop,
+    output wk_class_e                                   probe_cls,
+    output logic                                        open_bad,
+    output logic      [NUM_CLASSES-1:0][FIFO_BAD_W-1:0] fifo_bad
 );
 
   localparam int FIFO_DEPTH = 12;
@@ -165,6 +175,15 @@ module wk_reasm_read
       end
     end
   end
+
+  // scan probe
+  for (genvar beat = 0; beat < CELL_BEATS; beat++) begin : g_probe
+    assign probe_valid[beat] = side_q[probe_cell][beat].valid;
+    assign probe_sop[beat]   = side_q[probe_cell][beat].sop;
+    assign probe_eop[beat]   = side_q[probe_cell][beat].eop;
+  end
+
+  assign probe_cls = class_q[probe_cell];
 
   // output fifo
   entry_t                    push_entry;
@@ -625,6 +644,55 @@ module wk_reasm_read
 
   // first bad beat of a tlp
   assign error_valid = (drop_start && head.bad) || (sent && !abort_q && head.bad && !bad_q);
+
+  // A tlp whose bad beat is still in the fifo when the pool is dropped has raised no error
+  // yet, so such tlps are counted here for the drop to report as uncorrectable. A killed
+  // request whose first beat is good leaves without an error, so its later bad beats are left
+  // out.
+  logic push_bad_q;
+  logic push_taint;
+
+  assign push_taint = push_bad_q && !push_side.sop;
+  assign open_bad   = push_bad_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || abort) push_bad_q <= 1'b0;
+    else if (push) push_bad_q <= !push_side.eop && (push_taint || push_bad);
+  end
+
+  if (OUTPUT == HOST_PORT) begin : g_no_bad_count
+    // output 8 is never dropped whole
+    assign fifo_bad = '0;
+  end else begin : g_bad_count
+    logic [NUM_CLASSES-1:0][FIFO_BAD_W-1:0] fifo_bad_q;
+    logic                                   push_killed_q;
+    logic                                   first_bad;
+
+    assign first_bad = push && push_bad && !push_taint && (push_side.sop || !push_killed_q);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || abort) push_killed_q <= 1'b0;
+      else if (push && push_side.sop) push_killed_q <= push_side.kill && !push_bad;
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || abort) begin
+        fifo_bad_q <= '0;
+      end else begin
+        for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+          fifo_bad_q[cls] <= fifo_bad_q[cls] +
+              FIFO_BAD_W'(first_bad && push_cls == wk_class_e'(cls)) -
+              FIFO_BAD_W'(error_valid && head.cls == wk_class_e'(cls));
+        end
+      end
+    end
+
+    // a tlp whose error is raised in this cycle has already left the held count
+    for (genvar cls = 0; cls < NUM_CLASSES; cls++) begin : g_class
+      assign fifo_bad[cls] = fifo_bad_q[cls] -
+          FIFO_BAD_W'(error_valid && head.cls == wk_class_e'(cls));
+    end
+  end
 
   // a killed request was kept with its unit, so the credits it consumed go back to the ledger
   logic [LEN_W:0] kill_dwords;
