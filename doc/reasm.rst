@@ -736,6 +736,12 @@ beat in its FIFO.
        output FIFO behind other writes, where the blocked port holds it. It
        raises no error and is counted in DISCARD_UNCORR at containment
      - Passes
+   * - ``pool_dbe_scrub_race``
+     - A scrub read of a word with a double-bit error is overtaken by the
+       write of a new cell, once in phase 0 and once in phase 1 of its
+       arrival. The scrubber reports the old error after the write, and both
+       held writes are counted by class
+     - Passes
 
 Every test ends with every pool empty, every reservation returned, every ledger
 at the partner's initial credits and every quota full. In the tests that block

@@ -1982,6 +1982,24 @@ module wk_switch_out_tb;
     return 0;
   endfunction
 
+  function automatic int free_head_of(input int port);
+    case (port)
+      1: return int'(g_out[1].u_reasm.u_list.free_head);
+      2: return int'(g_out[2].u_reasm.u_list.free_head);
+      default: $fatal(1, "no pool probe for output %0d", port);
+    endcase
+    return 0;
+  endfunction
+
+  function automatic bit alloc_of(input int port);
+    case (port)
+      1: return g_out[1].u_reasm.u_arrive.alloc;
+      2: return g_out[2].u_reasm.u_arrive.alloc;
+      default: $fatal(1, "no pool probe for output %0d", port);
+    endcase
+    return 0;
+  endfunction
+
   // first cell of the partial unit from src, or -1 when there is none
   function automatic int context_first_of(input int port, input int src);
     case (port)
@@ -2193,6 +2211,75 @@ module wk_switch_out_tb;
     release_and_check(PORT);
   endtask
 
+  // A scrub read of a word with a double-bit error is overtaken by the write of a new cell into
+  // that word, once with the scrub read in phase 0 of the cell's arrival and once in phase 1.
+  // The scrubber still reports the old error after the write, and the write must win, so the
+  // two writes, held behind two long ones that fill the output fifo, are counted by class and
+  // none as uncorrectable.
+  task automatic test_pool_dbe_scrub_race();
+    localparam int PORT = 1;
+    localparam int INDEX = 2 * PORT;
+    int word;
+    int waited;
+    int reported;
+    hdr_inf[PORT]  = '1;
+    data_inf[PORT] = '1;
+    reset_dut();
+    wait_cycles(200);
+
+    ready_percent[PORT] = 0;
+    for (int k = 0; k < 2; k++) void'(generate_tlp(4, PORT, KIND_MWR, 64, 0, 0, 256 * k));
+    wait_until_sent();
+
+    reported = 0;
+    for (int lag = 0; lag < 2; lag++) begin
+      // the scrubber is brought to the next free cell
+      word = free_head_of(PORT);
+      if (word == 0) $fatal(1, "TEST FAILED: %0s, no cell taken by the long writes", test);
+      scrub_req[INDEX] = 1'b1;
+      waited = 0;
+      do begin
+        @(negedge clk);
+        waited++;
+        if (waited > 8 * POOL_CELLS * CELL_BEATS)
+          $fatal(1, "TEST FAILED: %0s, scrubber stuck", test);
+      end while (!(scrub_acks[INDEX] && int'(scrub_addrs[INDEX][POOL_CELL_W-1:0]) == word - 1));
+      scrub_req[INDEX] = 1'b0;
+
+      upset(PORT, 0, word, 2);
+      void'(generate_tlp(0, PORT, KIND_MWR, 13, 0, 0, 512 + 64 * lag));
+      waited = 0;
+      do begin
+        @(negedge clk);
+        waited++;
+        if (waited > 200) $fatal(1, "TEST FAILED: %0s, the write never arrived", test);
+      end while (!alloc_of(
+          PORT
+      ));
+      if (free_head_of(PORT) != word)
+        $fatal(1, "TEST FAILED: %0s, write not in cell %0d", test, word);
+      repeat (lag) @(negedge clk);
+      scrub_req[INDEX] = 1'b1;
+      @(negedge clk);
+      scrub_req[INDEX] = 1'b0;
+      for (int k = 0; k < 8; k++) begin
+        @(negedge clk);
+        if (scrub_acks[INDEX] && int'(scrub_addrs[INDEX][POOL_CELL_W-1:0]) == word &&
+            scrub_dbes[INDEX])
+          reported++;
+      end
+    end
+    wait_until_sent();
+    if (reported != 2) begin
+      sb.fail($sformatf("%0d of 2 raced scrub reads reported the old double-bit error", reported));
+    end
+
+    block_port(PORT);
+    contain_port(PORT);
+
+    release_and_check(PORT);
+  endtask
+
   // One-cell writes wait behind a full output fifo. A double-bit error is placed in the header
   // word of the first cell left in the pool, and the link then takes beats until the reader has
   // pushed that write's bad beat into the fifo, where the port is blocked. The write never
@@ -2374,6 +2461,7 @@ module wk_switch_out_tb;
       "pool_dbe_scrub_free": test_pool_dbe_scrub_free();
       "pool_dbe_scrub_partial": test_pool_dbe_scrub_partial();
       "pool_dbe_fifo": test_pool_dbe_fifo();
+      "pool_dbe_scrub_race": test_pool_dbe_scrub_race();
       default: $fatal(1, "TEST FAILED: unknown test %0s", test);
     endcase
     finish_test();

@@ -135,7 +135,7 @@ not been measured.
 | 384 MHz at the ASAP7 slow corner, `wk_sched` alone | 117,552 cells, 14,418 um2, worst setup slack +636 ps before placement (A1 to A3 iteration path +715 ps), no failing path | `make synth SYNTH_TOP=wk_sched` |
 | Same, `wk_voq` for a root-port input alone | 216,366 cells, worst setup slack +287.1 ps, no failing path, after the count of TLPs held at a reinitialization was taken off the commit decision (-34.9 ps before) | `make synth SYNTH_TOP=wk_voq SYNTH_PARAMS="INPUT 0"` |
 | Same, `wk_voq` for input 8 alone | 213,069 cells, worst setup slack +235.5 ps, no failing path | `make synth SYNTH_TOP=wk_voq SYNTH_PARAMS="INPUT 8"` |
-| Same, `wk_reasm` for a root-port output alone | 87,996 cells, 14,600 um2, worst setup slack +842.7 ps with the second short-cell read, no failing path | `make synth SYNTH_TOP=wk_reasm SYNTH_PARAMS="OUTPUT 0"` |
+| Same, `wk_reasm` for a root-port output alone | 96,315 cells, 15,497 um2, worst setup slack +480.1 ps with the pool scan (port to flop, from `reasm_valid` through the moved counts into the class discard count), +1,503 ps between flops, no failing path | `make synth SYNTH_TOP=wk_reasm SYNTH_PARAMS="OUTPUT 0"` |
 | Same, `wk_host_bridge` alone | 281,801 cells, 50,393 um2, worst setup slack +482.9 ps with the read pool, stale marks and AR room check (port to port through the room check), +709.0 ps between flops, hold +61.7 ps, no failing path | `make synth SYNTH_TOP=wk_host_bridge` |
 | Same, `wk_contain` alone | 28,087 cells, worst setup slack +1,502 ps (containment sequencing +1,643 ps, no multicycle path), hold +61.7 ps, measured with 34 discard sources before each egress had one of its own (42 now) | `make synth SYNTH_TOP=wk_contain SYNTH_PARAMS="NUM_DISCARD_SRC 34"` |
 | Same, `wk_cpl_tracker`, `wk_xbar` and `wk_cfg` alone | +1,091 ps, +1,814 ps and +1,344 ps, measured on an earlier RTL | `make synth SYNTH_TOP=...` |
@@ -162,11 +162,11 @@ Each line gives an open problem and its reason.
 - Link utilization misses 95% for 12-byte reads with alternating RO from three ports (44.3% on the worst link, `make link-util`, run `link_util_reads`), after two attempts. Port 3's endpoint answers each read with a 16-byte completion, alternating RO gives each completion a cell of its own, and input 3 moves that deep queue one cell per grant (see the two-cell grant line below), so port 3's forwarded-request table fills with reads whose completions wait in input 3. The run leaves out the cycles in which 32 peer reads are out on the link without their final completion (interface specification, Performance), but that count peaks at 30 and 29, because reads waiting in the output's pool hold entries as well, so every cycle still counts. A monitor bound into an uncommitted build of the top bench measured 51.1% over the cycles in which the output offers a non-posted credit, and found that in 273 of 1,750 timeslots input 3 had weight toward idle outputs and got no grant, which was not traced to the matching or the revalidation. Each 12-byte read returns a 16-byte completion, so port 3's receive link caps the reads at about 85% of its transmit link under this stimulus. A second attempt kept the unit after the successor of each VOQ in a register, so that a deep queue of one-cell TLPs moved three cells per two grants. It raised the run to 67.8%, but host_arbitration (a CPU round trip of 7,164 cycles under DMA read load) and peer_table_full failed with it, so it is not in the design. Every other size and mix meets the target.
 - The top bench runs at 919 to 1,375 cycles per second of CPU time (seed 1, the test binary run directly: smoke 1,375, peer 1,336, random_all 1,317, upset_tmr 930), short of the tenfold aim of about 2,400. In a perf profile of the test peer, about 87% of the time is the block's own generated evaluation code with its interfaces, about 4% the testbench models, and most of the rest assertion sampling and memory allocation. -O2 and -Os measured no faster than -O1, and `--threads 2` about three times slower.
 - Verilator evaluates the block's clocked logic in its active region rather than its NBA region, because the RAM upset hook `wk_ram_1rw_upset` waits with a zero delay. A build whose hook waited for its hooks' count instead moved that logic to the NBA region. It ran at 971 to 1,526 cycles per second (smoke, peer and random_all slower, timeout_race, reset_mid_traffic and upset_tmr 1.5 to 1.6 times faster, 1.22 times over the nine tests together), and all nine tests passed, but random_all, ordering, timeout_race and reset_mid_traffic delivered one to seven TLPs more. The change was not kept, because it alters the stimulus. By reading, the cause is in the link partner models: at each rising edge the process of `wk_lp_dll` pushes packets into the port's `to_block` queue and reads `phy_up`, while the process of `wk_lp_phy` pops that queue and sets `phy_up`, and the order of the two processes at one edge is not defined, so it follows the simulator's scheduling. In the dll bench the same change fails replay_sbe and replay_dbe_tail.
-- The top test ecc_double fails and stays in `dv/top/bench.mk` as a known failure. Its replay, cell-bank, descriptor and output 6 steps pass. The double-bit errors placed in the held words of output 7's pool bank 1 are found by the scrubber before any egress read, so the 44 writes held there are dropped at containment and counted by class, and DISCARD_UNCORRECTABLE of port 7 stays 0. This is the design fault that the output bench test `pool_dbe_scrub` shows (below).
+- The top test ecc_double fails and stays in `dv/top/bench.mk` as a known failure. Every step passes its own check, including output 7's pool bank 1, where the one upset word that the scrubber reached before the containment makes its write a DISCARD_UNCORRECTABLE of port 7. The test then fails its end-of-test class counter checks at ports 0, 1, 2, 6 and 7, because the reference model counts the held TLPs that the block puts in DISCARD_UNCORRECTABLE or DISCARD_REPLAY as certain class drops. Before the pool fix the step error of port 7 stopped the test before those checks ran.
 - The top test claim_many_inputs keeps eight inputs waiting on the posted class of one output and passes, but it has not been shown to catch the old fault in which a claim passed from input to input before any head was granted, because that fault was not planted in a copy and run.
 - The host memory latency that the DMA read-data buffer and the 32 read slots cover (about 1,100 cycles at 4.1 GB/s) is derived, not measured in the block.
 - The host bridge keeps waiting DMA reads in a pool of 24 with one list per port, and output 8 releases no read while more than 10 wait there, so more than 10 reads of ports that wait for their own B responses hold back the reads of other ports at output 8. Taking reads from output 8 per port would need per-port release at output 8, which is not built. Read slots and buffer words are reclaimed in allocation order, so a read whose R data comes late holds back space freed by later reads, and the host port chapter states that bound.
-- The output bench test `pool_dbe_scrub` is a listed known failure. A double-bit error that the scrubber finds in a pool word is not tied to the TLP that holds the word, so that TLP is dropped at containment and counted by class instead of in DISCARD_UNCORRECTABLE.
+- A partial TLP from input q that output p drops at the containment of q is counted by class against q even when the scrubber has flagged a word of its chain, because only the containment of p walks the pool of output p.
 - A double-bit error stays in its word until the word is written again, because the scrubber never writes back a word with an uncorrectable lane. By reading, a word that no functional access writes again (a link or descriptor of a cell not reused, or a free-list word above the stack's reach) is found again on every scrub pass, so its root port is contained, or input 8 reinitialized, once per pass. No test runs a second pass over such a word.
 - The index of a host request whose header beat takes a double-bit error in input 8 stays out of allocation until input 8 next holds no host request, and the request ends at its timeout, because its tag cannot be read. The reinitialization of input 8 waits for every TLP already crossing, so an output that stops taking cells without being flushed holds up the host input.
 - `make synth` of the whole block ran to its end once, on the RTL before the last merges, and found one failing path (-17.5 ps in every root-port `wk_voq`). That path was then taken off the commit decision, and `wk_voq` alone meets 384 MHz again (+287.1 ps), but the whole block was not synthesized again. The block's timing run links root-port copies 0 and 1 of each unit only, because all eight copies took OpenSTA past 11 GB, so the black-boxed copies add no pin load to the nets that fan out to every port. Hold was timed with an ideal clock only.
