@@ -185,7 +185,11 @@ reaches its bound points at a fault of the unit. The REASM force point is set
 by output p, which reports one discard per cycle after about 32 cycles of
 settle, drop and purge. Its pool holds at most 128 cells of four packed
 one-beat TLPs and nine partial units, 521 TLPs, so a healthy output raises
-done within about 553 cycles and is never forced at 640.
+done within about 553 cycles and is never forced at 640. The exception is a
+pool with a word flagged by the scrubber, which output p walks before the
+drop (up to about 140 cycles, see the reassembly chapter). With more than
+about 470 packed TLPs in that pool the stage is forced, and FORCED records
+it, although every discard is still counted.
 
 A stage that reaches its bound is logged per port in CONTAIN_STATUS. FORCED
 has one bit per stage (bit 20 FLUSH, bit 21 REASM, bit 22 TAGS, bit 23

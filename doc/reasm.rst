@@ -490,7 +490,8 @@ drops.
        and W the length of the pool walk (0 when no word is flagged, at most
        150)
    * - Any other
-     - 48
+     - 48 + W, where W is the length of the walk of one partial TLP (0 when
+       no word is flagged, at most 16)
 
 Both bounds assume that ``reasm_valid`` rises no earlier than 13 cycles after
 the last grant toward the output from p, which the sequencer's 64-cycle wait
@@ -548,6 +549,12 @@ It raises no ERR_UNCORR_INTERNAL, because the scrubber's report has already
 raised the error for the word. Without a flag there is no walk, and step 3
 takes no longer than before.
 
+At the containment of another port q, a root-port output with a flag set
+walks only the chain of the partial TLP from input q before it drops it. If
+the chain holds a valid beat in a flagged word, the TLP is counted in
+DISCARD_UNCORR of this output's port, whose pool holds the error, instead of
+in its class at port q.
+
 A blocked port holds its output FIFO, so a TLP whose bad beat the reader has
 already placed there may not reach the head before the pool is dropped. Such
 a TLP has raised no error yet. The reader keeps a count of these TLPs per
@@ -575,6 +582,10 @@ cycle, with the port and the counter of the errors and containment chapter.
    * - Partial from input p at any output, at containment of p
      - p
      - Its class
+   * - Partial from input q at root-port output p, at containment of q, with a
+       valid beat in a word flagged by the scrubber
+     - p
+     - DISCARD_UNCORR
    * - Partial or released at output p, at containment or reset of p, and
        not in the row below
      - p
@@ -736,6 +747,11 @@ beat in its FIFO.
        output FIFO behind other writes, where the blocked port holds it. It
        raises no error and is counted in DISCARD_UNCORR at containment
      - Passes
+   * - ``pool_dbe_scrub_other``
+     - The two partial writes of ``pool_dbe_scrub_partial``, but port 0 is
+       contained. The write from input 0 with the flagged word is counted in
+       DISCARD_UNCORR of port 1, and the write from input 4 completes
+     - Passes
    * - ``pool_dbe_scrub_race``
      - A scrub read of a word with a double-bit error is overtaken by the
        write of a new cell, once in phase 0 and once in phase 1 of its
@@ -765,7 +781,7 @@ Limits
 * Discard records are reported one TLP per cycle from a four-entry queue.
   Flagged packed cells arriving on both lanes in every timeslot outrun it,
   which raises ERR_UNCORR_INTERNAL.
-* A partial TLP from input q that output p drops at the containment of q is
-  counted in its class against q, even when the scrubber has flagged a word
-  of its chain. Only the containment of p walks the pool of output p.
+* Output 8 keeps no scrub flags, so a partial TLP that it drops at the
+  containment of its input is counted in its class even when the scrubber
+  has found an error in its chain.
 * A flag set while the walk runs is not seen in the cells already walked.

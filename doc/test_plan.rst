@@ -1112,6 +1112,10 @@ Crossbar, reassembly and egress (switch_out)
      - A TLP whose bad beat waits in the output FIFO of a blocked port is
        counted in DISCARD_UNCORR at containment, without an error
      - Exists
+   * - ``pool_dbe_scrub_other``
+     - A partial TLP from a contained input whose chain holds a word found in
+       error is counted in DISCARD_UNCORR of the output's port
+     - Exists
    * - ``pool_dbe_scrub_race``
      - A scrub report for a word that a new cell wrote after the scrub read
        flags nothing

@@ -2211,6 +2211,50 @@ module wk_switch_out_tb;
     release_and_check(PORT);
   endtask
 
+  // The same two partial writes at output 1, where the scrubber has flagged the first cell of
+  // the write from input 0, but the port contained is 0. The write from input 0 is dropped and
+  // counted as an uncorrectable discard of port 1, whose pool held the error, and the write from
+  // input 4 completes once its input is free again.
+  task automatic test_pool_dbe_scrub_other();
+    localparam int PORT = 1;
+    localparam int SOURCES[2] = '{0, 4};
+    tlp_c tlps[2];
+    int first;
+    int waited;
+    mps_cfg[PORT]  = MPS_512;
+    hdr_inf[PORT]  = '1;
+    data_inf[PORT] = '1;
+    reset_dut();
+    wait_cycles(20);
+
+    ready_percent[PORT] = 0;
+    foreach (SOURCES[k]) tlps[k] = generate_tlp(SOURCES[k], PORT, KIND_MWR, 128, 0, 0, 0);
+    waited = 0;
+    while (!(in_block[SOURCES[0]] && in_block[SOURCES[1]])) begin
+      @(negedge clk);
+      waited++;
+      if (waited > 2000) $fatal(1, "TEST FAILED: %0s, cells were never granted", test);
+      foreach (SOURCES[k]) if (voq[SOURCES[k]][PORT].size() <= 4) in_block[SOURCES[k]] = 1;
+    end
+    while (!crossed()) wait_cycles(1);
+    wait_cycles(40);
+
+    first = context_first_of(PORT, SOURCES[0]);
+    if (first < 0 || context_first_of(PORT, SOURCES[1]) < 0) begin
+      $fatal(1, "TEST FAILED: %0s, no partial unit at output %0d", test, PORT);
+    end
+    upset(PORT, 1, first, 2);
+    scrub_word(PORT, 1, first);
+
+    block_port(SOURCES[0]);
+    in_block[SOURCES[1]] = 0;
+    mark(tlps[0], 1, PORT, DISCARD_UNCORR);
+    contain_port(SOURCES[0]);
+
+    ready_percent[PORT] = 100;
+    release_and_check(SOURCES[0]);
+  endtask
+
   // A scrub read of a word with a double-bit error is overtaken by the write of a new cell into
   // that word, once with the scrub read in phase 0 of the cell's arrival and once in phase 1.
   // The scrubber still reports the old error after the write, and the write must win, so the
@@ -2462,6 +2506,7 @@ module wk_switch_out_tb;
       "pool_dbe_scrub_partial": test_pool_dbe_scrub_partial();
       "pool_dbe_fifo": test_pool_dbe_fifo();
       "pool_dbe_scrub_race": test_pool_dbe_scrub_race();
+      "pool_dbe_scrub_other": test_pool_dbe_scrub_other();
       default: $fatal(1, "TEST FAILED: unknown test %0s", test);
     endcase
     finish_test();

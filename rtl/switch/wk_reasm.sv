@@ -544,9 +544,9 @@ module wk_reasm
   end
 
   assign act = contain_q == C_SETTLE && (settled || force_step) && phase_q == 2'd3 &&
-      (own_q ? reader_idle && (scan_done || force_step) : !drop_pending);
+      (own_q ? reader_idle : !drop_pending) && (scan_done || force_step);
 
-  // tlps that hold a word with a double-bit error, counted as uncorrectable when the pool is dropped
+  // tlps that hold a flagged word, counted as uncorrectable when they are dropped
   localparam int SCAN_W = POOL_CELL_W + 3;
 
   logic [NUM_CLASSES-1:0][SCAN_W-1:0] queue_hits;
@@ -565,8 +565,10 @@ module wk_reasm
         .bank_cell    ({bank1_cell, bank0_cell}),
         .scrub_dbe    ({scrub[1].dbe, scrub[0].dbe}),
         .scrub_cell   ({scrub_addr1, scrub_addr0}),
-        .request      (contain_q == C_SETTLE && own_q),
-        .ready        (settled && reader_idle),
+        .request      (contain_q == C_SETTLE),
+        .own          (own_q),
+        .step_port    (port_q),
+        .ready        (settled && (reader_idle || !own_q)),
         .force_step   (force_step),
         .done         (scan_done),
         .queue_valid  (queue_valid[0]),
@@ -667,6 +669,12 @@ module wk_reasm
           kind: drop_contained ? wk_discard_e'(drop_cls) : DISCARD_UNCORR,
           count: 3'd1
       };
+
+      // a partial tlp holding a flagged word counts against this output's port
+      if (drop_contained && context_hits != '0) begin
+        record_in.port = PORT_W'(OUTPUT);
+        record_in.kind = DISCARD_UNCORR;
+      end
     end
   end
 

@@ -13,11 +13,14 @@ module wk_reasm_scan
     input logic [1:0]                  scrub_dbe,
     input logic [1:0][POOL_CELL_W-1:0] scrub_cell,
 
-    // own containment waits in step 3, and every cell has settled with the reader idle
-    input  logic request,
-    input  logic ready,
-    input  logic force_step,
-    output logic done,
+    // step 3 waits, for this output's own port or for the context of one input, and every
+    // cell has settled
+    input  logic              request,
+    input  logic              own,
+    input  logic [PORT_W-1:0] step_port,
+    input  logic              ready,
+    input  logic              force_step,
+    output logic              done,
 
     // release queue and reassembly contexts
     input  logic                                         queue_valid,
@@ -131,9 +134,9 @@ module wk_reasm_scan
           if (force_step) begin
             state_q <= S_DONE;
           end else if (ready) begin
-            ports_q <= context_busy;
+            ports_q <= own ? context_busy : context_busy & (NUM_PORTS'(1) << step_port);
             if (!marked_any) state_q <= S_DONE;
-            else if (queue_valid) state_q <= S_QUEUE;
+            else if (own && queue_valid) state_q <= S_QUEUE;
             else state_q <= S_PICK;
           end
         end

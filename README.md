@@ -166,7 +166,8 @@ Each line gives an open problem and its reason.
 - The top test claim_many_inputs keeps eight inputs waiting on the posted class of one output and passes, but it has not been shown to catch the old fault in which a claim passed from input to input before any head was granted, because that fault was not planted in a copy and run.
 - The host memory latency that the DMA read-data buffer and the 32 read slots cover (about 1,100 cycles at 4.1 GB/s) is derived, not measured in the block.
 - The host bridge keeps waiting DMA reads in a pool of 24 with one list per port, and output 8 releases no read while more than 10 wait there, so more than 10 reads of ports that wait for their own B responses hold back the reads of other ports at output 8. Taking reads from output 8 per port would need per-port release at output 8, which is not built. Read slots and buffer words are reclaimed in allocation order, so a read whose R data comes late holds back space freed by later reads, and the host port chapter states that bound.
-- A partial TLP from input q that output p drops at the containment of q is counted by class against q even when the scrubber has flagged a word of its chain, because only the containment of p walks the pool of output p.
+- When the scrubber has flagged a word of a pool that holds more than about 470 packed TLPs, step 3 at that output passes the sequencer's force point at 640 cycles, because the walk of the pool adds up to about 140 cycles before the drop, so FORCED shows REASM for a healthy output. Every discard is still counted. No test fills a pool that far with a flagged word.
+- Output 8 keeps no scrub flags for its pool, so a partial TLP that it drops at the containment of its input is counted by class even when the scrubber found an error in its chain. Every other TLP in the pool of output 8 is read, and the read finds the error.
 - A double-bit error stays in its word until the word is written again, because the scrubber never writes back a word with an uncorrectable lane. By reading, a word that no functional access writes again (a link or descriptor of a cell not reused, or a free-list word above the stack's reach) is found again on every scrub pass, so its root port is contained, or input 8 reinitialized, once per pass. No test runs a second pass over such a word.
 - The index of a host request whose header beat takes a double-bit error in input 8 stays out of allocation until input 8 next holds no host request, and the request ends at its timeout, because its tag cannot be read. The reinitialization of input 8 waits for every TLP already crossing, so an output that stops taking cells without being flushed holds up the host input.
 - `make synth` of the whole block ran to its end once, on the RTL before the last merges, and found one failing path (-17.5 ps in every root-port `wk_voq`). That path was then taken off the commit decision, and `wk_voq` alone meets 384 MHz again (+287.1 ps), but the whole block was not synthesized again. The block's timing run links root-port copies 0 and 1 of each unit only, because all eight copies took OpenSTA past 11 GB, so the black-boxed copies add no pin load to the nets that fan out to every port. Hold was timed with an ideal clock only.
