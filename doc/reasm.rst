@@ -535,19 +535,19 @@ The scrubber reads a word that a functional write overtakes as it was before
 the write, so a report for a word written in the two cycles before it sets no
 flag. A write in the cycle of the report wins. All flags are cleared when the
 pool is reinitialized. Output 8 keeps no flags, because its port is never
-contained and the reader finds every error in its pool.
+contained and the reader finds the error in every TLP that it releases.
 
 The report also leads to the containment of the port. When output p drops
-its pool and a flag is set, ``wk_reasm_scan`` first walks the release queue from its head to
-its tail and then the chain of every busy context, one cell per cycle and one
-cycle to pick each context, using the links and the beat sideband of the
-cells. A released TLP that has a valid beat in a flagged word is counted in
+its pool and a flag is set, ``wk_reasm_scan`` first walks the release queue
+from its head to its tail and then the chain of every busy context, one cell
+per cycle and one cycle to pick each context, using the links and the beat
+sideband of the cells. A released TLP that has a valid beat in a flagged word is counted in
 DISCARD_UNCORR of port p instead of in its class, and so is a partial TLP
 whose chain holds such a beat. A flag on a word without valid beats, or on a
 free cell, counts nothing. The walk changes no list and drops nothing itself.
 It raises no ERR_UNCORR_INTERNAL, because the scrubber's report has already
 raised the error for the word. Without a flag there is no walk, and step 3
-takes no longer than before.
+takes no extra time.
 
 At the containment of another port q, a root-port output with a flag set
 walks only the chain of the partial TLP from input q before it drops it. If
