@@ -394,12 +394,17 @@ corrected on each read, and the scrubber writes the corrected word back.
        later than its timeout. HOST_ERROR is set in INT_STATUS
    * - Double-bit error found by the scrubber
      - As for a functional read of that memory, and SCRUB_UNCORRECTABLE is
-       set in INT_STATUS
+       set in INT_STATUS. A word that keeps the error is reported on the
+       first pass that finds it only
    * - TMR disagreement
      - The outvoted copy is resynchronized on the next cycle. UPSET_STATUS,
        UPSET_COUNT and UPSET_LAST are updated and UPSET is set in INT_STATUS.
        ERR_CORR_INTERNAL is raised at the port that owns the group
 
 A double-bit error never lets a corrupted TLP leave the block. The counts and
-ECC_LAST are in the block registers, and ECC_UNCORRECTABLE counts each
-double-bit error.
+ECC_LAST are in the block registers. ECC_UNCORRECTABLE counts every functional
+read that finds a double-bit error, and each double-bit error that the
+scrubber finds once, however many passes find it again. This holds for up to
+four such words per memory. Further words of the same memory are counted on
+every pass until one of the four is written (see Logging in
+`Scrubber <scrub.rst>`_).

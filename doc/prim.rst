@@ -247,8 +247,8 @@ data bits as 24. Lane k occupies stored bits 72k and up.
    * - ``scrub_dbe``
      - 1
      - out
-     - With ``scrub_ack``, the word had an uncorrectable lane and was not
-       written
+     - With ``scrub_ack``, the word had an uncorrectable lane that was not
+       reported before, and was not written
    * - ``init_done``
      - 1
      - out
@@ -288,6 +288,31 @@ outcome.
 A word with an uncorrectable lane is never written back, even when other lanes
 hold correctable errors. Re-encoding it would store the bad lane with valid
 check bits and hide the error.
+
+Such a word keeps its error until its owner writes it again, and the scrub
+pointer comes back to it on every pass. The RAM therefore keeps a table of
+REPORTED_WORDS = 4 entries, each with the address of a word and the lanes that
+its last scrub found uncorrectable, and ``scrub_dbe`` is asserted only when a
+scrub finds an uncorrectable lane that is not kept for that word. The table is
+updated in the cycle that the word is done, as follows.
+
+* A word found with uncorrectable lanes is kept with exactly those lanes, if
+  it has an entry already or an entry is free.
+* A kept word found without an uncorrectable lane loses its entry. This is
+  also the case after a write-back.
+* A functional write to a kept word frees its entry. A write in the cycle
+  that a scrubbed word is done is applied after the update.
+* A scrub overtaken by a functional write to its word leaves the table as the
+  write left it. It is reported against the lanes that were kept when the
+  word was read.
+* Reset frees every entry.
+
+A scrub with no report still asserts ``scrub_ack``. While all four entries are
+taken, a further word found with an uncorrectable lane is reported on every
+scrub of it, until a write to a kept word frees an entry. A functional read of
+a kept word asserts ``rd_dbe`` every time, because its data is still wrong.
+The table costs 4 x (log2(WORDS) + lanes) flops per RAM, plus a few for the
+scrub in progress, which is 63 flops for a 512 x 256 RAM.
 
 Reset clears the read pipeline, the scrub state and the pointer, and no access
 offered while ``rst_n`` is low reaches the array. The array keeps its content
@@ -498,7 +523,8 @@ and the table above for SECDED, a cycle model of the scrub slot that applies
 the rules of this chapter, a queue model for the FIFO, and bit-serial CRCs in
 the form of the base specification. Bound checkers in ``dv/chk`` carry the
 concurrent assertions (FIFO overflow and underflow, output stability, read
-latency, scrub ordering and the write-back rule, voting and resynchronization,
+latency, scrub ordering, the write-back rule and the reports of kept words,
+voting and resynchronization,
 LFSR reseed).
 
 .. list-table::
@@ -528,7 +554,8 @@ LFSR reseed).
    * - ``ecc_ram_scrub``
      - Two scrub passes over words with a forced single-bit error, a
        double-bit error, or a single-bit error beside a double-bit error in
-       another lane, with reads of other words interleaved
+       another lane, with reads of other words interleaved. The second pass
+       reports only the words that found the table full
      - Passes
    * - ``ecc_ram_race``
      - Functional writes and reads of the scrubbed word at each cycle of the
@@ -540,6 +567,17 @@ LFSR reseed).
    * - ``ecc_ram_reset``
      - Reset during traffic and scrubbing with accesses offered in reset, then
        an access in the first cycle after it
+     - Passes
+   * - ``ecc_ram_dbe_once``
+     - A double-bit error left in one word over three passes is reported once
+       and flagged by every read. After a write and a new upset it is reported
+       again, and so is a second bad lane. A write during the scrub of the
+       kept word frees its entry
+     - Passes
+   * - ``ecc_ram_dbe_words``
+     - Two words with a double-bit error over three passes, then six, of
+       which the two found with the table full are reported on every pass,
+       and a write that frees an entry for one of them
      - Passes
    * - ``tmr_reg``
      - An upset in every bit of every copy, upsets in a write cycle, two copies

@@ -42,7 +42,8 @@ sit on a memory's timing path.
        corrected a lane
      - Adds every event of the cycle, counted in groups of nine memories
    * - ECC_UNCORRECTABLE
-     - Scrub answers and functional reads with a double-bit error
+     - Scrub answers that report a double-bit error, and functional reads
+       with a double-bit error
      - Adds every event of the cycle
    * - ECC_LAST
      - The lowest-numbered memory with an event in the cycle
@@ -70,6 +71,22 @@ raised by the unit that read the word and not again here. On the host port the
 uncorrectable error sets HOST_ERROR, and one in the free list, link or
 descriptor memory of input 8 reinitializes input 8 as a functional read of
 that memory does.
+
+A word with a double-bit error is not written back, so it keeps the error
+until its owner writes it again. A link or descriptor of a cell that is not
+reused, a free-list word above the reach of the stack, or a pool or replay
+word that is not reused can keep it for many passes. Each memory reports such
+a word to the scrubber once (see SECDED RAM in `Primitives <prim.rst>`_).
+The passes that find it again count nothing, change no log and raise no error,
+so the port is contained, or input 8 reinitialized, once per upset. A new
+upset of the word after a write, or a double-bit error in another lane of it,
+is reported again.
+
+Each memory keeps four such words. When five or more words of one memory hold
+a double-bit error that no write has removed, those found after the first four
+are reported on every pass, as if nothing were kept, until a write to a kept
+word frees its entry. Each pass then counts them in ECC_UNCORRECTABLE again
+and contains the root port, or reinitializes input 8, again.
 
 Start-up
 --------

@@ -298,6 +298,16 @@ Primitives (prim)
    * - ``ecc_ram_reset``
      - Reset in mid-traffic and an access in the first cycle after it
      - Exists
+   * - ``ecc_ram_dbe_once``
+     - A double-bit error left in a word is reported by the scrub once over
+       three passes and flagged by every read, and again after a write and a
+       new upset or after a second bad lane
+     - Exists
+   * - ``ecc_ram_dbe_words``
+     - Two and then six words with a double-bit error left in place. Words
+       beyond the four kept are reported on every pass until a write frees an
+       entry
+     - Exists
    * - ``tmr_reg``
      - An upset in each copy is outvoted and resynchronized, an upset in the
        cycle of a write, disagreement reporting
@@ -1558,6 +1568,9 @@ cover points of this plan.
      - ``c_full_pop``, ``c_empty_push`` (``wk_fifo_chk``)
    * - The scrub race in both orders
      - ``c_write_back``, ``c_write_back_cancelled`` (``wk_ecc_ram_chk``)
+   * - A kept double-bit word scrubbed again, and one found with every entry
+       taken
+     - ``c_dbe_not_reported_again``, ``c_dbe_words_full`` (``wk_ecc_ram_chk``)
    * - A replay, a halted link, a nullified TLP
      - ``c_replay``, ``c_halted``, ``c_nullify`` (``wk_dll_chk``)
    * - A cell packed full, a packed cell sealed by a grant in the commit cycle,

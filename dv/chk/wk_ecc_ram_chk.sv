@@ -1,5 +1,6 @@
 module wk_ecc_ram_chk #(
     parameter  int WORDS  = 512,
+    parameter  int LANES  = 4,
     localparam int ADDR_W = $clog2(WORDS)
 ) (
     input logic              clk,
@@ -18,13 +19,31 @@ module wk_ecc_ram_chk #(
     input logic              scrub_dbe,
     input logic              scrub_read,
     input logic              scrub_write,
+    input logic              scrub_done,
+    input logic [ LANES-1:0] lane_dbe,
     input logic [ADDR_W-1:0] ram_addr
 );
 
-  logic              pending_q;
-  logic [ADDR_W-1:0] read_addr_q;
-  logic              raced_q;
-  logic [ADDR_W-1:0] expect_addr_q;
+  // words whose uncorrectable lanes have been reported and are kept
+  localparam int REPORTED_WORDS = 4;
+  localparam int COUNT_W = $clog2(REPORTED_WORDS + 1);
+
+  logic               pending_q;
+  logic [ ADDR_W-1:0] read_addr_q;
+  logic               raced_q;
+  logic [ ADDR_W-1:0] expect_addr_q;
+
+  logic [  LANES-1:0] kept_q        [WORDS];
+  logic [COUNT_W-1:0] kept_count_q;
+  logic [COUNT_W-1:0] kept_count;
+  logic               decode_q;
+  logic [  LANES-1:0] found_q;
+  logic [  LANES-1:0] known_q;
+  logic               expect_dbe_q;
+  logic               raced_now;
+  logic               keep_word;
+  logic               drop_word;
+  logic               write_drop;
 
   // scrub bookkeeping
   always_ff @(posedge clk) begin
@@ -42,6 +61,40 @@ module wk_ecc_ram_chk #(
       if (scrub_ack) begin
         expect_addr_q <= (scrub_addr == ADDR_W'(WORDS - 1)) ? '0 : scrub_addr + 1'b1;
       end
+    end
+  end
+
+  // Reference of the reported words. Every outcome is decided in the cycle
+  // that the word is done, before any functional write of that cycle.
+  assign raced_now = raced_q || (req && we && addr == read_addr_q);
+  assign keep_word = scrub_done && !raced_now && found_q != '0 && known_q == '0 &&
+      kept_count_q != COUNT_W'(REPORTED_WORDS);
+  assign drop_word = scrub_done && !raced_now && found_q == '0 && known_q != '0;
+  assign write_drop = req && we && kept_q[addr] != '0;
+
+  always_comb begin
+    kept_count = kept_count_q;
+    if (keep_word) kept_count = kept_count + 1'b1;
+    if (drop_word) kept_count = kept_count - 1'b1;
+    if (write_drop) kept_count = kept_count - 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      decode_q     <= 1'b0;
+      found_q      <= '0;
+      known_q      <= '0;
+      expect_dbe_q <= 1'b0;
+      kept_count_q <= '0;
+      for (int word = 0; word < WORDS; word++) kept_q[word] <= '0;
+    end else begin
+      decode_q <= scrub_read;
+      if (scrub_read) known_q <= kept_q[ram_addr];
+      if (decode_q) found_q <= lane_dbe;
+      if (scrub_done) expect_dbe_q <= (found_q & ~known_q) != '0;
+      if (scrub_done && !raced_now && (known_q != '0 || keep_word)) kept_q[read_addr_q] <= found_q;
+      if (req && we) kept_q[addr] <= '0;
+      kept_count_q <= kept_count;
     end
   end
 
@@ -106,10 +159,27 @@ module wk_ecc_ram_chk #(
       scrub_write |-> pending_q && !raced_q && ram_addr == read_addr_q)
   else $error("wk_ecc_ram: scrub write-back after a functional write to word %0d", ram_addr);
 
+  // A word keeps its lanes until it is written, so an upset left in place is
+  // reported once unless every entry was taken when it was found.
+  a_dbe_reported_once :
+  assert property (@(posedge clk) disable iff (!rst_n) scrub_ack && scrub_dbe |-> expect_dbe_q)
+  else $error("wk_ecc_ram: word %0d reported uncorrectable again without a write", scrub_addr);
+
+  a_dbe_new_lane_reported :
+  assert property (@(posedge clk) disable iff (!rst_n) scrub_ack && expect_dbe_q |-> scrub_dbe)
+  else $error("wk_ecc_ram: new uncorrectable lane of word %0d not reported", scrub_addr);
+
   c_write_back :
   cover property (@(posedge clk) disable iff (!rst_n) scrub_write);
 
   c_write_back_cancelled :
   cover property (@(posedge clk) disable iff (!rst_n) scrub_ack && scrub_sbe && raced_q);
+
+  c_dbe_not_reported_again :
+  cover property (@(posedge clk) disable iff (!rst_n) scrub_ack && !scrub_dbe && found_q != '0);
+
+  c_dbe_words_full :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      scrub_ack && scrub_dbe && kept_count_q == COUNT_W'(REPORTED_WORDS));
 
 endmodule

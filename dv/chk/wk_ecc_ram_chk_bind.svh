@@ -1,5 +1,6 @@
 bind wk_ecc_ram wk_ecc_ram_chk #(
-    .WORDS(WORDS)
+    .WORDS(WORDS),
+    .LANES(LANES)
 ) u_chk (
     .clk        (clk),
     .rst_n      (rst_n),
@@ -17,5 +18,7 @@ bind wk_ecc_ram wk_ecc_ram_chk #(
     .scrub_dbe  (scrub_dbe),
     .scrub_read (scrub_read),
     .scrub_write(scrub_write),
+    .scrub_done (scrub_done),
+    .lane_dbe   (lane_dbe),
     .ram_addr   (ram_addr)
 );

@@ -12,6 +12,9 @@ module wk_ecc_ram_exercise #(
   // longest initialization after reset that the block allows
   localparam int INIT_CYCLES = 1024;
 
+  // words whose reported uncorrectable lanes the ram keeps
+  localparam int REPORTED_WORDS = 4;
+
   // independent view of the stored word
   localparam int LANE_W = 64;
   localparam int LANES = (DATA_W + LANE_W - 1) / LANE_W;
@@ -97,15 +100,19 @@ module wk_ecc_ram_exercise #(
     bit [DATA_W-1:0] data;
     bit              sbe;
     bit              dbe;
+    bit [LANES-1:0]  dbe_lanes;
   } expect_t;
 
-  bit           [DATA_W-1:0] mem_model     [WORDS];
-  bit           [CODE_W-1:0] flips         [WORDS];
-  bit                        written       [WORDS];
-  expect_t                   read_pipe     [    2];
+  bit           [DATA_W-1:0] mem_model      [WORDS];
+  bit           [CODE_W-1:0] flips          [WORDS];
+  bit                        written        [WORDS];
+  expect_t                   read_pipe      [    2];
   model_state_e              scrub_state;
   int                        scrub_ptr;
   bit           [CODE_W-1:0] scrub_flips;
+  bit           [ LANES-1:0] scrub_known;
+  bit           [ LANES-1:0] kept           [WORDS];
+  int                        kept_count;
   bit                        scrub_raced;
   bit                        ack_due;
   int                        ack_word;
@@ -118,8 +125,9 @@ module wk_ecc_ram_exercise #(
   int                        ack_sbe_count;
   int                        ack_dbe_count;
   int                        reads_checked;
+  int                        read_dbe_count;
   int                        write_backs;
-  int                        scrub_order   [    $];
+  int                        scrub_order    [    $];
   string                     name;
 
   function automatic void fail(input string message);
@@ -139,9 +147,10 @@ module wk_ecc_ram_exercise #(
     int count;
     result.valid = 1'b1;
     result.known = written[word];
-    result.data  = mem_model[word];
-    result.sbe   = 1'b0;
-    result.dbe   = 1'b0;
+    result.data = mem_model[word];
+    result.sbe = 1'b0;
+    result.dbe = 1'b0;
+    result.dbe_lanes = '0;
     for (int lane = 0; lane < LANES; lane++) begin
       count = 0;
       for (int position = 0; position < lane_code_w(lane); position++) begin
@@ -150,12 +159,25 @@ module wk_ecc_ram_exercise #(
       if (count == 1) result.sbe = 1'b1;
       if (count == 2) begin
         result.dbe = 1'b1;
+        result.dbe_lanes[lane] = 1'b1;
         for (int bit_index = 0; bit_index < lane_data_w(lane); bit_index++) begin
           result.data[lane*LANE_W+bit_index] ^= flips[word][lane_base(lane)+bit_index];
         end
       end
     end
     return result;
+  endfunction
+
+  // A scrub that was not overtaken leaves the word with the lanes it found, if
+  // the word is kept already or an entry is free. A write forgets the word.
+  function automatic void keep_lanes(input int word, input bit [LANES-1:0] lanes);
+    if (kept[word] != '0) begin
+      kept[word] = lanes;
+      if (lanes == '0) kept_count--;
+    end else if (lanes != '0 && kept_count < REPORTED_WORDS) begin
+      kept[word] = lanes;
+      kept_count++;
+    end
   endfunction
 
   function automatic int next_word(input int word);
@@ -206,6 +228,7 @@ module wk_ecc_ram_exercise #(
       fail($sformatf("rvalid %0b, expected %0b", rvalid, read_pipe[1].valid));
     end else if (rvalid) begin
       reads_checked++;
+      read_dbe_count += int'(rd_dbe);
       if (rd_sbe !== read_pipe[1].sbe || rd_dbe !== read_pipe[1].dbe) begin
         fail($sformatf(
              "read flags sbe %0b dbe %0b, expected %0b %0b",
@@ -265,6 +288,8 @@ module wk_ecc_ram_exercise #(
       scrub_ptr = 0;
       init_left = WORDS;
       init_cycles = 0;
+      foreach (kept[word]) kept[word] = '0;
+      kept_count = 0;
     end else if (init_left != 0) begin
 
       // initialization writes zero to one word per cycle and ignores both ports
@@ -282,6 +307,7 @@ module wk_ecc_ram_exercise #(
         MODEL_IDLE: begin
           if (scrub_in && !req_in) begin
             scrub_flips = flips[scrub_ptr];
+            scrub_known = kept[scrub_ptr];
             scrub_state = MODEL_READ;
           end
         end
@@ -306,11 +332,12 @@ module wk_ecc_ram_exercise #(
           end
           finish = !need_write || scrub_raced || !req_in;
           if (finish) begin
-            ack_due = 1'b1;
+            ack_due  = 1'b1;
             ack_word = scrub_ptr;
-            ack_sbe = need_write;
-            ack_dbe = snapshot.dbe;
-            scrub_ptr = next_word(scrub_ptr);
+            ack_sbe  = need_write;
+            ack_dbe  = (snapshot.dbe_lanes & ~scrub_known) != '0;
+            if (!scrub_raced) keep_lanes(scrub_ptr, snapshot.dbe_lanes);
+            scrub_ptr   = next_word(scrub_ptr);
             scrub_state = MODEL_IDLE;
           end
         end
@@ -320,6 +347,7 @@ module wk_ecc_ram_exercise #(
         mem_model[addr_in] = wdata_in;
         flips[addr_in] = '0;
         written[addr_in] = 1'b1;
+        keep_lanes(addr_in, '0);
       end else if (req_in) begin
         read_pipe[0] = predict(addr_in);
       end
@@ -455,6 +483,7 @@ module wk_ecc_ram_exercise #(
   task automatic test_scrub();
     int sbe_words;
     int dbe_words;
+    int expected;
     int word;
     int kind;
     fill();
@@ -495,8 +524,100 @@ module wk_ecc_ram_exercise #(
     if (ack_sbe_count != sbe_words) begin
       fail($sformatf("%0d words corrected, %0d injected", ack_sbe_count, sbe_words));
     end
-    if (ack_dbe_count != 2 * dbe_words) begin
-      fail($sformatf("%0d uncorrectable reports, expected %0d", ack_dbe_count, 2 * dbe_words));
+    // the first words found are kept and not reported on the second pass
+    expected = 2 * dbe_words - ((dbe_words < REPORTED_WORDS) ? dbe_words : REPORTED_WORDS);
+    if (ack_dbe_count != expected) begin
+      fail($sformatf("%0d uncorrectable reports, expected %0d", ack_dbe_count, expected));
+    end
+    read_all();
+  endtask
+
+  task automatic scrub_passes(input int passes);
+    int target;
+    target = acks + passes * WORDS;
+    while (acks < target) idle(1, 1'b1);
+    idle(4, 1'b0);
+  endtask
+
+  task automatic upset_lane(input int word, input int lane);
+    inject(word, lane_base(lane) + 2);
+    inject(word, lane_base(lane) + 7);
+  endtask
+
+  task automatic expect_reports(input int expected, input string what);
+    if (ack_dbe_count != expected) begin
+      fail($sformatf(
+           "%0s: %0d uncorrectable scrub reports, expected %0d", what, ack_dbe_count, expected));
+    end
+  endtask
+
+  // One double-bit upset left in place is reported by the first scrub that
+  // finds it and never by the scrubs after it, while every functional read of
+  // the word still flags it. A write, or a new bad lane, makes the next scrub
+  // report the word again.
+  task automatic test_dbe_once();
+    int word;
+    int reads_before;
+    fill();
+    word = WORDS / 3;
+    upset_lane(word, 0);
+    for (int pass = 0; pass < 3; pass++) begin
+      scrub_passes(1);
+      reads_before = read_dbe_count;
+      read(word);
+      idle(2, 1'b0);
+      if (read_dbe_count != reads_before + 1)
+        fail($sformatf("read %0d of word %0d not flagged", pass, word));
+    end
+    expect_reports(1, "one word, three passes");
+
+    write(word, random_data());
+    upset_lane(word, 0);
+    scrub_passes(2);
+    expect_reports(2, "rewritten and upset again");
+
+    upset_lane(word, LANES - 1);
+    scrub_passes(2);
+    expect_reports((LANES > 1) ? 3 : 2, "second lane upset");
+
+    // a write that overtakes the scrub of the kept word leaves it forgotten
+    scrub_to(word);
+    step(1'b0, 1'b0, 0, '0, 1'b1);
+    write(word, random_data());
+    idle(3, 1'b0);
+    upset_lane(word, 0);
+    scrub_passes(1);
+    expect_reports((LANES > 1) ? 4 : 3, "write during the scrub, then upset");
+    read_all();
+  endtask
+
+  // Several words with upsets left in place. Only REPORTED_WORDS of them are
+  // kept, so the rest are reported on every pass until a write frees an entry.
+  task automatic test_dbe_words();
+    int words [6];
+    int extra;
+    fill();
+    foreach (words[index]) words[index] = (index * WORDS) / 6 + 1;
+
+    upset_lane(words[0], 0);
+    upset_lane(words[1], LANES - 1);
+    scrub_passes(3);
+    expect_reports(2, "two words, three passes");
+
+    for (int index = 2; index < 6; index++) upset_lane(words[index], 0);
+    scrub_passes(1);
+    expect_reports(6, "six words, first pass");
+    scrub_passes(2);
+    extra = 6 - REPORTED_WORDS;
+    expect_reports(6 + 2 * extra, "six words, two more passes");
+
+    // the write frees an entry for the next word found
+    write(words[0], random_data());
+    scrub_passes(2);
+    expect_reports(6 + 3 * extra + (extra - 1), "one word rewritten");
+    for (int index = 0; index < 6; index++) begin
+      read(words[index]);
+      idle(2, 1'b0);
     end
     read_all();
   endtask
@@ -661,6 +782,8 @@ module wk_ecc_ram_exercise #(
       "ecc_ram_race": test_race();
       "ecc_ram_wrap": test_wrap();
       "ecc_ram_init": test_init();
+      "ecc_ram_dbe_once": test_dbe_once();
+      "ecc_ram_dbe_words": test_dbe_words();
       default: test_reset();
     endcase
     idle(4, 1'b0);

@@ -41,7 +41,7 @@ module wk_prim_tb;
       "ram_1rw": selected = RAM_1RW;
       "secded": selected = SECDED;
       "ecc_ram_traffic", "ecc_ram_errors", "ecc_ram_scrub", "ecc_ram_race", "ecc_ram_wrap",
-          "ecc_ram_reset", "ecc_ram_init":
+          "ecc_ram_reset", "ecc_ram_init", "ecc_ram_dbe_once", "ecc_ram_dbe_words":
       selected = ECC_RAM;
       "tmr_reg": selected = TMR_REG;
       "lfsr": selected = LFSR;

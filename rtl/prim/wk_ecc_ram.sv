@@ -38,39 +38,53 @@ module wk_ecc_ram
   localparam int LAST_CODE_W = LAST_LANE_W + secded_check_width(LAST_LANE_W);
   localparam int CODE_W = (LANES - 1) * LANE_CODE_W + LAST_CODE_W;
 
+  // words whose uncorrectable lanes the scrub port has reported
+  localparam int REPORTED_WORDS = 4;
+
   typedef enum logic [1:0] {
     SCRUB_IDLE,
     SCRUB_READ,
     SCRUB_CHECK
   } wk_scrub_state_e;
 
-  wk_scrub_state_e                    scrub_state_q;
-  logic            [      ADDR_W-1:0] scrub_ptr_q;
-  logic            [      DATA_W-1:0] scrub_data_q;
-  logic                               found_sbe_q;
-  logic                               found_dbe_q;
-  logic                               raced_q;
-  logic                               scrub_read;
-  logic                               scrub_write;
-  logic                               write_hit;
-  logic                               raced;
-  logic                               need_write;
-  logic                               scrub_done;
+  wk_scrub_state_e                                  scrub_state_q;
+  logic            [        ADDR_W-1:0]             scrub_ptr_q;
+  logic            [        DATA_W-1:0]             scrub_data_q;
+  logic                                             found_sbe_q;
+  logic            [         LANES-1:0]             found_lanes_q;
+  logic                                             found_dbe;
+  logic                                             raced_q;
+  logic                                             scrub_read;
+  logic                                             scrub_write;
+  logic                                             write_hit;
+  logic                                             raced;
+  logic                                             need_write;
+  logic                                             scrub_done;
 
-  logic                               ram_en;
-  logic                               ram_we;
-  logic            [      ADDR_W-1:0] ram_addr;
-  logic            [      DATA_W-1:0] write_data;
-  logic            [      CODE_W-1:0] ram_wdata;
-  logic            [      CODE_W-1:0] ram_rdata;
-  logic            [      DATA_W-1:0] read_data;
-  logic            [       LANES-1:0] lane_sbe;
-  logic            [       LANES-1:0] lane_dbe;
-  logic            [READ_LATENCY-1:0] read_pipe_q;
-  logic                               init_q;
-  logic            [      ADDR_W-1:0] init_addr_q;
-  logic                               access;
-  logic            [      ADDR_W-1:0] read_addr_q;
+  logic                                             ram_en;
+  logic                                             ram_we;
+  logic            [        ADDR_W-1:0]             ram_addr;
+  logic            [        DATA_W-1:0]             write_data;
+  logic            [        CODE_W-1:0]             ram_wdata;
+  logic            [        CODE_W-1:0]             ram_rdata;
+  logic            [        DATA_W-1:0]             read_data;
+  logic            [         LANES-1:0]             lane_sbe;
+  logic            [         LANES-1:0]             lane_dbe;
+  logic            [  READ_LATENCY-1:0]             read_pipe_q;
+  logic                                             init_q;
+  logic            [        ADDR_W-1:0]             init_addr_q;
+  logic                                             access;
+  logic            [        ADDR_W-1:0]             read_addr_q;
+
+  logic            [REPORTED_WORDS-1:0][ADDR_W-1:0] reported_addr_q;
+  logic            [REPORTED_WORDS-1:0][ LANES-1:0] reported_lanes_q;
+  logic            [REPORTED_WORDS-1:0]             reported_valid;
+  logic            [REPORTED_WORDS-1:0]             reported_free;
+  logic            [REPORTED_WORDS-1:0]             known_hit;
+  logic            [REPORTED_WORDS-1:0]             known_hit_q;
+  logic            [         LANES-1:0]             known_lanes;
+  logic            [         LANES-1:0]             known_lanes_q;
+  logic                                             record;
 
   // initialization writes every word once with valid check bits
   always_ff @(posedge clk) begin
@@ -166,7 +180,8 @@ module wk_ecc_ram
 
   // A word with an uncorrectable lane is never written back, because the
   // re-encoded word would hide the error.
-  assign need_write  = found_sbe_q && !found_dbe_q;
+  assign found_dbe   = |found_lanes_q;
+  assign need_write  = found_sbe_q && !found_dbe;
   assign scrub_write = rst_n && (scrub_state_q == SCRUB_CHECK) && need_write && !raced && !req;
   assign scrub_done  = (scrub_state_q == SCRUB_CHECK) && (!need_write || raced || !req);
 
@@ -179,7 +194,9 @@ module wk_ecc_ram
       scrub_state_q <= SCRUB_IDLE;
       scrub_ptr_q   <= '0;
       found_sbe_q   <= 1'b0;
-      found_dbe_q   <= 1'b0;
+      found_lanes_q <= '0;
+      known_lanes_q <= '0;
+      known_hit_q   <= '0;
       raced_q       <= 1'b0;
       scrub_ack     <= 1'b0;
       scrub_addr    <= '0;
@@ -188,7 +205,7 @@ module wk_ecc_ram
     end else begin
       scrub_ack <= scrub_done;
       scrub_sbe <= scrub_done && need_write;
-      scrub_dbe <= scrub_done && found_dbe_q;
+      scrub_dbe <= scrub_done && |(found_lanes_q & ~known_lanes_q);
       if (scrub_done) scrub_addr <= scrub_ptr_q;
 
       unique case (scrub_state_q)
@@ -197,7 +214,9 @@ module wk_ecc_ram
         end
         SCRUB_READ: begin
           found_sbe_q   <= |lane_sbe;
-          found_dbe_q   <= |lane_dbe;
+          found_lanes_q <= lane_dbe;
+          known_lanes_q <= known_lanes;
+          known_hit_q   <= known_hit;
           raced_q       <= write_hit;
           scrub_state_q <= SCRUB_CHECK;
         end
@@ -210,6 +229,38 @@ module wk_ecc_ram
         end
         default: scrub_state_q <= SCRUB_IDLE;
       endcase
+    end
+  end
+
+  // reported words
+  always_comb begin
+    known_lanes = '0;
+    for (int entry = 0; entry < REPORTED_WORDS; entry++) begin
+      reported_valid[entry] = |reported_lanes_q[entry];
+      known_hit[entry] = reported_valid[entry] && reported_addr_q[entry] == scrub_ptr_q;
+      if (known_hit[entry]) known_lanes = known_lanes | reported_lanes_q[entry];
+    end
+  end
+
+  assign reported_free = ~reported_valid & (reported_valid + 1'b1);
+
+  // A word is kept with the lanes that its last scrub found uncorrectable, and
+  // only lanes not kept yet are reported, so an upset left in place is reported
+  // once. A word rewritten during its scrub is not kept, and a word found while
+  // every entry is taken is reported again on its next scrub.
+  assign record = scrub_done && !raced;
+
+  always_ff @(posedge clk) begin
+    for (int entry = 0; entry < REPORTED_WORDS; entry++) begin
+      if (!rst_n) begin
+        reported_lanes_q[entry] <= '0;
+      end else if (access && we && reported_valid[entry] && reported_addr_q[entry] == addr) begin
+        reported_lanes_q[entry] <= '0;
+      end else if (record && (known_hit_q[entry] ||
+                              (found_dbe && known_hit_q == '0 && reported_free[entry]))) begin
+        reported_lanes_q[entry] <= found_lanes_q;
+        reported_addr_q[entry]  <= scrub_ptr_q;
+      end
     end
   end
 
