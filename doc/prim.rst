@@ -311,8 +311,8 @@ A scrub with no report still asserts ``scrub_ack``. While all four entries are
 taken, a further word found with an uncorrectable lane is reported on every
 scrub of it, until a write to a kept word frees an entry. A functional read of
 a kept word asserts ``rd_dbe`` every time, because its data is still wrong.
-The table costs 4 x (log2(WORDS) + lanes) flops per RAM, plus a few for the
-scrub in progress, which is 63 flops for a 512 x 256 RAM.
+With L lanes, the table and the scrub state that it needs take
+4 x (log2(WORDS) + L) + 2L + 3 flops, which is 63 for a 512 x 256 RAM.
 
 Reset clears the read pipeline, the scrub state and the pointer, and no access
 offered while ``rst_n`` is low reaches the array. The array keeps its content
@@ -523,9 +523,8 @@ and the table above for SECDED, a cycle model of the scrub slot that applies
 the rules of this chapter, a queue model for the FIFO, and bit-serial CRCs in
 the form of the base specification. Bound checkers in ``dv/chk`` carry the
 concurrent assertions (FIFO overflow and underflow, output stability, read
-latency, scrub ordering, the write-back rule and the reports of kept words,
-voting and resynchronization,
-LFSR reseed).
+latency, scrub ordering, the write-back rule, the reports of kept words, voting
+and resynchronization, LFSR reseed).
 
 .. list-table::
    :header-rows: 1
