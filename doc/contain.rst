@@ -33,6 +33,10 @@ Ports
    * - ``discard[NUM_DISCARD_SRC]``
      - ``wk_discard_if.dst``
      - Dropped TLPs, one source per unit instance
+   * - ``replay_drop[8]``
+     - ``wk_replay_drop_if.dst``
+     - Unacknowledged TLPs dropped together by the data link layer of root
+       port p at its entry to DL_Inactive
    * - ``contain``
      - ``wk_contain_if.ctrl``
      - Port state, the four step handshakes and ``reasm_force``
@@ -57,6 +61,8 @@ A merged ``wk_err_if`` carries the OR of its sources' pulses. Its header is
 taken as the header of the header-carrying error of that cycle. A source of
 ``wk_discard_if`` reports at most one TLP per cycle with the root port it is
 counted at and its counter (``wk_discard_e``). Events for port 8 are ignored.
+``replay_drop[p]`` carries a whole count for DISCARD_REPLAY of port p in one
+cycle.
 
 Error recording
 ---------------
@@ -212,9 +218,12 @@ done, the counters lag the units by three cycles, and the handshake takes
 longer than that after the last discard of a step, so the counts of the
 flushed TLPs are final when LOG starts. The egress and the data link layer of
 a root port take no part in the stages and report on discard sources of their
-own. The egress counts a TLP a few cycles after it drops it, and the replay
-discards follow the bound of the interface specification (Data link layer),
-so DISCARD_REPLAY can still be rising when a sequence ends.
+own. The egress counts a TLP a few cycles after it drops it. The data link
+layer reports its replay discards on ``replay_drop`` in the second cycle after
+``link_up`` is first low or the port is first contained or in hot reset, so
+DISCARD_REPLAY is final five cycles after the event. A sequence started by
+that event waits at least 64 cycles before REASM, so the count is final well
+before the sequence ends.
 
 .. list-table:: CONTAIN_STATUS of each port
    :header-rows: 1
@@ -309,8 +318,9 @@ Discard counters
 ----------------
 
 Each counter of each port adds, every cycle, the number of sources that
-report that port and counter. The sources are registered, counted and then
-added, so a report takes three cycles to reach the register. Counters
+report that port and counter. DISCARD_REPLAY of port p also adds the count on
+``replay_drop[p]``. The sources are registered, counted and then added, so a
+report takes three cycles to reach the register. Counters
 saturate at FFFF_FFFFh. ``wk_contain_if.discard_pulse`` carries neither the
 port nor the class of a discard, so the unit does not use it.
 
@@ -477,21 +487,26 @@ reports a random number of discards of the flushed port through its own
 discard source and then raises done. Some drop done with valid and others one
 cycle later. A test can make one of them never answer one port's step, and
 the stuck reassembly output can be told to finish once it is forced. The
-testbench also stands in for the MSI side of ``wk_cfg``. An error model
+testbench also stands in for the MSI side of ``wk_cfg``, and for the data link
+layer of each root port, which reports the count that a test sets on
+``replay_drop`` with the timing of the real one after link down, containment
+or hot reset. An error model
 written from the error chapter (``dv/contain/wk_contain_model_pkg.sv``)
 predicts the status, the logs, the Device Status and PORT_ERROR events, the
 contained state, REASON, FORCED, INCOMPLETE and the counters. A monitor keeps
 the stage of every port and checks that a port takes each stage in order and
 only when it waits for it, that no waiting port is passed over by more than
 seven others, that REASM rises at least 63 cycles after the port's FLUSH, that each valid stays within its bound and ``reasm_force`` rises in
-cycle 640 of REASM, that the step shown matches the handshake, and that the
-counters equal the model at PORT_CONTAINED. The bound checker
+cycle 640 of REASM, that the step shown matches the handshake, that the
+counters equal the model at PORT_CONTAINED, and that DISCARD_REPLAY equals the
+model when a sequence ends. The bound checker
 ``wk_contain_chk`` asserts each valid rising with its done bits low and, short
 of its bound, held until they are all high, no two stages of one port at
 once, every valid within its stage bound, every sequence within eight times
 the bound of steps 2 to 4, ``reasm_force`` only from cycle 640 of
 REASM, the MSI request held until done, contained and flushing ports blocked,
-and the state after reset.
+DISCARD_REPLAY unchanged, apart from a clear, from the end of a sequence until
+the port is next in DL_Active, and the state after reset.
 
 .. list-table::
    :header-rows: 1
@@ -548,6 +563,11 @@ and the state after reset.
    * - ``reset_mid``
      - Reset at random points of running sequences, then TRIGGER in the first
        cycle after reset
+   * - ``replay_drop``
+     - Link down, hot reset and TRIGGER with 0, 1, 239 and 2048 TLPs left in
+       the port's replay buffer, with the shortest sequences the stand-in
+       units allow, then random counts and a second port going down in the
+       same cycle. DISCARD_REPLAY equals the model when each sequence ends
 
 ``make test-contain`` runs these tests. Saturation of the discard counters is
 not reached in this bench. It uses the same counter as the block registers,

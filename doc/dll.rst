@@ -127,10 +127,11 @@ them.
      - The packet is cut short on the link with ``tx_nullify``. The TLP is
        still written whole and numbered, and the partner's Nak of the next
        TLP or the replay timer replays it
-   * - Containment
+   * - Containment or link down
      - The port goes to DL_Inactive. The packet on the link is abandoned, the
        framer, the walk and the FIFO are emptied, and the unacknowledged TLPs
-       are counted as replay discards
+       are counted as replay discards in one report, taken from the sequence
+       numbers before they are reset, so a replay in progress changes nothing
    * - Admission of a new TLP
      - A TLP starts only when the buffer has room for the largest packet (17
        words) plus one spare word, so the word ring is never completely full,

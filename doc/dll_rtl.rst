@@ -85,9 +85,12 @@ Ports
      - Scrub slot of the replay buffer and its read error flags
    * - ``discard`` (``wk_discard_if.src``)
      - out
-     - One DISCARD_REPLAY pulse per unacknowledged TLP dropped at link down,
-       and one DISCARD_UNCORR pulse for a replayed TLP nullified by a
-       double-bit error
+     - One DISCARD_UNCORR pulse for a replayed TLP nullified by a double-bit
+       error
+   * - ``replay_drop`` (``wk_replay_drop_if.src``)
+     - out
+     - The unacknowledged TLPs dropped at the entry to DL_Inactive, as one
+       ``count`` with ``valid`` for one cycle
 
 Receive path
 ------------
@@ -203,9 +206,14 @@ Link down
 ---------
 
 On entry to DL_Inactive the sequence numbers, pointers, walk and FIFO are
-reset. The count of unacknowledged TLPs, less a nullified replay already
-counted as uncorrectable, is taken in the same cycle and reported as one
-DISCARD_REPLAY pulse per cycle from the second cycle. A TLP half framed at that
+reset. In the first cycle of DL_Inactive the sequence numbers still hold
+their old values, and NEXT_TRANSMIT_SEQ - 1 - ACKD_SEQ, less a nullified
+replay already counted as uncorrectable, is registered as the drop count. It
+is reported on ``replay_drop`` in the second cycle, which is the second cycle
+after ``link_up`` is first low or ``contained`` is first high, and no report
+is made when the count is 0. ``wk_contain`` adds the whole count to
+DISCARD_REPLAY in one step, so a replay in progress or a full buffer of 239
+TLPs takes no longer to count than one TLP. A TLP half framed at that
 moment was never given a sequence number and is not counted. Stray beats of
 it that the egress still presents are taken and dropped.
 
@@ -250,8 +258,9 @@ CRCs of ``wk_tb_pkg``, which the partner bench checks against the
 specification's examples, checks that no whole nullified packet carries a
 good LCRC, and can inject Ack and Nak DLLPs between the partner's packets.
 ``dv/chk/wk_dll_chk.sv`` holds the assertions on the transmit handshake, the
-packet structure of both streams, the buffer and unacknowledged limits and the
-replay rules.
+packet structure of both streams, the buffer and unacknowledged limits, the
+replay rules and the drop report, which must come exactly once per entry to
+DL_Inactive, in its second cycle, with the whole count.
 
 .. list-table:: Tests of the unit bench (``make test-dll``)
    :header-rows: 1
@@ -330,9 +339,19 @@ replay rules.
      - Every accepted TLP is acknowledged within ACK_LIMIT plus one largest
        packet
    * - ``link_down_replay``, ``contain_mid_replay``
-     - Link down or containment during a replay counts the unacknowledged TLPs
-       at one per cycle, raises surprise down only for the link down, and the
-       link restarts from sequence number 0
+     - Link down or containment during a replay reports the unacknowledged
+       TLPs in one count in the second cycle after the cause, exactly for the
+       containment, whose partner withholds its Acks, and to within the two
+       Acks that can be in flight for the link down. Surprise down is raised
+       only for the link down, and the link restarts from sequence number 0
+   * - ``link_down_none``, ``link_down_one``, ``link_down_many``
+     - With the partner's Acks withheld, link down with 0, 1 and 239
+       unacknowledged TLPs (a buffer full of one-word packets) gives no
+       report, or exactly one report of the exact count in the second cycle
+       after ``link_up`` falls. The testbench holds ``flushing`` for 70
+       cycles, about the shortest sequence of ``wk_contain`` (its REASM step
+       alone waits 64), checks the count at its end and sees no further
+       report in the next 300 cycles
    * - ``replay_backpressure``, ``retrain_width``
      - Retraining during a replay and to another rate and width under traffic
    * - ``reset_mid``

@@ -352,7 +352,8 @@ ingress checks of the interface specification) and are not counted here.
    * - Reaching port p while it is blocked
      - The same counters of port p, by class
    * - Unacknowledged in the replay buffer of port p when it enters
-       DL_Inactive
+       DL_Inactive. They are counted together, before the port reset or
+       containment sequence of that entry ends
      - DISCARD_REPLAY of port p
    * - Discarded at reassembly or nullified because of a double-bit error in a
        memory of root port p

@@ -374,9 +374,10 @@ Link states
 On entry to DL_Inactive, NEXT_TRANSMIT_SEQ and NEXT_RCV_SEQ become 0 and
 ACKD_SEQ becomes 4095. The replay buffer is emptied, and each TLP in it that
 was still unacknowledged is counted as a replay discard. The replay discards
-are counted at one TLP per cycle, so DISCARD_REPLAY reaches its final value
-within 250 cycles of the entry to DL_Inactive, which can be after the port
-reset of that link down has ended. The link partner's
+of one entry are counted together. DISCARD_REPLAY holds its final value from
+the fifth cycle after the first cycle in which ``link_up[p]`` is low, or from
+the fourth cycle after ``link_disable[p]`` rises, whichever comes first, and
+so before the port reset or containment sequence of that event ends. The link partner's
 credit limits are forgotten, the port's INTx virtual wires are deasserted, and
 the port reset of `Resets`_ runs. Data Link Layer Link Active (Link Status
 bit 13) is set while the port is in DL_Active and clear otherwise. TLPs are

@@ -402,7 +402,11 @@ Data link layer (dll)
      - Exists
    * - ``link_down_replay``
      - Link down in mid-replay discards the buffer and counts each
-       unacknowledged TLP
+       unacknowledged TLP in one report
+     - Exists
+   * - ``link_down_none``, ``link_down_one``, ``link_down_many``
+     - Link down with 0, 1 and 239 TLPs unacknowledged gives the exact count
+       in one report, complete before the shortest port reset sequence ends
      - Exists
    * - ``reset_mid``
      - Reset in mid-traffic and a TLP in the first cycle after it
@@ -439,7 +443,8 @@ Data link layer (dll)
      - Exists
    * - ``contain_mid_replay``
      - Containment during a timer replay raises link disable and counts the
-       replay discards, and the link comes back after release
+       replay discards exactly, in one report, and the link comes back after
+       release
      - Exists
    * - ``retrain_width``
      - Retrain to Gen2 x2 under traffic, with rate and width following

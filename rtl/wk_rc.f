@@ -24,6 +24,7 @@ rtl/common/wk_order_if.sv
 rtl/common/wk_tag_if.sv
 rtl/common/wk_depart_if.sv
 rtl/common/wk_discard_if.sv
+rtl/common/wk_replay_drop_if.sv
 rtl/common/wk_contain_stat_if.sv
 rtl/common/wk_blk_stat_if.sv
 rtl/switch/wk_reasm_ledger_if.sv

@@ -1,5 +1,6 @@
 module wk_contain_chk
   import wk_pkg::*;
+  import wk_reg_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -27,7 +28,11 @@ module wk_contain_chk
     input logic              msi_done,
 
     input logic [NUM_ROOT_PORTS-1:0] seq_active,
-    input logic [NUM_ROOT_PORTS-1:0] flushing
+    input logic [NUM_ROOT_PORTS-1:0] flushing,
+
+    input logic [NUM_ROOT_PORTS-1:0]                                     dl_active,
+    input logic [NUM_ROOT_PORTS-1:0][NUM_DISCARD_KINDS-1:0][COUNT_W-1:0] count,
+    input logic [NUM_ROOT_PORTS-1:0][NUM_DISCARD_KINDS-1:0]              count_clear
 );
 
   localparam int RUN_W = CONTAIN_BOUND_W + 4;
@@ -204,6 +209,33 @@ module wk_contain_chk
     a_held_flushing :
     assert property (@(posedge clk) disable iff (!rst_n) held[p] |-> flushing[p])
     else $error("wk_contain: input held outside a flush");
+  end
+
+  // A sequence ends with the link-down drop counted, so DISCARD_REPLAY stays
+  // put until the port leaves DL_Inactive, apart from a clear.
+  logic [NUM_ROOT_PORTS-1:0] seq_active_q;
+  logic [NUM_ROOT_PORTS-1:0] replay_final;
+  logic [NUM_ROOT_PORTS-1:0] replay_final_q;
+
+  assign replay_final = (replay_final_q | (seq_active_q & ~seq_active)) & ~dl_active;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      seq_active_q   <= '0;
+      replay_final_q <= '0;
+    end else begin
+      seq_active_q   <= seq_active;
+      replay_final_q <= replay_final & ~seq_active;
+    end
+  end
+
+  for (genvar p = 0; p < NUM_ROOT_PORTS; p++) begin : g_replay
+    a_replay_final :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        replay_final[p] && !count_clear[p][DISCARD_REPLAY] |=> $stable(
+        count[p][DISCARD_REPLAY]
+    ))
+    else $error("wk_contain: DISCARD_REPLAY of port %0d changed after its sequence ended", p);
   end
 
   a_host_not_blocked :

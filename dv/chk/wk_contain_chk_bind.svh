@@ -21,5 +21,8 @@ bind wk_contain wk_contain_chk u_chk (
     .msi_port    (stat.msi_port),
     .msi_done    (stat.msi_done),
     .seq_active  (stat.seq_active),
-    .flushing    (flushing)
+    .flushing    (flushing),
+    .dl_active   (dl_active),
+    .count       (stat.count),
+    .count_clear (stat.count_clear)
 );

@@ -41,7 +41,12 @@ module wk_dll_chk
     input logic                     read_issue,
     input logic [REPLAY_WORD_W-1:0] read_addr,
     input logic [REPLAY_WORD_W-1:0] free_ptr,
-    input logic [REPLAY_WORD_W-1:0] alloc_ptr
+    input logic [REPLAY_WORD_W-1:0] alloc_ptr,
+
+    // link-down drop report
+    input logic             uncorr_counted,
+    input logic             drop_valid,
+    input logic [SEQ_W-1:0] drop_count
 );
 
   logic tx_open_q;
@@ -152,6 +157,34 @@ module wk_dll_chk
       read_issue |-> REPLAY_WORD_W'(read_addr - free_ptr) < REPLAY_WORD_W'(alloc_ptr - free_ptr))
   else $error("wk_dll: replay read of a free word");
 
+  // every tlp unacknowledged at the entry to DL_Inactive is reported in one count, one cycle later
+  logic [SEQ_W-1:0] drop_expected;
+
+  assign drop_expected = unacked - SEQ_W'(uncorr_counted);
+
+  a_drop_whole :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      link_reset
+  ) |=> drop_valid == ($past(
+      drop_expected
+  ) != '0) && (!drop_valid || drop_count == $past(
+      drop_expected
+  )))
+  else $error("wk_dll: link-down drop not reported whole in the cycle after DL_Inactive");
+
+  a_drop_once :
+  assert property (@(posedge clk) disable iff (!rst_n) drop_valid |-> $past(
+      link_reset
+  ) && !$past(
+      link_reset, 2
+  ))
+  else $error("wk_dll: link-down drop reported outside the entry to DL_Inactive");
+
+  a_drop_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drop_valid |-> drop_count != '0 && int'(drop_count) <= MAX_UNACKED)
+  else $error("wk_dll: link-down drop count out of range");
+
   // the replay buffer is written whole before the scrubber starts
   logic [$clog2(INIT_CYCLES+1)-1:0] init_cycles_q;
 
@@ -171,5 +204,7 @@ module wk_dll_chk
   cover property (@(posedge clk) disable iff (!rst_n) $rose(halted));
   c_nullify :
   cover property (@(posedge clk) disable iff (!rst_n) tx_valid && tx_ready && tx_nullify);
+  c_drop_many :
+  cover property (@(posedge clk) disable iff (!rst_n) drop_valid && int'(drop_count) > 200);
 
 endmodule

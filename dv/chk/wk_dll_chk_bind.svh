@@ -31,5 +31,8 @@ bind wk_dll wk_dll_chk u_chk (
     .read_issue    (u_replay.issue),
     .read_addr     (u_replay.rd_addr_q),
     .free_ptr      (u_replay.free_ptr_q),
-    .alloc_ptr     (u_replay.alloc_ptr_q)
+    .alloc_ptr     (u_replay.alloc_ptr_q),
+    .uncorr_counted(u_replay.bad_counted_q),
+    .drop_valid    (replay_drop.valid),
+    .drop_count    (replay_drop.count)
 );

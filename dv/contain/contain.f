@@ -2,6 +2,7 @@ rtl/common/wk_pkg.sv
 rtl/common/wk_reg_pkg.sv
 rtl/common/wk_err_if.sv
 rtl/common/wk_discard_if.sv
+rtl/common/wk_replay_drop_if.sv
 rtl/common/wk_contain_if.sv
 rtl/common/wk_contain_stat_if.sv
 rtl/common/wk_upset_if.sv

@@ -23,6 +23,7 @@ module wk_contain_tb;
 
   wk_err_if err[NUM_PORTS] ();
   wk_discard_if discard[NUM_SRC] ();
+  wk_replay_drop_if replay_drop[NUM_ROOT_PORTS] ();
   wk_contain_if contain ();
   wk_contain_stat_if stat ();
   wk_upset_if upset[NUM_ROOT_PORTS] ();
@@ -39,6 +40,7 @@ module wk_contain_tb;
       .rst_n      (rst_n),
       .err        (err),
       .discard    (discard),
+      .replay_drop(replay_drop),
       .contain    (contain),
       .stat       (stat),
       .upset      (upset),
@@ -142,6 +144,7 @@ module wk_contain_tb;
       "credit_stall_contain": test_credit_stall_contain();
       "contain_during_flush": test_contain_during_flush();
       "discard_counts": test_discard_counts();
+      "replay_drop": test_replay_drop();
       "reset_mid": test_reset_mid();
       default: $fatal(1, "unknown test %s", test_name);
     endcase

@@ -533,6 +533,60 @@
     for (int s = 0; s < NUM_SRC; s++) discard_valid[s] <= 1'b0;
   endtask
 
+  // Link down, hot reset and containment of ports with 0, 1, 239 and 2048 tlps
+  // unacknowledged, and random counts, the shortest sequences first. The model
+  // takes the count at the cause, and DISCARD_REPLAY must match it when the
+  // sequence ends and still 300 cycles later.
+  task automatic test_replay_drop();
+    int sizes[4] = '{0, 1, 239, MAX_UNACKED};
+    int checked_before;
+    for (int round = 0; round < 24; round++) begin
+      int p = $urandom_range(NUM_ROOT_PORTS - 1);
+      int other = (p + 1 + $urandom_range(NUM_ROOT_PORTS - 2)) % NUM_ROOT_PORTS;
+      int cause = round % 3;
+      bit two = round >= 12 && cause == 0;
+      unit_delay_max = round < 12 ? 1 : 12;
+      replay_unacked[p] = round < 12 ? sizes[round/3] : $urandom_range(1, MAX_UNACKED);
+      if (two) replay_unacked[other] = $urandom_range(MAX_UNACKED);
+      model.counts[p][DISCARD_REPLAY] += replay_unacked[p];
+      if (two) model.counts[other][DISCARD_REPLAY] += replay_unacked[other];
+      checked_before = replay_checked;
+      case (cause)
+        0: begin
+          if (two) begin
+            @(posedge clk);
+            link_up[other]   <= 1'b0;
+            dl_active[other] <= 1'b0;
+            model.port_reset(other);
+          end
+          drop_link(p);
+        end
+        1: set_hot_reset(p, 1'b1);
+        default: strobe_trigger(p);
+      endcase
+      wait_quiet();
+      check_value($sformatf("replay count left to report at port %0d", p), replay_unacked[p], 0);
+      if (replay_checked == checked_before) fail("no sequence ended");
+      check_state();
+      wait_cycles(300);
+      check_state();
+      case (cause)
+        0: begin
+          if (two) raise_link(other);
+          raise_link(p);
+        end
+        1: set_hot_reset(p, 1'b0);
+        default: strobe_release(p);
+      endcase
+      wait_cycles(4);
+      check_state();
+    end
+    for (int p = 0; p < NUM_ROOT_PORTS; p++) begin
+      if (replay_reports[p] != 0) $display("replay_drop: port %0d reported %0d drops", p,
+                                           replay_reports[p]);
+    end
+  endtask
+
   task automatic test_reset_mid();
     for (int round = 0; round < 10; round++) begin
       unit_delay_max = 20;

@@ -139,6 +139,65 @@ always @(posedge clk) begin
   end
 end
 
+// Data link layer stand-in of each root port. It enters DL_Inactive in the cycle
+// after link down, containment or hot reset and reports the tlps left in its replay
+// buffer as one count in the cycle after that, as the data link layer does.
+int                                   replay_unacked[NUM_ROOT_PORTS];
+int                                   replay_reports[NUM_ROOT_PORTS];
+logic [NUM_ROOT_PORTS-1:0]            dll_off;
+logic [NUM_ROOT_PORTS-1:0]            dll_inactive_q;
+logic [NUM_ROOT_PORTS-1:0]            dll_inactive_qq;
+logic [NUM_ROOT_PORTS-1:0]            drop_valid;
+logic [NUM_ROOT_PORTS-1:0][SEQ_W-1:0] drop_count;
+
+assign dll_off = ~link_up | contain.contained | stat.hot_reset;
+
+for (genvar p = 0; p < NUM_ROOT_PORTS; p++) begin : g_dll
+  assign replay_drop[p].valid = drop_valid[p];
+  assign replay_drop[p].count = drop_count[p];
+end
+
+always @(posedge clk) begin
+  if (!rst_n) begin
+    dll_inactive_q  <= '1;
+    dll_inactive_qq <= '1;
+    drop_valid      <= '0;
+    drop_count      <= '0;
+    foreach (replay_unacked[p]) replay_unacked[p] = 0;
+  end else begin
+    dll_inactive_q  <= dll_off;
+    dll_inactive_qq <= dll_inactive_q;
+    for (int p = 0; p < NUM_ROOT_PORTS; p++) begin
+      drop_valid[p] <= 1'b0;
+      if (dll_inactive_q[p] && !dll_inactive_qq[p] && replay_unacked[p] != 0) begin
+        drop_valid[p] <= 1'b1;
+        drop_count[p] <= SEQ_W'(replay_unacked[p]);
+        replay_reports[p]++;
+        replay_unacked[p] = 0;
+      end
+    end
+  end
+end
+
+// DISCARD_REPLAY of a port is final when its sequence ends
+logic [NUM_ROOT_PORTS-1:0] seq_active_q;
+int                        replay_checked;
+
+always @(posedge clk) begin
+  if (!rst_n) begin
+    seq_active_q <= '0;
+  end else begin
+    seq_active_q <= stat.seq_active;
+    for (int p = 0; p < NUM_ROOT_PORTS; p++) begin
+      if (seq_active_q[p] && !stat.seq_active[p]) begin
+        replay_checked++;
+        check_value($sformatf("port %0d DISCARD_REPLAY at the end of its sequence", p),
+                    stat.count[p][DISCARD_REPLAY], model.counts[p][DISCARD_REPLAY]);
+      end
+    end
+  end
+end
+
 // msi stand-in of the configuration space, done held until the request drops
 int msi_wait;
 

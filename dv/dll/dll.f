@@ -9,6 +9,7 @@ rtl/common/wk_upset_if.sv
 rtl/common/wk_scrub_if.sv
 rtl/common/wk_port_cfg_if.sv
 rtl/common/wk_discard_if.sv
+rtl/common/wk_replay_drop_if.sv
 -f rtl/dll.f
 dv/model/wk_tb_pkg.sv
 dv/bfm/wk_lp_pkg.sv

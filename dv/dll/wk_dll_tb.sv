@@ -68,6 +68,7 @@ module wk_dll_tb;
   wk_upset_if upset ();
   wk_scrub_if scrub ();
   wk_discard_if discard ();
+  wk_replay_drop_if replay_drop ();
 
   // link partner of root port 3, a physical layer and a data link layer model
   localparam int PORT = 3;
@@ -137,7 +138,8 @@ module wk_dll_tb;
       .err         (err),
       .upset       (upset),
       .scrub       (scrub),
-      .discard     (discard)
+      .discard     (discard),
+      .replay_drop (replay_drop)
   );
 
   `include "wk_dll_chk_bind.svh"

@@ -569,28 +569,120 @@ task automatic test_dllp_priority();
   disable fork;
 endtask
 
-// from the fall of link_up to the first replay discard, which then come one per cycle
-localparam int DISCARD_START_CYCLES = 4;
+// The link-down drop is reported whole in the second cycle after the cause (link_up
+// low or the port contained). The bench then holds the port reset flush for the
+// shortest sequence that containment can run, and the count must be complete at its end.
+localparam int DROP_REPORT_CYCLES = 2;
+localparam int SHORTEST_SEQUENCE_CYCLES = 70;
+localparam int DROP_QUIET_CYCLES = 300;
 
+task automatic check_drop(longint cause_at, int expected, string cause);
+  while (cycle < cause_at + SHORTEST_SEQUENCE_CYCLES) @(posedge clk);
+  if (discard_count != expected) begin
+    fail($sformatf("%0d replay discards at the end of the %s sequence, expected %0d",
+                   discard_count, cause, expected));
+  end
+  if (drop_reports != (expected != 0 ? 1 : 0))
+    fail($sformatf("%0d drop reports for %0d tlps at %s", drop_reports, expected, cause));
+  if (expected != 0 && last_discard_cycle - cause_at != DROP_REPORT_CYCLES) begin
+    fail($sformatf("drop reported %0d cycles after %s, expected %0d",
+                   last_discard_cycle - cause_at, cause, DROP_REPORT_CYCLES));
+  end
+  repeat (DROP_QUIET_CYCLES) @(posedge clk);
+  if (discard_count != expected || drop_reports > 1)
+    fail($sformatf("replay discards still counted after the %s sequence", cause));
+endtask
+
+// Link down with the partner's acks withheld and no new tlp able to start, so the
+// unacknowledged count is exact.
+task automatic link_down_counted(int expected);
+  longint down_at;
+  discard_count = 0;
+  drop_reports  = 0;
+  flushing      = 1'b1;
+  phy_pull_down();
+  while (link_up) @(posedge clk);
+  @(posedge clk);
+  down_at = link_down_at;
+  if (unacked_at_down != expected)
+    fail($sformatf("%0d tlps unacknowledged at link down, expected %0d", unacked_at_down, expected));
+  check_drop(down_at, expected, "link down");
+  flushing = 1'b0;
+  drop_expectations();
+  reset_advertised();
+  phy_release_down();
+  wait_active();
+  partner_ack_delay(-1);
+  traffic(20, 8);
+  wait_idle();
+endtask
+
+// the egress offers nothing new, and a tlp it has started stays waiting for room
+function automatic void stop_egress();
+  gen_q.delete();
+  egress_q.delete();
+  egress_nullify_q.delete();
+endfunction
+
+task automatic test_link_down_none();
+  start();
+  traffic(60, 32);
+  wait_idle();
+  link_down_counted(0);
+endtask
+
+task automatic test_link_down_one();
+  start();
+  traffic(20, 16);
+  wait_idle();
+  partner_ack_delay(ACK_NEVER);
+  writes(1, 4);
+  wait_first(21);
+  repeat (40) @(posedge clk);
+  link_down_counted(1);
+endtask
+
+// Acks of one tlp at a time fill the buffer with one-word packets, and the link
+// goes down well inside the replay timer after the last of them.
+task automatic test_link_down_many();
+  int stalled;
+  int most;
+  partner_credits(0, 0, 0, 0, 0, 0);
+  start();
+  partner_ack_delay(ACK_NEVER);
+  writes(300, 1);
+  fill_window(3000, stalled, most);
+  stop_egress();
+  repeat (40) @(posedge clk);
+  $display("link_down_many: %0d tlps unacknowledged", unacked_now());
+  if (unacked_now() <= 200) fail($sformatf("only %0d tlps unacknowledged", unacked_now()));
+  expect_no(ERR_REPLAY_TIMEOUT);
+  link_down_counted(unacked_now());
+endtask
+
+// Acks may be in flight when the link falls, so the count is known to within the
+// two that the partner can send in the last cycles.
 task automatic test_link_down_replay();
   int expected;
-  longint down_at;
   start();
   partner_ack_delay(700);
   traffic(60, 32, 1'b0);
   wait (err_count[ERR_REPLAY_TIMEOUT] != 0);
   repeat (5) @(posedge clk);
+  if (!u_dll.u_replay.replay_active_q) fail("no replay running at link down");
   discard_count = 0;
-  down_at = cycle;
+  drop_reports  = 0;
   phy_pull_down();
-  repeat (300) @(posedge clk);
+  while (link_up) @(posedge clk);
+  @(posedge clk);
+  repeat (SHORTEST_SEQUENCE_CYCLES) @(posedge clk);
   expected = unacked_at_down;
-  if (discard_count < expected - 2 || discard_count > expected) begin
+  if (discard_count < expected - 2 || discard_count > expected || expected == 0) begin
     fail($sformatf("%0d replay discards, about %0d expected", discard_count, expected));
   end
-  if (last_discard_cycle - down_at > longint'(discard_count + DISCARD_START_CYCLES))
-    fail($sformatf("replay discards took %0d cycles for %0d tlps", last_discard_cycle - down_at,
-                   discard_count));
+  if (drop_reports != 1) fail($sformatf("%0d drop reports, expected 1", drop_reports));
+  if (last_discard_cycle - link_down_at != DROP_REPORT_CYCLES)
+    fail($sformatf("drop reported %0d cycles after link down", last_discard_cycle - link_down_at));
   if (err_count[ERR_SURPRISE_DOWN] != 1) fail("surprise down not raised");
   drop_expectations();
   reset_advertised();
@@ -700,15 +792,23 @@ task automatic test_buffer_full_wrap();
 endtask
 
 task automatic test_contain_mid_replay();
+  int expected;
   start();
   partner_ack_delay(700);
   traffic(60, 32, 1'b0);
   wait (err_count[ERR_REPLAY_TIMEOUT] != 0);
+  partner_ack_delay(ACK_NEVER);
+  stop_egress();
+  repeat (40) @(posedge clk);
+  if (!u_dll.u_replay.replay_active_q) fail("no replay running at containment");
+  expected = unacked_now();
+  discard_count = 0;
+  drop_reports = 0;
   contained = 1'b1;
   repeat (3) @(posedge clk);
   if (!link_disable) fail("link_disable not raised by containment");
-  repeat (200) @(posedge clk);
-  if (discard_count == 0) fail("no replay discards at containment");
+  check_drop(contained_at, expected, "containment");
+  if (expected == 0) fail("no tlp unacknowledged at containment");
   expect_no(ERR_SURPRISE_DOWN);
   drop_expectations();
   reset_advertised();
@@ -790,6 +890,9 @@ initial begin
     "unacked_limit": test_unacked_limit();
     "dllp_priority": test_dllp_priority();
     "link_down_replay": test_link_down_replay();
+    "link_down_none": test_link_down_none();
+    "link_down_one": test_link_down_one();
+    "link_down_many": test_link_down_many();
     "ack_mid_replay": test_ack_mid_replay();
     "scrub_race": test_scrub_race();
     "replay_backpressure": test_replay_backpressure();

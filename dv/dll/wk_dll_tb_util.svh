@@ -421,6 +421,11 @@ initial
     unacked_at_down = egress_committed - acked_total;
   end
 
+// tlps committed and not yet acknowledged at the receive port
+function automatic int unacked_now();
+  return egress_committed - acked_total;
+endfunction
+
 // an ack k ahead of the last one, never past the newest transmitted tlp
 function automatic bit [11:0] ack_ahead(int k);
   int span;
@@ -590,8 +595,13 @@ endtask
 int err_count[NUM_ERR];
 int retrain_count = 0;
 int discard_count = 0;
+int drop_reports = 0;
 int uncorr_count = 0;
 longint last_discard_cycle = 0;
+longint link_down_at = -1;
+longint contained_at = -1;
+bit link_up_seen = 1'b0;
+bit contained_seen = 1'b0;
 int upset_count = 0;
 
 initial
@@ -600,13 +610,18 @@ initial
     if (rst_n) begin
       for (int e = 0; e < NUM_ERR; e++) if (err.event_pulse[e]) err_count[e]++;
       if (link_retrain) retrain_count++;
-      if (discard.valid && discard.kind == wk_reg_pkg::DISCARD_UNCORR) uncorr_count++;
-      else if (discard.valid) discard_count++;
-      if (discard.valid) last_discard_cycle = cycle;
-      if (discard.valid && (discard.port != PORT_W'(3) ||
-          !(discard.kind inside {wk_reg_pkg::DISCARD_REPLAY, wk_reg_pkg::DISCARD_UNCORR}))) begin
+      if (discard.valid) uncorr_count++;
+      if (discard.valid && (discard.port != PORT_W'(3) || discard.kind != wk_reg_pkg::DISCARD_UNCORR))
         fail("discard reported with the wrong kind or port");
+      if (replay_drop.valid) begin
+        discard_count += int'(replay_drop.count);
+        drop_reports++;
+        last_discard_cycle = cycle;
       end
+      if (link_up_seen && !link_up) link_down_at = cycle;
+      if (!contained_seen && contained) contained_at = cycle;
+      link_up_seen   = link_up;
+      contained_seen = contained;
       if (upset.disagree != '0) upset_count++;
     end
   end
@@ -622,6 +637,7 @@ function automatic void clear_counts();
   foreach (err_count[e]) err_count[e] = 0;
   retrain_count = 0;
   discard_count = 0;
+  drop_reports  = 0;
   uncorr_count  = 0;
   upset_count   = 0;
 endfunction

@@ -8,11 +8,12 @@ module wk_contain
     input logic rst_n,
 
     // errors of root ports 0 to 7, and of the host port at index 8
-    wk_err_if.dst              err    [      NUM_PORTS],
-    wk_discard_if.dst          discard[NUM_DISCARD_SRC],
+    wk_err_if.dst              err        [      NUM_PORTS],
+    wk_discard_if.dst          discard    [NUM_DISCARD_SRC],
+    wk_replay_drop_if.dst      replay_drop[ NUM_ROOT_PORTS],
     wk_contain_if.ctrl         contain,
     wk_contain_stat_if.contain stat,
-    wk_upset_if.src            upset  [ NUM_ROOT_PORTS],
+    wk_upset_if.src            upset      [ NUM_ROOT_PORTS],
 
     // link state and credit stalls, one row per input
     input logic [NUM_ROOT_PORTS-1:0]                     link_up,
@@ -132,11 +133,12 @@ module wk_contain
   wk_contain_count #(
       .NUM_SRC(NUM_DISCARD_SRC)
   ) u_count (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .discard(discard),
-      .clear  (stat.count_clear),
-      .count  (stat.count)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .discard    (discard),
+      .replay_drop(replay_drop),
+      .clear      (stat.count_clear),
+      .count      (stat.count)
   );
 
 endmodule

@@ -43,10 +43,11 @@ module wk_dll
     input logic flushing,
 
     // reports
-    wk_err_if.src     err,
-    wk_upset_if.src   upset,
-    wk_scrub_if.ram   scrub,
-    wk_discard_if.src discard
+    wk_err_if.src         err,
+    wk_upset_if.src       upset,
+    wk_scrub_if.ram       scrub,
+    wk_discard_if.src     discard,
+    wk_replay_drop_if.src replay_drop
 );
 
   localparam int NUM_RATES = 3;
@@ -246,7 +247,6 @@ module wk_dll
   logic                err_replay_rollover;
   logic                err_corr_internal;
   logic                err_uncorr_internal;
-  logic                replay_discard;
   logic                replay_discard_uncorr;
   logic                nts_disagree;
   logic                ackd_disagree;
@@ -288,8 +288,9 @@ module wk_dll
       .err_replay_rollover(err_replay_rollover),
       .err_corr_internal  (err_corr_internal),
       .err_uncorr_internal(err_uncorr_internal),
-      .discard            (replay_discard),
       .discard_uncorr     (replay_discard_uncorr),
+      .drop_valid         (replay_drop.valid),
+      .drop_count         (replay_drop.count),
       .nts_disagree       (nts_disagree),
       .ackd_disagree      (ackd_disagree)
   );
@@ -386,8 +387,8 @@ module wk_dll
   assign err.hdr_valid = 1'b0;
   assign err.hdr       = '0;
 
-  assign discard.valid = replay_discard;
+  assign discard.valid = replay_discard_uncorr;
   assign discard.port  = PORT_W'(PORT);
-  assign discard.kind  = replay_discard_uncorr ? DISCARD_UNCORR : DISCARD_REPLAY;
+  assign discard.kind  = DISCARD_UNCORR;
 
 endmodule

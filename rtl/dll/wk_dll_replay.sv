@@ -50,8 +50,9 @@ module wk_dll_replay
     output logic err_replay_rollover,
     output logic err_corr_internal,
     output logic err_uncorr_internal,
-    output logic discard,
     output logic discard_uncorr,
+    output logic drop_valid,
+    output logic [SEQ_W-1:0] drop_count,
     output logic nts_disagree,
     output logic ackd_disagree
 );
@@ -491,26 +492,25 @@ module wk_dll_replay
   end
 
   // The nullified tlp is counted as uncorrectable when it leaves, and only if
-  // no ack had freed it, so the drop at link down leaves it out.
+  // no ack had freed it, so the drop at link down leaves it out. The drop is
+  // reported as one count, taken from the sequence numbers before they reset.
   logic             link_reset_q;
-  logic [SEQ_W-1:0] drop_count_q;
-  logic             uncorr_now;
+  logic [SEQ_W-1:0] dropped;
 
-  assign uncorr_now = bad_sent && bad_held && !bad_acked;
+  assign dropped = unacked - SEQ_W'(bad_counted_q);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       link_reset_q   <= 1'b0;
-      drop_count_q   <= '0;
-      discard        <= 1'b0;
+      drop_valid     <= 1'b0;
       discard_uncorr <= 1'b0;
     end else begin
       link_reset_q   <= link_reset;
-      discard        <= uncorr_now || drop_count_q != '0;
-      discard_uncorr <= uncorr_now;
-      if (link_reset && !link_reset_q) drop_count_q <= unacked - SEQ_W'(bad_counted_q);
-      else if (drop_count_q != '0 && !uncorr_now) drop_count_q <= drop_count_q - 1'b1;
+      drop_valid     <= link_reset && !link_reset_q && dropped != '0;
+      discard_uncorr <= bad_sent && bad_held && !bad_acked;
     end
   end
+
+  always_ff @(posedge clk) drop_count <= dropped;
 
 endmodule

@@ -41,11 +41,12 @@ module wk_root_port
     wk_contain_if.unit        contain,
 
     // reports
-    wk_err_if.src     err,
-    wk_upset_if.src   upset,
-    wk_scrub_if.ram   scrub,
-    wk_discard_if.src dll_discard,
-    wk_discard_if.src egress_discard,
+    wk_err_if.src         err,
+    wk_upset_if.src       upset,
+    wk_scrub_if.ram       scrub,
+    wk_discard_if.src     dll_discard,
+    wk_replay_drop_if.src replay_drop,
+    wk_discard_if.src     egress_discard,
 
     // cells reaching output p and cells leaving input p, and the matching, for the peer table
     wk_cell_if.dst      to_output,
@@ -135,7 +136,8 @@ module wk_root_port
       .err         (dll_err),
       .upset       (upset),
       .scrub       (scrub),
-      .discard     (dll_discard)
+      .discard     (dll_discard),
+      .replay_drop (replay_drop)
   );
 
   wk_tl_ingress #(

@@ -182,6 +182,7 @@ module wk_rc
   wk_upset_if upset[NUM_UPSET_SRC] ();
   wk_scrub_if scrub_ram[NUM_RAMS] ();
   wk_discard_if discard[NUM_DISCARD_SRC] ();
+  wk_replay_drop_if replay_drop[NUM_ROOT_PORTS] ();
 
   logic [    NUM_ROOT_PORTS-1:0]                     dl_active;
   logic [    NUM_ROOT_PORTS-1:0]                     flushing;
@@ -294,6 +295,7 @@ module wk_rc
         .upset         (upset[p]),
         .scrub         (scrub_ram[p]),
         .dll_discard   (discard[p]),
+        .replay_drop   (replay_drop[p]),
         .egress_discard(discard[2*NUM_ROOT_PORTS+2*NUM_PORTS+p]),
         .to_output     (cell_out[p]),
         .from_input    (cell_in[p]),
@@ -526,6 +528,7 @@ module wk_rc
       .rst_n      (rst_n),
       .err        (port_err),
       .discard    (discard),
+      .replay_drop(replay_drop),
       .contain    (contain),
       .stat       (contain_stat),
       .upset      (upset[NUM_ROOT_PORTS+:NUM_ROOT_PORTS]),
