@@ -442,14 +442,6 @@ reserved before it crosses, ``free`` never lets the entries in use exceed 32.
      - The crossbar matching of input p, delayed four cycles
    * - ``leave_cell``, ``leave_uerr``
      - ``from_input.cell_valid`` and ``from_input.uerr``
-
-The answers enter input p through the same path as the TLPs of the ingress,
-and input p returns their credits to the ingress like any other. They never
-took ingress credits, so ``wk_root_port`` counts the answers that have entered
-input p since its last reinitialization and keeps that many completion header
-credits back from the returns before the ingress sees them. Without this, a
-link that came back while answers were still queued would be advertised up to
-32 completion headers that the input cannot hold.
    * - ``rsv_*``
      - The grant's reservation at the egress ledger (``credit.rsv_*``) for
        class NP from inputs 0 to 7, counting the header credits of both cells
@@ -470,6 +462,14 @@ link that came back while answers were still queued would be advertised up to
        port p through the port's message-drop discard source
    * - ``overflow``
      - ERR_UNCORR_INTERNAL of port p
+
+The answers enter input p through the same path as the TLPs of the ingress,
+and input p returns their credits to the ingress like any other. They never
+took ingress credits, so ``wk_root_port`` counts the answers that have entered
+input p since its last reinitialization and keeps that many completion header
+credits back from the returns before the ingress sees them. Without this, a
+link that came back while answers were still queued would be advertised up to
+32 completion headers that the input cannot hold.
 
 Reset
 -----
