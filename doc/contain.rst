@@ -671,11 +671,13 @@ sign-off flows have not been run. The per-module figures for
 ``wk_contain_seq`` predate the overlapping stages and the step bounds, and
 ``wk_peer_table`` has not been synthesized on its own.
 
-The whole unit with the overlapping stages was synthesized with
-``make synth SYNTH_TOP=wk_contain SYNTH_PARAMS="NUM_DISCARD_SRC 34"``: 28,087
-cells and 4,244 um2, worst setup slack +1,502 ps (a discard counter), +1,643
-ps on the sequencer's own paths (``msi_done`` to the FORCED log, 10 levels),
-and worst hold slack +61.7 ps, with no multicycle path.
+The whole unit, with its 42 discard sources of the block and the replay drop
+counts, was synthesized with
+``make synth SYNTH_TOP=wk_contain SYNTH_PARAMS="NUM_DISCARD_SRC 42"``: 30,862
+cells and 4,605 um2, worst setup slack +1,273 ps (the increment of a
+DISCARD_REPLAY counter, 42 sources and the drop count, 25 levels), +1,682 ps
+on the sequencer's own paths (the stage of a port to STEP, 7 levels), and
+worst hold slack +61.7 ps, with no multicycle path.
 
 .. list-table::
    :header-rows: 1
