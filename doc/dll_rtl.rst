@@ -206,16 +206,17 @@ Link down
 ---------
 
 On entry to DL_Inactive the sequence numbers, pointers, walk and FIFO are
-reset. In the first cycle of DL_Inactive the sequence numbers still hold
-their old values, and NEXT_TRANSMIT_SEQ - 1 - ACKD_SEQ, less a nullified
-replay already counted as uncorrectable, is registered as the drop count. It
-is reported on ``replay_drop`` in the second cycle, which is the second cycle
-after ``link_up`` is first low or ``contained`` is first high, and no report
-is made when the count is 0. ``wk_contain`` adds the whole count to
-DISCARD_REPLAY in one step, so a replay in progress or a full buffer of 239
-TLPs takes no longer to count than one TLP. A TLP half framed at that
-moment was never given a sequence number and is not counted. Stray beats of
-it that the egress still presents are taken and dropped.
+reset. In the first cycle of DL_Inactive the sequence numbers still hold their
+old values, and NEXT_TRANSMIT_SEQ - 1 - ACKD_SEQ, less a nullified replay
+already counted as uncorrectable, is registered as the drop count. It is
+reported on ``replay_drop`` in the second cycle of DL_Inactive, which is the
+second cycle after ``link_up`` is first low or the port is first contained, in
+hot reset or under Link Disable. No report is made when the count is 0.
+``wk_contain`` adds the whole count to DISCARD_REPLAY in one step, so a replay
+in progress or a full buffer of 239 TLPs takes no longer to count than one
+TLP. A TLP half framed at that moment was never given a sequence number and is
+not counted. Stray beats of it that the egress still presents are taken and
+dropped.
 
 Link state
 ----------

@@ -377,12 +377,12 @@ was still unacknowledged is counted as a replay discard. The replay discards
 of one entry are counted together. DISCARD_REPLAY holds its final value from
 the fifth cycle after the first cycle in which ``link_up[p]`` is low, or from
 the fourth cycle after ``link_disable[p]`` rises, whichever comes first, and
-so before the port reset or containment sequence of that event ends. The link partner's
-credit limits are forgotten, the port's INTx virtual wires are deasserted, and
-the port reset of `Resets`_ runs. Data Link Layer Link Active (Link Status
-bit 13) is set while the port is in DL_Active and clear otherwise. TLPs are
-transmitted only in DL_Active. Received TLPs are processed in FC_INIT2 and DL_Active and
-ignored in the other states.
+so before the port reset or containment sequence of that event ends. The link
+partner's credit limits are forgotten, the port's INTx virtual wires are
+deasserted, and the port reset of `Resets`_ runs. Data Link Layer Link Active
+(Link Status bit 13) is set while the port is in DL_Active and clear
+otherwise. TLPs are transmitted only in DL_Active. Received TLPs are processed
+in FC_INIT2 and DL_Active and ignored in the other states.
 
 Flow-control initialization
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
