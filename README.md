@@ -137,7 +137,7 @@ not been measured.
 | Same, `wk_voq` for input 8 alone | 213,069 cells, worst setup slack +235.5 ps, no failing path | `make synth SYNTH_TOP=wk_voq SYNTH_PARAMS="INPUT 8"` |
 | Same, `wk_reasm` for a root-port output alone | 87,996 cells, 14,600 um2, worst setup slack +842.7 ps with the second short-cell read, no failing path | `make synth SYNTH_TOP=wk_reasm SYNTH_PARAMS="OUTPUT 0"` |
 | Same, `wk_host_bridge` alone | 281,801 cells, 50,393 um2, worst setup slack +482.9 ps with the read pool, stale marks and AR room check (port to port through the room check), +709.0 ps between flops, hold +61.7 ps, no failing path | `make synth SYNTH_TOP=wk_host_bridge` |
-| Same, `wk_contain` alone | 28,087 cells, worst setup slack +1,502 ps (containment sequencing +1,643 ps, no multicycle path), hold +61.7 ps, measured with 34 discard sources before each egress had one of its own (42 now) | `make synth SYNTH_TOP=wk_contain SYNTH_PARAMS="NUM_DISCARD_SRC 34"` |
+| Same, `wk_contain` alone | 30,862 cells, 4,605 um2, worst setup slack +1,273 ps (the DISCARD_REPLAY increment), containment sequencing +1,682 ps with no multicycle path, hold +61.7 ps, with 42 discard sources | `make synth SYNTH_TOP=wk_contain SYNTH_PARAMS="NUM_DISCARD_SRC 42"` |
 | Same, `wk_cpl_tracker`, `wk_xbar` and `wk_cfg` alone | +1,091 ps, +1,814 ps and +1,344 ps, measured on an earlier RTL | `make synth SYNTH_TOP=...` |
 | Same, whole block (`wk_rc`), every unit mapped from the block's netlist and linked in one timing run | 4,275,318 cells, 775,495 um2 with macros. Worst setup slack -17.5 ps in every root-port `wk_voq` (the count of TLPs held at a reinitialization, from the commit register to `discard_q`), on the RTL before that count was taken off the commit decision. No failing path between units (worst +508.2 ps, port 0's flow-control state to input 8). Hold +61.7 ps with an ideal clock. The timing run links root-port copies 0 and 1 of each unit | `make synth` |
 | Formal proofs: FIFO order and fill, triplicated register voting, peer table ownership, scheduler grants as revalidated matchings, VOQ free list, posted-first ordering, containment step bounds and turns | 9 full proofs pass, the tracker's exactly-once tag ends bounded to 16 cycles and the containment turns bounded to 26 cycles pass | `make formal` |
@@ -185,7 +185,6 @@ Each line gives an open problem and its reason.
 - The elab check places the undefined constants that slang leaves on process paths which do not assign a variable (about 77,000), and fails if one reaches anything but a multiplexer data input. That they are never observed at a flop or output is not proven, because a two-copy equivalence check of the flattened block ran out of memory.
 - With the hierarchy kept, as the OpenROAD flow reads the design, slang ties every modport output that a unit leaves unassigned to an undefined constant, and flattening lets that constant replace the real driver in another unit. `syn/canonicalize.tcl` drops those drivers before flattening in both `make synth` and `make elab`, and `syn/shared_outputs.py` leaves one driver per bit of the interface arrays that several units drive in part.
 - A nullified replay whose last beat holds two bytes has only the last two LCRC bytes complemented when only its last word is in error, because the first two have already left. The LCRC is still wrong, as the data link layer chapter states.
-- DISCARD_REPLAY is counted one TLP per cycle and can still be rising for up to 250 cycles after DL_Inactive is entered, so after a port reset sequence has ended.
 - The reference model does not predict DISCARD_REPLAY or HOST_STALE. HOST_STALE is checked only from below, against the host bridge drops that a port's counters leave out. A TLP cut off by a link down, or a completion of a CPU read that failed on a blocked port, is accepted whether or not its class counter took it, and the model charges a discard to the first port whose reset or containment put the TLP at risk. The held-TLP steps of ecc_double do not record whether the scrubber found an upset word before a functional read did.
 - The reference model counts a root-port discard once per write, not per piece, so a peer write split at an egress with a smaller MPS and then dropped would be under-counted. No test drops such a write, because the endpoints cut their writes at their own MPS. The model allows a replay discard for each TLP delivered at a port in the 128 cycles before its link goes down, a window chosen for the bench (the partner acknowledges after 32 cycles by default), not a figure of the specification.
 - With 256 replay-buffer words at most 239 TLPs can be unacknowledged, so the 2048-outstanding limit is never reached.
