@@ -298,6 +298,16 @@ Primitives (prim)
    * - ``ecc_ram_reset``
      - Reset in mid-traffic and an access in the first cycle after it
      - Exists
+   * - ``ecc_ram_dbe_once``
+     - A double-bit error left in a word is reported by the scrub once over
+       three passes and flagged by every read, and again after a write and a
+       new upset or after a second bad lane
+     - Exists
+   * - ``ecc_ram_dbe_words``
+     - Two and then six words with a double-bit error left in place. Words
+       beyond the four kept are reported on every pass until a write frees an
+       entry
+     - Exists
    * - ``tmr_reg``
      - An upset in each copy is outvoted and resynchronized, an upset in the
        cycle of a write, disagreement reporting
@@ -402,7 +412,11 @@ Data link layer (dll)
      - Exists
    * - ``link_down_replay``
      - Link down in mid-replay discards the buffer and counts each
-       unacknowledged TLP
+       unacknowledged TLP in one report
+     - Exists
+   * - ``link_down_none``, ``link_down_one``, ``link_down_many``
+     - Link down with 0, 1 and 239 TLPs unacknowledged gives the exact count
+       in one report, complete before the shortest port reset sequence ends
      - Exists
    * - ``reset_mid``
      - Reset in mid-traffic and a TLP in the first cycle after it
@@ -439,7 +453,8 @@ Data link layer (dll)
      - Exists
    * - ``contain_mid_replay``
      - Containment during a timer replay raises link disable and counts the
-       replay discards, and the link comes back after release
+       replay discards exactly, in one report, and the link comes back after
+       release
      - Exists
    * - ``retrain_width``
      - Retrain to Gen2 x2 under traffic, with rate and width following
@@ -1585,6 +1600,9 @@ cover points of this plan.
      - ``c_full_pop``, ``c_empty_push`` (``wk_fifo_chk``)
    * - The scrub race in both orders
      - ``c_write_back``, ``c_write_back_cancelled`` (``wk_ecc_ram_chk``)
+   * - A kept double-bit word scrubbed again, and one found with every entry
+       taken
+     - ``c_dbe_not_reported_again``, ``c_dbe_words_full`` (``wk_ecc_ram_chk``)
    * - A replay, a halted link, a nullified TLP
      - ``c_replay``, ``c_halted``, ``c_nullify`` (``wk_dll_chk``)
    * - A cell packed full, a packed cell sealed by a grant in the commit cycle,

@@ -137,7 +137,7 @@ not been measured.
 | Same, `wk_voq` for input 8 alone | 213,069 cells, worst setup slack +235.5 ps, no failing path | `make synth SYNTH_TOP=wk_voq SYNTH_PARAMS="INPUT 8"` |
 | Same, `wk_reasm` for a root-port output alone | 96,315 cells, 15,497 um2, worst setup slack +480.1 ps with the pool scan (port to flop, from `reasm_valid` through the moved counts into the class discard count), +1,503 ps between flops, no failing path | `make synth SYNTH_TOP=wk_reasm SYNTH_PARAMS="OUTPUT 0"` |
 | Same, `wk_host_bridge` alone | 281,801 cells, 50,393 um2, worst setup slack +482.9 ps with the read pool, stale marks and AR room check (port to port through the room check), +709.0 ps between flops, hold +61.7 ps, no failing path | `make synth SYNTH_TOP=wk_host_bridge` |
-| Same, `wk_contain` alone | 28,087 cells, worst setup slack +1,502 ps (containment sequencing +1,643 ps, no multicycle path), hold +61.7 ps, measured with 34 discard sources before each egress had one of its own (42 now) | `make synth SYNTH_TOP=wk_contain SYNTH_PARAMS="NUM_DISCARD_SRC 34"` |
+| Same, `wk_contain` alone | 30,862 cells, 4,605 um2, worst setup slack +1,273 ps (the DISCARD_REPLAY increment), containment sequencing +1,682 ps with no multicycle path, hold +61.7 ps, with 42 discard sources | `make synth SYNTH_TOP=wk_contain SYNTH_PARAMS="NUM_DISCARD_SRC 42"` |
 | Same, `wk_cpl_tracker`, `wk_xbar` and `wk_cfg` alone | +1,091 ps, +1,814 ps and +1,344 ps, measured on an earlier RTL | `make synth SYNTH_TOP=...` |
 | Same, whole block (`wk_rc`), every unit mapped from the block's netlist and linked in one timing run | 4,275,318 cells, 775,495 um2 with macros. Worst setup slack -17.5 ps in every root-port `wk_voq` (the count of TLPs held at a reinitialization, from the commit register to `discard_q`), on the RTL before that count was taken off the commit decision. No failing path between units (worst +508.2 ps, port 0's flow-control state to input 8). Hold +61.7 ps with an ideal clock. The timing run links root-port copies 0 and 1 of each unit | `make synth` |
 | Formal proofs: FIFO order and fill, triplicated register voting, peer table ownership, scheduler grants as revalidated matchings, VOQ free list, posted-first ordering, containment step bounds and turns | 9 full proofs pass, the tracker's exactly-once tag ends bounded to 16 cycles and the containment turns bounded to 26 cycles pass | `make formal` |
@@ -168,7 +168,7 @@ Each line gives an open problem and its reason.
 - The host bridge keeps waiting DMA reads in a pool of 24 with one list per port, and output 8 releases no read while more than 10 wait there, so more than 10 reads of ports that wait for their own B responses hold back the reads of other ports at output 8. Taking reads from output 8 per port would need per-port release at output 8, which is not built. Read slots and buffer words are reclaimed in allocation order, so a read whose R data comes late holds back space freed by later reads, and the host port chapter states that bound.
 - When the scrubber has flagged a word of a pool that holds more than about 470 packed TLPs, step 3 at that output passes the sequencer's force point at 640 cycles, because the walk of the pool adds up to about 140 cycles before the drop, so FORCED shows REASM for a healthy output. Every discard is still counted. No test fills a pool that far with a flagged word.
 - Output 8 keeps no scrub flags for its pool, so a partial TLP that it drops at the containment of its input is counted by class even when the scrubber found an error in its chain. Every other TLP in the pool of output 8 is read, and the read finds the error.
-- A double-bit error stays in its word until the word is written again, because the scrubber never writes back a word with an uncorrectable lane. By reading, a word that no functional access writes again (a link or descriptor of a cell not reused, or a free-list word above the stack's reach) is found again on every scrub pass, so its root port is contained, or input 8 reinitialized, once per pass. No test runs a second pass over such a word.
+- A double-bit error stays in its word until the word is written again, because the scrubber never writes back a word with an uncorrectable lane. Each SECDED memory keeps four such words and reports each of them to the scrubber once, but a fifth word of one memory that keeps its error is reported on every scrub pass, so it is counted in ECC_UNCORRECTABLE and contains its root port, or reinitializes input 8, once per pass. The prim bench runs repeated passes over such words at the memory (`ecc_ram_dbe_once`, `ecc_ram_dbe_words`), and no top test runs a second pass over one.
 - The index of a host request whose header beat takes a double-bit error in input 8 stays out of allocation until input 8 next holds no host request, and the request ends at its timeout, because its tag cannot be read. The reinitialization of input 8 waits for every TLP already crossing, so an output that stops taking cells without being flushed holds up the host input.
 - `make synth` of the whole block ran to its end once, on the RTL before the last merges, and found one failing path (-17.5 ps in every root-port `wk_voq`). That path was then taken off the commit decision, and `wk_voq` alone meets 384 MHz again (+287.1 ps), but the whole block was not synthesized again. The block's timing run links root-port copies 0 and 1 of each unit only, because all eight copies took OpenSTA past 11 GB, so the black-boxed copies add no pin load to the nets that fan out to every port. Hold was timed with an ideal clock only.
 - `make pnr` has not been run, no layout has been run, and the gate-level check from X in Icarus has not been run. `wk_sched` has not been timed after layout.
@@ -186,7 +186,6 @@ Each line gives an open problem and its reason.
 - The elab check places the undefined constants that slang leaves on process paths which do not assign a variable (about 77,000), and fails if one reaches anything but a multiplexer data input. That they are never observed at a flop or output is not proven, because a two-copy equivalence check of the flattened block ran out of memory.
 - With the hierarchy kept, as the OpenROAD flow reads the design, slang ties every modport output that a unit leaves unassigned to an undefined constant, and flattening lets that constant replace the real driver in another unit. `syn/canonicalize.tcl` drops those drivers before flattening in both `make synth` and `make elab`, and `syn/shared_outputs.py` leaves one driver per bit of the interface arrays that several units drive in part.
 - A nullified replay whose last beat holds two bytes has only the last two LCRC bytes complemented when only its last word is in error, because the first two have already left. The LCRC is still wrong, as the data link layer chapter states.
-- DISCARD_REPLAY is counted one TLP per cycle and can still be rising for up to 250 cycles after DL_Inactive is entered, so after a port reset sequence has ended.
 - The reference model does not predict DISCARD_REPLAY or HOST_STALE. HOST_STALE is checked only from below, against the host bridge drops that a port's counters leave out. A TLP cut off by a link down, or a completion of a CPU read that failed on a blocked port, is accepted whether or not its class counter took it, and the model charges a discard to the first port whose reset or containment put the TLP at risk. The held-TLP steps of ecc_double do not record whether the scrubber found an upset word before a functional read did.
 - The reference model counts a root-port discard once per write, not per piece, so a peer write split at an egress with a smaller MPS and then dropped would be under-counted. No test drops such a write, because the endpoints cut their writes at their own MPS. The model allows a replay discard for each TLP delivered at a port in the 128 cycles before its link goes down, a window chosen for the bench (the partner acknowledges after 32 cycles by default), not a figure of the specification.
 - With 256 replay-buffer words at most 239 TLPs can be unacknowledged, so the 2048-outstanding limit is never reached.
