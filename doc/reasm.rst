@@ -763,8 +763,8 @@ Every test ends with every pool empty, every reservation returned, every ledger
 at the partner's initial credits and every quota full. In the tests that block
 a port, the discards counted by its egress are added to those of its
 reassembly unit before they are compared. The tests are run with
-seed 1, and ``host_quota``, ``host_order`` and ``two_cell`` also pass with
-seeds 2 to 5.
+seed 1. ``host_quota``, ``host_order``, ``two_cell``, ``pool_dbe_fifo`` and
+the six ``pool_dbe_scrub`` tests also pass with seeds 2 to 5.
 
 Limits
 ------
