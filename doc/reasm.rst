@@ -752,6 +752,12 @@ beat in its FIFO.
        contained. The write from input 0 with the flagged word is counted in
        DISCARD_UNCORR of port 1, and the write from input 4 completes
      - Passes
+   * - ``pool_dbe_scrub_tail``
+     - A five-cell write with errors in its first and third cells, the third
+       flagged by the scrubber, is blocked after its first bad beat entered
+       the output FIFO. The walk leaves its tail out, and the write is counted
+       in DISCARD_UNCORR once
+     - Passes
    * - ``pool_dbe_scrub_race``
      - A scrub read of a word with a double-bit error is overtaken by the
        write of a new cell, once in phase 0 and once in phase 1 of its
@@ -764,7 +770,7 @@ at the partner's initial credits and every quota full. In the tests that block
 a port, the discards counted by its egress are added to those of its
 reassembly unit before they are compared. The tests are run with
 seed 1. ``host_quota``, ``host_order``, ``two_cell``, ``pool_dbe_fifo`` and
-the six ``pool_dbe_scrub`` tests also pass with seeds 2 to 5.
+the ``pool_dbe_scrub`` tests also pass with seeds 2 to 5.
 
 Limits
 ------

@@ -1131,6 +1131,10 @@ Crossbar, reassembly and egress (switch_out)
      - A partial TLP from a contained input whose chain holds a word found in
        error is counted in DISCARD_UNCORR of the output's port
      - Exists
+   * - ``pool_dbe_scrub_tail``
+     - A TLP whose bad beat waits in the output FIFO and whose flagged tail is
+       still in the pool is counted in DISCARD_UNCORR once
+     - Exists
    * - ``pool_dbe_scrub_race``
      - A scrub report for a word that a new cell wrote after the scrub read
        flags nothing

@@ -2324,6 +2324,50 @@ module wk_switch_out_tb;
     release_and_check(PORT);
   endtask
 
+  // A 256-byte write of five cells waits in the pool behind two long writes, with double-bit
+  // errors in bank 1 of its first and third cells, and the scrubber has flagged the third. The
+  // link then takes beats until the reader has pushed the first bad beat of the write into the
+  // fifo, where the port is blocked. The write is open in the fifo with its tail in the pool, so
+  // the walk must leave the flagged tail out and the write is counted once as uncorrectable.
+  task automatic test_pool_dbe_scrub_tail();
+    localparam int PORT = 2;
+    tlp_c split_write;
+    int cells[$];
+    int waited;
+    hdr_inf[PORT]  = '1;
+    data_inf[PORT] = '1;
+    reset_dut();
+    wait_cycles(20);
+
+    ready_percent[PORT] = 0;
+    for (int k = 0; k < 2; k++) void'(generate_tlp(0, PORT, KIND_MWR, 64, 0, 0, 256 * k));
+    split_write = generate_tlp(0, PORT, KIND_MWR, 64, 0, 0, 512);
+    if (split_write.nbeats() != 17) $fatal(1, "TEST FAILED: %0s, write not five cells", test);
+    wait_until_sent();
+
+    // the write's five cells are the last five of the queue
+    queue_cells(PORT, cells);
+    if (cells.size() < 6) $fatal(1, "TEST FAILED: %0s, the write was already read", test);
+    upset(PORT, 1, cells[cells.size()-5], 2);
+    upset(PORT, 1, cells[cells.size()-3], 2);
+    scrub_word(PORT, 1, cells[cells.size()-3]);
+
+    ready_percent[PORT] = 100;
+    waited = 0;
+    while (!(g_out[PORT].u_reasm.u_read.push && g_out[PORT].u_reasm.u_read.push_bad)) begin
+      @(negedge clk);
+      waited++;
+      if (waited > 400) $fatal(1, "TEST FAILED: %0s, the bad word was never read", test);
+    end
+    ready_percent[PORT] = 0;
+
+    block_port(PORT);
+    mark(split_write, 0, PORT, DISCARD_UNCORR);
+    contain_port(PORT);
+
+    release_and_check(PORT);
+  endtask
+
   // One-cell writes wait behind a full output fifo. A double-bit error is placed in the header
   // word of the first cell left in the pool, and the link then takes beats until the reader has
   // pushed that write's bad beat into the fifo, where the port is blocked. The write never
@@ -2507,6 +2551,7 @@ module wk_switch_out_tb;
       "pool_dbe_fifo": test_pool_dbe_fifo();
       "pool_dbe_scrub_race": test_pool_dbe_scrub_race();
       "pool_dbe_scrub_other": test_pool_dbe_scrub_other();
+      "pool_dbe_scrub_tail": test_pool_dbe_scrub_tail();
       default: $fatal(1, "TEST FAILED: unknown test %0s", test);
     endcase
     finish_test();
