@@ -1158,13 +1158,39 @@ them in any counter it can reach. A DMA read of a blocked port that had left
 input p but not issued on AR, and a completion built from a read whose data
 had all returned but not yet entered input 8, are dropped in the host bridge
 and counted in HOST_STALE instead of the port's counters. HOST_STALE must then
-reach at least what the port's counters leave out. A TLP that a link down cuts
+reach at least what the port's counters leave out. At the end of a test it is
+also checked from both sides. Each R beat and B response of an AXI manager
+burst that a closure of its port left outstanding counts once, with a burst
+issued and a response returned more than 16 cycles from the closure taken as
+certain and the others as possible, because the bridge registers the closure
+and the model sees it at the link. A write counts as possibly outstanding
+from the cycle it entered the block, because the bridge may take it from
+output 8 before its AW. To the possible count are added the reads and
+completions of closed ports that the model could not place in another
+counter. A TLP that a link down cuts
 off in transmission, which the partner reports with the header bytes it got,
 already had its sequence number, so it may be counted in DISCARD_REPLAY
 instead of its class. The completions of a CPU read that failed on a blocked
 port, and whose bytes the CPU never got, are counted at the port if they were
 dropped in input p or while output 8 assembled them. They are not counted if
 they had reached the host bridge, where the end of their tag discards them.
+A write or completion that was split toward a root port is counted once per
+piece that had not left, with the pieces cut at the egress MPS that the port
+had when the TLP entered.
+
+DISCARD_REPLAY is predicted from the link boundary of each root port. Since
+the last entry to DL_Inactive, the model counts the new TLPs whose last beat
+the block transferred without ``tx_nullify`` and the Acks and Naks with a good
+CRC that were presented to the block. At the next entry, the TLPs not covered
+by an Ack are the expected replay discards. An Ack or a packet end within 8
+cycles of the entry may fall on either side of it, because the specification
+gives no cycle for either. One more TLP may hold a sequence number when a new
+packet was cut off or nullified at the entry, or when traffic toward the port
+was still held in the block, because the framer may have taken a TLP whose
+first beat never reached the link. A replay nullified for a double-bit error
+is left out unless an Ack freed it first. The counter must lie between the
+sums of these bounds, and the lower bound of an entry applies only from 250
+cycles after it, when the interface specification makes the count final.
 
 An AR burst of the AXI manager is matched to the oldest DMA read of its port
 that has not issued. A read that a reset or containment may have flushed is
@@ -1479,6 +1505,17 @@ copy, at the next falling clock edge.
        way across it, and the port is contained while the link is down. The
        CPU read gets SLVERR, the forwarded peer read exactly one UR, and the
        discard counters match the model
+     - Exists
+   * - ``contain_split_held``
+     - Six 512-byte peer writes and one 512-byte CPU write toward port 5 at
+       MPS 128, held in the block by a partner that takes no packet, then
+       port 5 contained. DISCARD_POSTED rises by exactly 28, four per write,
+       and the discard counters match the model
+     - Exists
+   * - ``replay_discard_link_down``
+     - Port 4's partner takes 60 writes and acknowledges none, then its link
+       goes down. DISCARD_REPLAY rises by exactly 60, no class counter
+       moves, and the link returns and carries traffic
      - Exists
    * - ``contain_peer_half``
      - Containment at eight moments after a peer read and a 512-byte

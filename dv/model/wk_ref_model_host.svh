@@ -548,6 +548,8 @@ function void take_mem_reads();
       error($sformatf("m_axi %s with no dma read from port %0d waiting", txn.sprint(), port));
       continue;
     end
+    manager_bursts.push_back(txn);
+    burst_start.push_back(txn.t_addr);
     start = request.tlp.address() + longint'(request.tlp.first_byte_offset());
     count = request.tlp.request_bytes();
     if (!ar_matches(request, txn))
@@ -624,6 +626,12 @@ function void take_mem_writes();
     if (found == null) begin
       error($sformatf("m_axi %s matches no expected write from port %0d", txn.sprint(), txn.id));
       continue;
+    end
+
+    // a write can be taken from output 8 before its AW, at any time after it entered
+    if (txn.id < NUM_ROOT_PORTS) begin
+      manager_bursts.push_back(txn);
+      burst_start.push_back(found.t_in);
     end
     check_order(found, txn.t_resp);
     retire(found, txn.t_resp);

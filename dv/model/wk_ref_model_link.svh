@@ -372,10 +372,6 @@ endfunction
 
 function void egress(int port, wk_tlp tlp);
   wk_exp found = null;
-  while (egress_recent[port].size() != 0 &&
-         egress_recent[port][0] + longint'(ack_window) < cycle)
-    void'(egress_recent[port].pop_front());
-  egress_recent[port].push_back(cycle);
   for (int src = 0; src < NUM_PORTS && found == null; src++) begin
     foreach (pairs[src][port][k]) begin
       wk_exp entry = pairs[src][port][k];
@@ -509,10 +505,10 @@ endfunction
 
 // link down, hot reset, link disable or containment of a root port
 function void port_down(int port);
-  if (!port_blocked[port]) blocked_since[port] = cycle;
-  foreach (egress_recent[port][i])
-  if (egress_recent[port][i] + longint'(ack_window) >= cycle) replay_maybe[port]++;
-  egress_recent[port].delete();
+  if (!port_blocked[port]) begin
+    blocked_since[port] = cycle;
+    closures[port].push_back(cycle);
+  end
   port_blocked[port] = 1'b1;
   port_blocked_ever[port] = 1'b1;
   for (int other = 0; other < NUM_PORTS; other++) begin
@@ -585,5 +581,54 @@ function void take_link_log();
       EV_EGRESS_CUT: egress_cut(item.port, item.tlp);
       default: ;
     endcase
+  end
+endfunction
+
+// replay discards
+
+function bit traffic_held(int port);
+  for (int src = 0; src < NUM_PORTS; src++)
+  foreach (pairs[src][port][k])
+  if (!pairs[src][port][k].done && !pairs[src][port][k].dropped) return 1'b1;
+  return 1'b0;
+endfunction
+
+// one cycle of the link boundary of a root port, with the values the block samples at the next
+// rising edge: the transmit handshake, and an ack or nak that passes its crc
+function void watch_link(int port, bit up, bit disabled, bit tx_taken, bit tx_sop, bit tx_eop,
+                         bit tx_tlp, logic [15:0] tx_head, bit tx_nullify, bit rx_dllp,
+                         int rx_nbytes, logic [47:0] rx_head);
+  wk_replay_watch watch = replay[port];
+  bit active = up && !disabled;
+  if (tx_taken)
+    watch.tx_beat(tx_sop, tx_eop, tx_tlp, {tx_head[3:0], tx_head[15:8]}, tx_nullify, cycle);
+  if (rx_dllp && rx_nbytes == 6) begin
+    bytes_t bytes;
+    for (int k = 0; k < 6; k++) bytes.push_back(rx_head[8*k+:8]);
+    if ({bytes[5], bytes[4]} == crc16(bytes, 4) && (bytes[0] == DLLP_ACK || bytes[0] == DLLP_NAK))
+      watch.acknowledge({bytes[2][3:0], bytes[3]});
+  end
+  if (link_active[port] && !active) watch.enter_inactive(cycle, traffic_held(port));
+  link_active[port] = active;
+  watch.tick(active, cycle);
+  if (watch.closing && cycle >= watch.entered + wk_replay_watch::SETTLE_CYCLES) begin
+    watch.close(cycle);
+    replay_maybe[port] += watch.high[$];
+    note($sformatf("port %0d: %0d to %0d replay discards at the entry to DL_Inactive at %0d",
+                   port, watch.low[$], watch.high[$], watch.entry_cycle[$]));
+  end
+endfunction
+
+// A read of DISCARD_REPLAY between cycles first and last holds the replay discards of every
+// entry to DL_Inactive up to the last cycle, and at least those of the entries it reaches
+// REPLAY_COUNT_CYCLES after, when the count is final.
+function void replay_bounds(int port, longint unsigned first, longint unsigned last, output int low,
+                            output int high);
+  wk_replay_watch watch = replay[port];
+  low  = 0;
+  high = 0;
+  foreach (watch.entry_cycle[i]) begin
+    if (watch.entry_cycle[i] + REPLAY_COUNT_CYCLES <= first) low += watch.low[i];
+    if (watch.entry_cycle[i] <= last) high += watch.high[i];
   end
 endfunction

@@ -50,11 +50,10 @@ package wk_ref_model_pkg;
     bit mps_unsettled[NUM_PORTS];
     int mps_previous[NUM_PORTS];
 
-    // A tlp the partner has received may still be unacknowledged in the replay buffer when the
-    // port enters DL_Inactive, and is then counted as a replay discard although it was delivered.
-    // Deliveries within the acknowledgement window before a port goes down are allowed for.
-    int ack_window = 128;
-    longint unsigned egress_recent[NUM_ROOT_PORTS][$];
+    // replay discards, from the packets each link carried, and the most DISCARD_REPLAY can hold
+    localparam int REPLAY_COUNT_CYCLES = 250;
+    wk_replay_watch replay[NUM_ROOT_PORTS];
+    bit link_active[NUM_ROOT_PORTS];
     int replay_maybe[NUM_ROOT_PORTS];
 
     // results
@@ -75,6 +74,19 @@ package wk_ref_model_pkg;
 
     // dma reads outstanding on AXI at a containment or port reset end as stale responses
     bit stale_axi_reads;
+
+    // The closures of each root port, as the model sees them, and the AXI manager bursts of the
+    // root ports with the first cycle at which the bridge can hold each. A response within
+    // CLOSURE_SLACK cycles of a closure may fall on either side of it, because the bridge takes
+    // the closure from the containment unit through a register and the model takes it from the
+    // link or from link_disable.
+    localparam int CLOSURE_SLACK = 16;
+    longint unsigned closures[NUM_ROOT_PORTS][$];
+    wk_axi_txn manager_bursts[$];
+    longint unsigned burst_start[$];
+    int stale_low;
+    int stale_high;
+    int bridge_max;
     int stale_reads[NUM_ROOT_PORTS];
     int stale_beats[NUM_ROOT_PORTS];
 
@@ -215,6 +227,7 @@ package wk_ref_model_pkg;
           for (int i = 0; i < valid; i++) entry.bytes.push_back(tlp.data(lead + i));
         end
       end
+      if (dst < NUM_ROOT_PORTS) entry.split_mps = port_mps(dst);
       if (dst < NUM_ROOT_PORTS && unsettled(dst))
         blocked_by(entry, dst, cycle + 64'(SETTLE_CYCLES));
       else if (src < NUM_ROOT_PORTS && unsettled(src))
@@ -329,7 +342,8 @@ package wk_ref_model_pkg;
       foreach (host_tags[i]) host_tags[i] = null;
       for (int p = 0; p < NUM_ROOT_PORTS; p++) begin
         forwarded[p].delete();
-        egress_recent[p].delete();
+        replay[p] = new();
+        link_active[p] = 1'b0;
         replay_maybe[p] = 0;
         port_blocked[p] = 1'b1;
         port_blocked_ever[p] = 1'b0;
@@ -340,6 +354,7 @@ package wk_ref_model_pkg;
         table_answers[p] = 0;
         stale_reads[p] = 0;
         stale_beats[p] = 0;
+        closures[p].delete();
         for (int c = 0; c < DISCARD_CLASSES; c++) begin
           dropped_certain[p][c] = 0;
           dropped_maybe[p][c]   = 0;
@@ -348,6 +363,8 @@ package wk_ref_model_pkg;
       foreach (mps_unsettled[d]) mps_unsettled[d] = 1'b0;
       host_discards_min = 0;
       host_discards_max = 0;
+      manager_bursts.delete();
+      burst_start.delete();
       cpu_log.delete();
       mem_write_log.delete();
       mem_read_log.delete();
@@ -402,12 +419,15 @@ package wk_ref_model_pkg;
       return count;
     endfunction
 
-    function int host_pieces_left(wk_exp entry);
+    // completions toward a root port are cut at its mps and rcb
+    function int completion_pieces_left(wk_exp entry);
       longint unsigned next = entry.next_byte;
       int pieces = 0;
+      int mps;
       if (entry.dst >= NUM_ROOT_PORTS) return 1;
+      mps = entry.axi == null && entry.split_mps != 0 ? entry.split_mps : port_mps(entry.dst);
       while (next < entry.data_end) begin
-        next = cpl_piece_end(next, entry.data_end, port_mps(entry.dst), port_rcb(entry.dst));
+        next = cpl_piece_end(next, entry.data_end, mps, port_rcb(entry.dst));
         pieces++;
       end
       return pieces == 0 ? 1 : pieces;
@@ -421,7 +441,7 @@ package wk_ref_model_pkg;
       longint unsigned mps;
       int pieces = 0;
       if (entry.kind != KIND_MWR || entry.dst >= NUM_ROOT_PORTS) return 1;
-      mps = longint'(port_mps(entry.dst));
+      mps = longint'(entry.split_mps != 0 ? entry.split_mps : port_mps(entry.dst));
       if (4 * longint'(entry.tlp.length_dw()) <= mps) return 1;
       while (next < finish) begin
         next = (next / mps + 1) * mps;
@@ -482,7 +502,7 @@ package wk_ref_model_pkg;
         if (discard_port(entry) != port || int'(entry.cls) != cls) continue;
         $display("  counted since %0d%s%s%s: %s", entry.t_in, entry.ambiguous ? ", ambiguous" : "",
                  entry.may_count_twice ? ", maybe twice" : "", entry.axi != null ? $sformatf(
-                 ", %0d pieces", host_pieces_left(entry)) : "", entry.sprint());
+                 ", %0d pieces", completion_pieces_left(entry)) : "", entry.sprint());
       end
       if (cls == int'(CLS_NP))
         $display("  forwarded-request table answers: %0d", table_answers[port]);
@@ -495,6 +515,7 @@ package wk_ref_model_pkg;
       host_discards_min = 0;
       host_discards_max = 0;
       host_uncorrectable_max = 0;
+      bridge_max = 0;
       for (int p = 0; p < NUM_ROOT_PORTS; p++)
       for (int c = 0; c < DISCARD_CLASSES; c++) begin
         dropped_certain[p][c] = 0;
@@ -506,6 +527,7 @@ package wk_ref_model_pkg;
       foreach (pairs[s][d][k]) begin
         wk_exp entry = pairs[s][d][k];
         int port;
+        int pieces;
         if (entry.done || entry.stale) continue;
         if (entry.host_discard) begin
           host_discards_max++;
@@ -514,7 +536,7 @@ package wk_ref_model_pkg;
         end
         if (!entry.may_drop || entry.uncounted) continue;
         if (entry.host_uncorrectable) begin
-          host_uncorrectable_max += entry.axi != null ? host_pieces_left(entry) :
+          host_uncorrectable_max += entry.axi != null ? completion_pieces_left(entry) :
               write_pieces_left(entry);
           continue;
         end
@@ -525,25 +547,64 @@ package wk_ref_model_pkg;
         // has pieces left, and a read whose data was still arriving when the port was blocked
         // may have formed only some of them
         if (entry.axi != null) begin
-          int pieces = host_pieces_left(entry);
+          pieces = completion_pieces_left(entry);
           dropped_maybe[port][int'(entry.cls)] += pieces;
+          bridge_max += pieces;
           if (!entry.ambiguous && axi_data_before(entry.axi, blocked_since[port]))
             dropped_bridge[port][int'(entry.cls)] += pieces;
           continue;
         end
 
+        // a write or completion toward a root port is counted per piece that has not left
+        pieces = entry.kind == KIND_MWR ? write_pieces_left(entry) :
+            entry.kind == KIND_CPL ? completion_pieces_left(entry) : 1;
+
         // a dma read released at output 8, and a completion built before the closure that has
         // not entered input 8, are dropped in the host bridge and counted in HOST_STALE instead
-        if (entry.ambiguous) dropped_maybe[port][int'(entry.cls)]++;
+        if (entry.ambiguous) dropped_maybe[port][int'(entry.cls)] += pieces;
         else if (entry.kind == KIND_MRD && d == HOST_PORT) begin
           dropped_maybe[port][int'(entry.cls)]++;
           dropped_bridge[port][int'(entry.cls)]++;
-        end else dropped_certain[port][int'(entry.cls)]++;
+          bridge_max++;
+        end else dropped_certain[port][int'(entry.cls)] += pieces;
         if (entry.may_count_twice) dropped_maybe[port][int'(entry.cls)]++;
       end
 
       // each forwarded-request table entry answered with ur counts as a non-posted discard
       for (int p = 0; p < NUM_ROOT_PORTS; p++) dropped_certain[p][int'(CLS_NP)] += table_answers[p];
+    endfunction
+
+    // the earliest closure of a port at or after a cycle, or NEVER
+    function longint unsigned closure_from(int port, longint unsigned from);
+      foreach (closures[port][i]) if (closures[port][i] >= from) return closures[port][i];
+      return NEVER;
+    endfunction
+
+    // Stale responses of the AXI manager: each R beat and B response that a closure of its port
+    // leaves outstanding, once however many closures it waits through. The count is certain for
+    // a burst issued CLOSURE_SLACK cycles before a closure and a response that many after it.
+    function void count_stale();
+      stale_low  = 0;
+      stale_high = 0;
+      foreach (manager_bursts[i]) begin
+        wk_axi_txn txn = manager_bursts[i];
+        int port = txn.write ? txn.id : txn.id - 16;
+        longint unsigned sure = closure_from(port, txn.t_addr + CLOSURE_SLACK);
+        longint unsigned maybe = closure_from(
+            port, burst_start[i] > CLOSURE_SLACK ? burst_start[i] - CLOSURE_SLACK : 0
+        );
+        if (maybe == NEVER) continue;
+        if (txn.write) begin
+          if (!txn.done) continue;
+          if (sure != NEVER && txn.t_resp > sure + CLOSURE_SLACK) stale_low++;
+          if (txn.t_resp + CLOSURE_SLACK >= maybe) stale_high++;
+          continue;
+        end
+        foreach (txn.beat_cycle[k]) begin
+          if (sure != NEVER && txn.beat_cycle[k] > sure + CLOSURE_SLACK) stale_low++;
+          if (txn.beat_cycle[k] + CLOSURE_SLACK >= maybe) stale_high++;
+        end
+      end
     endfunction
 
     // end of test: every entry delivered or dropped by a reset or containment, and counted

@@ -58,6 +58,9 @@ package wk_ref_pkg;
     bit final_piece;
 
     int pieces;
+
+    // the egress mps when the tlp entered, which decides how a write toward a root port is split
+    int split_mps;
     bit done;
     bit may_drop;
     bit dropped;
@@ -162,6 +165,161 @@ package wk_ref_pkg;
     wk_exp request;
     wk_exp completions[$];
     bit final_taken;
+  endclass
+
+  // A link's new tlps and the acks and naks delivered to the block, from which the tlps left
+  // unacknowledged at each entry to DL_Inactive are bounded. Counts run from the entry before,
+  // where the sequence numbers restart at 0 and ACKD_SEQ at 4095.
+  class wk_replay_watch;
+    // The specification gives no cycle count from an ack on the receive stream to ACKD_SEQ, nor
+    // from the rise of link_disable or the fall of link_up to DL_Inactive. An ack or a packet end
+    // within this many cycles of the entry is taken as either before or after it, which is four
+    // times the receive path latency of the data link layer chapter.
+    localparam int SETTLE_CYCLES = 8;
+
+    longint unsigned sent;
+    longint unsigned acked;
+    bit number_maybe;
+    bit open;
+    bit open_new;
+    logic [11:0] open_seq;
+    longint unsigned nullified[$];
+    longint unsigned nullified_cycle[$];
+
+    // counts as they stood in each of the last cycles of the link
+    longint unsigned history_cycle[$];
+    longint unsigned history_sent[$];
+    longint unsigned history_acked[$];
+
+    bit closing;
+    longint unsigned entered;
+    longint unsigned sent_sure;
+    longint unsigned acked_sure;
+    bit framer_maybe;
+
+    // one row per entry to DL_Inactive
+    longint unsigned entry_cycle[$];
+    int low[$];
+    int high[$];
+
+    function void restart();
+      sent = 0;
+      acked = 0;
+      number_maybe = 1'b0;
+      open = 1'b0;
+      open_new = 1'b0;
+      nullified.delete();
+      nullified_cycle.delete();
+      history_cycle.delete();
+      history_sent.delete();
+      history_acked.delete();
+      closing = 1'b0;
+    endfunction
+
+    function new();
+      restart();
+    endfunction
+
+    // distance of a sequence number ahead of the next new one, 2048 and above for one behind it
+    function int ahead(logic [11:0] seq);
+      return int'(12'(seq - 12'(sent)));
+    endfunction
+
+    // A new packet that was nullified may still have used its number, when the block cut it
+    // short. The next new packet tells.
+    function void new_packet(logic [11:0] seq);
+      int distance = ahead(seq);
+      if (distance >= 2048 || !number_maybe) return;
+      if (distance == 1) sent++;
+      number_maybe = 1'b0;
+    endfunction
+
+    function void tx_beat(bit sop, bit eop, bit tlp, logic [11:0] seq, bit nullify,
+                          longint unsigned now);
+      int distance;
+      if (sop) begin
+        open = tlp;
+        open_seq = seq;
+        if (tlp) new_packet(seq);
+        open_new = tlp && ahead(seq) < 2048;
+      end
+      if (!eop || !open) return;
+      open = 1'b0;
+      open_new = 1'b0;
+      distance = ahead(open_seq);
+      if (distance < 2048) begin
+        sent += longint'(distance) + (nullify ? 0 : 1);
+        number_maybe = nullify;
+      end else if (nullify) begin
+        longint unsigned index = sent - 64'(4096 - distance);
+        bit known = 1'b0;
+        foreach (nullified[i]) if (nullified[i] == index) known = 1'b1;
+        if (!known) begin
+          nullified.push_back(index);
+          nullified_cycle.push_back(now);
+        end
+      end
+    endfunction
+
+    // an ack or nak frees every tlp up to its sequence number when it passes the validity test
+    function void acknowledge(logic [11:0] seq);
+      longint unsigned behind = longint'(12'(12'(sent) - 12'd1 - seq));
+      if (behind > sent - acked) return;
+      if (sent - behind > acked) acked = sent - behind;
+    endfunction
+
+    function void tick(bit active, longint unsigned now);
+      if (closing) return;
+      if (!active) return;
+      history_cycle.push_back(now);
+      history_sent.push_back(sent);
+      history_acked.push_back(acked);
+      while (history_cycle.size() > SETTLE_CYCLES + 1) begin
+        void'(history_cycle.pop_front());
+        void'(history_sent.pop_front());
+        void'(history_acked.pop_front());
+      end
+    endfunction
+
+    // the link has just stopped, and traffic toward the port is still held in the block
+    function void enter_inactive(longint unsigned now, bit traffic_held);
+      closing = 1'b1;
+      entered = now;
+      sent_sure = 0;
+      acked_sure = 0;
+      if (history_cycle.size() != 0 && history_cycle[0] + SETTLE_CYCLES <= now) begin
+        sent_sure  = history_sent[0];
+        acked_sure = history_acked[0];
+      end
+      framer_maybe = traffic_held;
+    endfunction
+
+    // The framer holds one tlp at a time, so at most one tlp beyond those seen to end on the
+    // link can hold a number: one cut off or nullified, or one the egress ended in the last
+    // cycles whose first beat never reached the link.
+    function void close(longint unsigned now);
+      longint unsigned sent_all = sent;
+      longint signed   least;
+      longint signed   most;
+      if (!closing || now < entered + SETTLE_CYCLES) return;
+      if (number_maybe || (open && open_new) || framer_maybe) sent_all++;
+      least = longint'(sent_sure) - longint'(acked);
+      most  = longint'(sent_all) - longint'(acked_sure);
+
+      // A replay nullified for a double-bit error is counted in DISCARD_UNCORRECTABLE instead,
+      // unless an ack freed it first. One nullified at the entry may instead have been cut short
+      // by it and still be a replay discard.
+      foreach (nullified[i]) begin
+        if (nullified[i] >= acked_sure && nullified_cycle[i] + SETTLE_CYCLES < entered) most--;
+        if (nullified[i] >= acked) least--;
+      end
+      if (least < 0) least = 0;
+      if (most < 0) most = 0;
+      entry_cycle.push_back(entered);
+      low.push_back(int'(least));
+      high.push_back(int'(most));
+      restart();
+    endfunction
   endclass
 
 endpackage

@@ -291,7 +291,21 @@ module wk_rc_tb;
   wk_ref_model ref_model (
       .clk         (clk),
       .rst_n       (rst_n),
+      .link_up     (link_up),
       .link_disable(link_disable),
+      .rx_valid    (rx_valid),
+      .rx_data     (rx_data),
+      .rx_sop      (rx_sop),
+      .rx_eop      (rx_eop),
+      .rx_type     (rx_type),
+      .rx_nbytes   (rx_nbytes),
+      .tx_valid    (tx_valid),
+      .tx_ready    (tx_ready),
+      .tx_data     (tx_data),
+      .tx_sop      (tx_sop),
+      .tx_eop      (tx_eop),
+      .tx_type     (tx_type),
+      .tx_nullify  (tx_nullify),
       .intx        (intx)
   );
 

@@ -1161,6 +1161,101 @@ package wk_rc_test_pkg;
       start_traffic(14, 2);
     endtask
 
+    // TLPs that the partner has taken but not acknowledged when the link goes down are each
+    // counted once in DISCARD_REPLAY, and in no class counter
+    static task test_replay_discard_link_down();
+      int port = 4;
+      int count = 60;
+      int received;
+      logic [31:0] replay_start;
+      logic [31:0] replay_end;
+      longint unsigned start;
+      setup(0);
+      read_port_reg(port, 'h140, replay_start);
+      lp[port].hold_acks = 1'b1;
+      received = lp[port].tlps_received;
+      for (int i = 0; i < count; i++) ep[0].mem_write(bar0(port, 'h6000 + 4 * i), pattern(4, i));
+      start = cycle;
+      while (lp[port].tlps_received < received + count) begin
+        if (cycle - start > 50000) begin
+          error($sformatf("port %0d's partner took %0d of %0d writes", port,
+                          lp[port].tlps_received - received, count));
+          return;
+        end
+        @(tick);
+      end
+
+      lp[port].train = 1'b0;
+      wait_idle(50000);
+      repeat (wk_ref::REPLAY_COUNT_CYCLES) @(tick);
+      read_port_reg(port, 'h140, replay_end);
+      $display("replay_discard_link_down: DISCARD_REPLAY rose by %0d for %0d unacknowledged TLPs",
+               replay_end - replay_start, count);
+      if (int'(replay_end - replay_start) != count)
+        error($sformatf("port %0d DISCARD_REPLAY rose by %0d, expected %0d", port,
+                        replay_end - replay_start, count));
+      check_discards(port);
+      check_error_status(port, 24'h00_003F);
+
+      lp[port].hold_acks = 1'b0;
+      lp[port].train = 1'b1;
+      wait_links(NUM_ROOT_PORTS'(1) << port);
+      cpu_round_trip(port, 'h200, 16, 16);
+    endtask
+
+    // 512-byte writes toward a port at mps 128 are cut into four pieces each as they enter the
+    // store, held there by a partner that takes nothing, and dropped when the port is contained,
+    // and DISCARD_POSTED counts every piece
+    static task test_contain_split_held();
+      int port = 5;
+      int writes = 0;
+      int received;
+      logic [31:0] posted_start;
+      logic [31:0] posted_end;
+      logic [1:0] resp;
+      bytes_t data;
+      setup(2);
+      cpu.port_write(port, 'h068, 32'h0000_2810);
+      lp[port].hold_tx = 1'b1;
+      received = lp[port].tlps_received;
+      read_port_reg(port, 'h134, posted_start);
+
+      for (int i = 0; i < 4; i++) begin
+        ep[6].mem_write(bar0(port, 'h1000 + 'h200 * i), pattern(512, 40 + i));
+        writes++;
+      end
+      for (int i = 0; i < 2; i++) begin
+        ep[1].mem_write(bar0(port, 'h3000 + 'h200 * i), pattern(512, 50 + i));
+        writes++;
+      end
+      data = pattern(512, 60);
+      cpu.write_bytes(bar0(port, 'h5000), data, 3, resp);
+      writes++;
+      repeat (600) @(tick);
+      if (lp[port].tlps_received != received)
+        error("a tlp left on the held link before containment");
+
+      cpu.port_write(port, 'h118, 32'h1);
+      wait_contained(port, 5'h1F);
+      wait_idle(50000);
+      read_port_reg(port, 'h134, posted_end);
+      $display("contain_split_held: DISCARD_POSTED rose by %0d for %0d writes of four pieces",
+               posted_end - posted_start, writes);
+      if (int'(posted_end - posted_start) != 4 * writes)
+        error($sformatf(
+              "port %0d DISCARD_POSTED rose by %0d, expected %0d",
+              port,
+              posted_end - posted_start,
+              4 * writes
+              ));
+      check_discards(port);
+      check_error_status(port, 24'h00_003F);
+
+      lp[port].hold_tx = 1'b0;
+      release_port(port);
+      cpu_round_trip(port, 'h200, 16, 15);
+    endtask
+
     // ar held off while dma writes and msis reach host memory
     static task test_host_read_stall();
       int writes;
@@ -1584,6 +1679,8 @@ package wk_rc_test_pkg;
         "link_disable_mid": test_link_disable_mid();
         "contain_two_held": test_contain_two_held();
         "contain_link_down_egress": test_contain_link_down_egress();
+        "contain_split_held": test_contain_split_held();
+        "replay_discard_link_down": test_replay_discard_link_down();
         "dma_read_interleave": wk_rc_host_stress::test_dma_read_interleave();
         "dma_stale_link_down": wk_rc_host_stress::test_dma_stale_link_down();
         "dma_stale_contain": wk_rc_host_stress::test_dma_stale_contain();

@@ -10,8 +10,12 @@ package wk_rc_util_pkg;
     // error classes a test leaves free in the end-of-test ERR_STATUS check, by port
     static logic [NUM_ERR-1:0] free_errors[NUM_ROOT_PORTS];
 
+    // host bridge drops that each port's discard counters left out at its last check
+    static int bridge_shortfall_seen[NUM_ROOT_PORTS];
+
     static task reset_block(int cycles = 16);
       foreach (free_errors[p]) free_errors[p] = ERR_CORRECTABLE_MASK;
+      foreach (bridge_shortfall_seen[p]) bridge_shortfall_seen[p] = 0;
       reset_request = 1'b1;
       repeat (cycles) @(tick);
       for (int p = 0; p < NUM_ROOT_PORTS; p++) begin
@@ -218,10 +222,33 @@ package wk_rc_util_pkg;
       logic [31:0] replay;
       logic [31:0] stale;
       int bridge_shortfall = 0;
+      int replay_low;
+      int replay_high;
+      longint unsigned read_start;
       ref_model.count_discards();
+      while (ref_model.replay[port].closing) @(tick);
+      read_start = cycle;
       for (int c = 0; c < 3; c++) read_port_reg(port, 'h134 + 4 * c, value[c]);
       read_port_reg(port, 'h140, replay);
       cpu.reg_read('h0B0, stale);
+      while (ref_model.replay[port].closing) @(tick);
+      ref_model.replay_bounds(port, read_start, cycle, replay_low, replay_high);
+      if (int'(replay) < replay_low || int'(replay) > replay_high)
+        error($sformatf(
+              "port %0d DISCARD_REPLAY is %0d, expected %0d to %0d",
+              port,
+              replay,
+              replay_low,
+              replay_high
+              ));
+      else if (verbose > 0)
+        $display(
+            "port %0d DISCARD_REPLAY %0d, expected %0d to %0d",
+            port,
+            replay,
+            replay_low,
+            replay_high
+        );
       for (int c = 0; c < 3; c++) begin
         int low = ref_model.dropped_certain[port][c];
         int high = low + ref_model.dropped_maybe[port][c];
@@ -243,6 +270,7 @@ package wk_rc_util_pkg;
           ref_model.show_discards(port, c);
         end
       end
+      bridge_shortfall_seen[port] = bridge_shortfall;
       if (int'(stale) < bridge_shortfall)
         error($sformatf(
               "port %0d: HOST_STALE is %0d, below the %0d drops its discard counters leave out",
@@ -250,6 +278,24 @@ package wk_rc_util_pkg;
               stale,
               bridge_shortfall
               ));
+    endtask
+
+    // HOST_STALE holds the stale responses of every closure since the block reset, the reads and
+    // completions the bridge dropped for its ports, which are at least what the discard counters
+    // of the ports left out and at most what the model could not place elsewhere
+    static task check_host_stale();
+      logic [31:0] stale;
+      int low;
+      int high;
+      ref_model.count_discards();
+      ref_model.count_stale();
+      low  = ref_model.stale_low;
+      high = ref_model.stale_high + ref_model.bridge_max;
+      foreach (bridge_shortfall_seen[p]) low += bridge_shortfall_seen[p];
+      cpu.reg_read('h0B0, stale);
+      if (int'(stale) < low || int'(stale) > high)
+        error($sformatf("HOST_STALE is %0d, expected %0d to %0d", stale, low, high));
+      else if (verbose > 0) $display("HOST_STALE %0d, expected %0d to %0d", stale, low, high);
     endtask
 
     // mixed traffic from every source, so that resets and faults find work in flight
@@ -318,6 +364,7 @@ package wk_rc_util_pkg;
           check_discards(p);
           check_error_status(p, free_errors[p]);
         end
+      if (errors == 0) check_host_stale();
       for (int p = 0; p < NUM_ROOT_PORTS; p++) begin
         if (ep[p].unexpected_cpl != 0)
           error($sformatf("endpoint %0d got %0d unexpected completions", p, ep[p].unexpected_cpl));
