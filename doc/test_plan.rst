@@ -1204,8 +1204,14 @@ packet was cut off or nullified at the entry, or when traffic toward the port
 was still held in the block, because the framer may have taken a TLP whose
 first beat never reached the link. A replay nullified for a double-bit error
 is left out unless an Ack freed it first. The counter must lie between the
-sums of these bounds, and the lower bound of an entry applies only from 250
-cycles after it, when the interface specification makes the count final.
+sums of these bounds, and the lower bound of an entry applies from the fifth
+cycle after it, when the interface specification makes the count final. A TLP
+that the block ended on the link and the partner never accepted is counted in
+DISCARD_REPLAY, and one with a double-bit error in DISCARD_UNCORRECTABLE.
+The model cannot tell which of the held TLPs those were, so the class
+counters of the port together may fall short of its certain drops by the
+unaccepted TLPs of its entries to DL_Inactive plus its DISCARD_UNCORRECTABLE,
+and that shortfall is not asked of HOST_STALE.
 
 An AR burst of the AXI manager is matched to the oldest DMA read of its port
 that has not issued. A read that a reset or containment may have flushed is
@@ -1529,8 +1535,9 @@ copy, at the next falling clock edge.
      - Exists
    * - ``replay_discard_link_down``
      - Port 4's partner takes 60 writes and acknowledges none, then its link
-       goes down. DISCARD_REPLAY rises by exactly 60, no class counter
-       moves, and the link returns and carries traffic
+       goes down. DISCARD_REPLAY, read five cycles after the link falls,
+       has risen by exactly 60, no class counter moves, and the link returns
+       and carries traffic
      - Exists
    * - ``contain_peer_half``
      - Containment at eight moments after a peer read and a 512-byte

@@ -372,6 +372,7 @@ endfunction
 
 function void egress(int port, wk_tlp tlp);
   wk_exp found = null;
+  replay[port].accepted++;
   for (int src = 0; src < NUM_PORTS && found == null; src++) begin
     foreach (pairs[src][port][k]) begin
       wk_exp entry = pairs[src][port][k];
@@ -621,14 +622,19 @@ endfunction
 
 // A read of DISCARD_REPLAY between cycles first and last holds the replay discards of every
 // entry to DL_Inactive up to the last cycle, and at least those of the entries it reaches
-// REPLAY_COUNT_CYCLES after, when the count is final.
+// REPLAY_COUNT_CYCLES after, when the count is final. Unaccepted is the most tlps of those
+// entries that the class counters may miss.
 function void replay_bounds(int port, longint unsigned first, longint unsigned last, output int low,
-                            output int high);
+                            output int high, output int unaccepted);
   wk_replay_watch watch = replay[port];
-  low  = 0;
+  low = 0;
   high = 0;
+  unaccepted = 0;
   foreach (watch.entry_cycle[i]) begin
     if (watch.entry_cycle[i] + REPLAY_COUNT_CYCLES <= first) low += watch.low[i];
-    if (watch.entry_cycle[i] <= last) high += watch.high[i];
+    if (watch.entry_cycle[i] <= last) begin
+      high += watch.high[i];
+      unaccepted += watch.unaccepted[i];
+    end
   end
 endfunction

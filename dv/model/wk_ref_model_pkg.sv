@@ -50,8 +50,10 @@ package wk_ref_model_pkg;
     bit mps_unsettled[NUM_PORTS];
     int mps_previous[NUM_PORTS];
 
-    // replay discards, from the packets each link carried, and the most DISCARD_REPLAY can hold
-    localparam int REPLAY_COUNT_CYCLES = 250;
+    // Replay discards, from the packets each link carried, and the most DISCARD_REPLAY can hold.
+    // The count of an entry to DL_Inactive is final from the fifth cycle after link_up falls, or
+    // the fourth after link_disable rises.
+    localparam int REPLAY_COUNT_CYCLES = 5;
     wk_replay_watch replay[NUM_ROOT_PORTS];
     bit link_active[NUM_ROOT_PORTS];
     int replay_maybe[NUM_ROOT_PORTS];

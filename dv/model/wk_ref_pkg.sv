@@ -179,6 +179,7 @@ package wk_ref_pkg;
 
     longint unsigned sent;
     longint unsigned acked;
+    longint unsigned accepted;
     bit number_maybe;
     bit open;
     bit open_new;
@@ -197,14 +198,17 @@ package wk_ref_pkg;
     longint unsigned acked_sure;
     bit framer_maybe;
 
-    // one row per entry to DL_Inactive
+    // One row per entry to DL_Inactive, with the most tlps that the partner never accepted and
+    // that the block may count there instead of in their class.
     longint unsigned entry_cycle[$];
     int low[$];
     int high[$];
+    int unaccepted[$];
 
     function void restart();
       sent = 0;
       acked = 0;
+      accepted = 0;
       number_maybe = 1'b0;
       open = 1'b0;
       open_new = 1'b0;
@@ -318,6 +322,7 @@ package wk_ref_pkg;
       entry_cycle.push_back(entered);
       low.push_back(int'(least));
       high.push_back(int'(most));
+      unaccepted.push_back(sent_all > accepted ? int'(sent_all - accepted) : 0);
       restart();
     endfunction
   endclass

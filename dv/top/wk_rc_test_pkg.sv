@@ -1185,8 +1185,9 @@ package wk_rc_test_pkg;
         @(tick);
       end
 
+      // the count is final a few cycles after the link falls, long before the port reset ends
       lp[port].train = 1'b0;
-      wait_idle(50000);
+      while (lp[port].phy_up) @(tick);
       repeat (wk_ref::REPLAY_COUNT_CYCLES) @(tick);
       read_port_reg(port, 'h140, replay_end);
       $display("replay_discard_link_down: DISCARD_REPLAY rose by %0d for %0d unacknowledged TLPs",
@@ -1194,6 +1195,7 @@ package wk_rc_test_pkg;
       if (int'(replay_end - replay_start) != count)
         error($sformatf("port %0d DISCARD_REPLAY rose by %0d, expected %0d", port,
                         replay_end - replay_start, count));
+      wait_idle(50000);
       check_discards(port);
       check_error_status(port, 24'h00_003F);
 

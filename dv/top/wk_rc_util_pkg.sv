@@ -216,23 +216,32 @@ package wk_rc_util_pkg;
 
     // What the port's counters leave out of the drops that the host bridge may have made must
     // show in HOST_STALE. That count also holds stale AXI responses and other ports' drops, so
-    // only its lower bound is checked.
+    // only its lower bound is checked. A tlp that left for the link and never reached the
+    // partner is counted in DISCARD_REPLAY, and one with a double-bit error in
+    // DISCARD_UNCORRECTABLE, and the model cannot tell which held tlp that was, so the class
+    // counters together may fall short of the certain drops by that many.
     static task check_discards(int port);
       logic [31:0] value[3];
       logic [31:0] replay;
+      logic [31:0] uncorrectable;
       logic [31:0] stale;
       int bridge_shortfall = 0;
+      int class_shortfall = 0;
       int replay_low;
       int replay_high;
+      int unaccepted;
+      int elsewhere;
       longint unsigned read_start;
       ref_model.count_discards();
       while (ref_model.replay[port].closing) @(tick);
       read_start = cycle;
       for (int c = 0; c < 3; c++) read_port_reg(port, 'h134 + 4 * c, value[c]);
       read_port_reg(port, 'h140, replay);
+      read_port_reg(port, 'h144, uncorrectable);
       cpu.reg_read('h0B0, stale);
       while (ref_model.replay[port].closing) @(tick);
-      ref_model.replay_bounds(port, read_start, cycle, replay_low, replay_high);
+      ref_model.replay_bounds(port, read_start, cycle, replay_low, replay_high, unaccepted);
+      elsewhere = unaccepted + int'(uncorrectable);
       if (int'(replay) < replay_low || int'(replay) > replay_high)
         error($sformatf(
               "port %0d DISCARD_REPLAY is %0d, expected %0d to %0d",
@@ -251,8 +260,12 @@ package wk_rc_util_pkg;
         );
       for (int c = 0; c < 3; c++) begin
         int low = ref_model.dropped_certain[port][c];
+        if (low > int'(value[c])) class_shortfall += low - int'(value[c]);
+      end
+      for (int c = 0; c < 3; c++) begin
+        int low = ref_model.dropped_certain[port][c];
         int high = low + ref_model.dropped_maybe[port][c];
-        bit wrong = int'(value[c]) < low || int'(value[c]) > high;
+        bit wrong = int'(value[c]) > high || (int'(value[c]) < low && class_shortfall > elsewhere);
         if (low + ref_model.dropped_bridge[port][c] > int'(value[c]))
           bridge_shortfall += low + ref_model.dropped_bridge[port][c] - int'(value[c]);
         if (wrong)
@@ -270,6 +283,7 @@ package wk_rc_util_pkg;
           ref_model.show_discards(port, c);
         end
       end
+      bridge_shortfall = bridge_shortfall > elsewhere ? bridge_shortfall - elsewhere : 0;
       bridge_shortfall_seen[port] = bridge_shortfall;
       if (int'(stale) < bridge_shortfall)
         error($sformatf(
