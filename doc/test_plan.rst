@@ -1317,7 +1317,25 @@ copy, at the next falling clock edge.
        for the descriptor memory, which is read ahead, so its error can
        contain the port before a flagged cell crosses) and the discards of
        that port within the model's count. A double-bit error in a replayed
-       TLP must end its packet with ``tx_nullify``
+       TLP must end its packet with ``tx_nullify``. In the pool steps every
+       held TLP has an upset word, and DISCARD_UNCORRECTABLE must lie between
+       the number of those TLPs whose upset words the scrubber or a read had
+       reached when ``link_disable`` rose and the number reached when the
+       sequence ended. The TLP of each pool cell is taken from the order of
+       the bank 0 writes since the writes were held and from the cell count
+       of one write piece
+     - Exists
+   * - ``ecc_pool_scrub_one``
+     - Thirty-two 256-byte writes at MPS 512 from port 1 are held toward
+       port 6, whose partner takes nothing, so each fills five cells of its
+       own. A double-bit error is placed in the held bank 0 word of output
+       6's pool that the scrubber reaches first. The scrubber must find it
+       before any read of the word, port 6 is contained with
+       ERR_UNCORR_INTERNAL, DISCARD_UNCORRECTABLE of port 6 is exactly 1,
+       every discard of port 6 is within the model's count, nothing reaches
+       port 6's partner, ECC_UNCORRECTABLE rises by exactly 1 and ECC_LAST
+       holds the word with the uncorrectable and scrub bits. After release a
+       CPU round trip and mixed traffic pass
      - Exists
    * - ``ecc_dma_buffer``
      - Four 4 KB DMA reads of port 2 with its link held, so completion data
@@ -1336,6 +1354,17 @@ copy, at the next falling clock edge.
        HOST_UNCORRECTABLE rises and stays within the model's count of held
        pieces (two per write at MPS 128, each a TLP of its own), and a CPU
        round trip then passes
+     - Exists
+   * - ``scrub_dbe_once``
+     - A double-bit error in the word that output 3's pool bank 0 scrubs
+       next, with no traffic toward port 3, and in the highest free-list word
+       of input 5 that nothing has written or read since initialization.
+       Both are left in place until each word has had its first scrub visit
+       and two more, one per pass, and each containment is released at
+       once. ECC_UNCORRECTABLE must rise by exactly 2, each port must set
+       PORT_CONTAINED exactly once and send exactly one MSI, neither word
+       may be written or read by its owner meanwhile, and after the words
+       are put back CPU round trips to both ports and mixed traffic pass
      - Exists
    * - ``intx_msg``
      - INTx and ERR messages from each port

@@ -10,7 +10,8 @@ top_TESTS := reset_first_access smoke enumerate cpu_mem cpu_cfg dma peer reset_m
   host_r_stall host_arbitration host_quota cpu_read_buffer fixed_wrap intx_msg seq_wrap_replay \
   nak_scrub_replay upset_tmr ecc_single ecc_double random_all peer_age \
   contain_two_held contain_link_down_egress dma_read_interleave dma_stale_link_down \
-  dma_stale_contain claim_many_inputs ecc_dma_buffer ecc_scrub_host_queue
+  dma_stale_contain claim_many_inputs ecc_dma_buffer ecc_scrub_host_queue ecc_pool_scrub_one \
+  scrub_dbe_once
 # ci runs every top test that has passed
 top_CI_TESTS := reset_first_access smoke enumerate cpu_cfg peer intx_msg link_faults \
   continuation_credits ordering mps_split_credits cpu_mem timeout_race packed_relaxation \
@@ -28,10 +29,10 @@ top_SEED := 1
 # thousands of cycles after its setup
 top_TIMEOUT := 900
 # the upset and scrubbing tests run for up to about a million cycles
-top_LONG_TESTS := nak_scrub_replay upset_tmr ecc_single ecc_double scrub_pass
+top_LONG_TESTS := nak_scrub_replay upset_tmr ecc_single ecc_double scrub_pass scrub_dbe_once
 top_LONG_TIMEOUT := 10800
 # failing tests, each listed in the README known issues
-top_KNOWN_FAIL := ecc_double
+top_KNOWN_FAIL := ecc_double ecc_pool_scrub_one scrub_dbe_once
 # these waivers cover the whole bench build, while make lint still checks the rtl without them:
 # the bench packages hold several classes each, which verilator takes for a file naming fault,
 # verilator does not follow class members through handles, so it calls them unused or undriven,

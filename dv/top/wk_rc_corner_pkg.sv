@@ -1211,6 +1211,239 @@ package wk_rc_corner_pkg;
       cpu_round_trip(owner, 'h900, 32, kind);
     endtask
 
+    // Writes held toward port dst fill its pool, and the scrubber finds a double-bit error in
+    // the one held word of bank 0 that it reaches first, before any egress read. The port is
+    // contained, the tlp holding the word is the only one in DISCARD_UNCORRECTABLE, and the
+    // other held writes are counted by class.
+    static task test_ecc_pool_scrub_one();
+      int src = 1;
+      int dst = 6;
+      int site;
+      int ram;
+      int held[$];
+      int words[$];
+      int received;
+      int index;
+      bit seen;
+      logic [31:0] uncorrectable;
+      logic [31:0] value;
+      longint unsigned mark;
+      longint unsigned hit;
+      string what = $sformatf("pool bank 0 of output %0d", dst);
+      setup(2);
+      site = ram_of(int'(MEM_POOL_BANK0), dst);
+      if (site < 0) begin
+        error($sformatf("no %s found", what));
+        return;
+      end
+      ram = scrub_mem_of(upset_site_path[site]);
+      cpu.reg_read('h02C, uncorrectable);
+      cpu.reg_write('h030, 32'h8000_0000);
+      cpu.reg_write('h080, 32'hFFFF_FFFF);
+
+      // 256-byte writes at MPS 512 take five cells each and share none
+      received = lp[dst].tlps_received;
+      hold_writes(src, dst, 32, 12, mark);
+      wait_scrub_ack(ram);
+      held_words(ram, mark, held);
+      if (held.size() == 0) begin
+        error($sformatf("%s: no word held", what));
+        lp[dst].hold_tx = 1'b0;
+        return;
+      end
+      words.push_back(held[0]);
+      foreach (held[i])
+      if ((held[i] - scrub_pointer[ram] + scrub_mem_words[ram]) % scrub_mem_words[ram] <
+          (words[0] - scrub_pointer[ram] + scrub_mem_words[ram]) % scrub_mem_words[ram])
+        words[0] = held[i];
+      index = scrub_mem_base[ram] + words[0];
+
+      ref_model.raise(dst, ERR_UNCORR_INTERNAL);
+      upset_words(site, words, 1'b1);
+      hit = cycle;
+      $display("%s: word %0d of %0d held words upset at cycle %0d, scrub pointer %0d", what,
+               words[0], held.size(), hit, scrub_pointer[ram]);
+      wait_scrub_visit(ram, words[0], hit, (scrub_mem_words[ram] + 4) * SCRUB_INTERVAL, seen);
+      if (!seen) begin
+        error($sformatf("%s: word %0d not scrubbed within %0d cycles", what, words[0],
+                        cycle - hit));
+        lp[dst].hold_tx = 1'b0;
+        return;
+      end
+      if (read_word_last[index] > hit)
+        error($sformatf("%s: word %0d was read at cycle %0d, before the scrubber found it", what,
+                        words[0], read_word_last[index]));
+      wait_contained(dst, 5'(ERR_UNCORR_INTERNAL), 20000);
+      if (lp[dst].tlps_received != received)
+        error($sformatf("port %0d took %0d packets while held", dst,
+                        lp[dst].tlps_received - received));
+      lp[dst].hold_tx = 1'b0;
+      wait_flushed(50000, what);
+
+      check_uncorrectable_discards(dst, what);
+      read_port_reg(dst, 'h144, value);
+      if (value != 1)
+        error($sformatf("%s: DISCARD_UNCORRECTABLE of port %0d is %0d, expected 1 for the tlp holding word %0d",
+                        what, dst, value, words[0]));
+      cpu.reg_read('h02C, value);
+      if (value - uncorrectable != 1)
+        error($sformatf("%s: ECC_UNCORRECTABLE went from %0d to %0d for one upset word", what,
+                        uncorrectable, value));
+      cpu.reg_read('h030, value);
+      if ((value & 32'h803F_F1FF) !=
+          ecc_last_value(int'(MEM_POOL_BANK0), dst, words[0], 1'b1, 1'b1))
+        error($sformatf("%s: ECC_LAST %h, expected %h", what, value,
+                        ecc_last_value(int'(MEM_POOL_BANK0), dst, words[0], 1'b1, 1'b1)));
+
+      restore_words(site, words, hit);
+      release_port(dst);
+      wait_idle(50000);
+      cpu_round_trip(dst, 'h900, 32, 13);
+      start_traffic(6, 2);
+    endtask
+
+    // A double-bit error in a pool word that holds no tlp and in a free-list word that the
+    // stack has not reached since initialization, each left in place for two whole scrub passes
+    // after the scrubber first reports it. Each is counted once in ECC_UNCORRECTABLE and
+    // contains its port once, and traffic through both ports afterwards is intact.
+    static task test_scrub_dbe_once();
+      int ports[2] = '{3, 5};
+      int kinds[2] = '{int'(MEM_POOL_BANK0), int'(MEM_VOQ_FREE)};
+      int sites[2];
+      int rams[2];
+      int words[2];
+      int visits[2] = '{0, 0};
+      int contained[2] = '{0, 0};
+      int longest = 0;
+      logic [31:0] uncorrectable;
+      logic [31:0] status;
+      logic [31:0] value;
+      longint unsigned links_up;
+      longint unsigned last_visit[2];
+      longint unsigned hit;
+      longint unsigned start;
+      reset_block();
+      wait_links();
+      links_up = cycle;
+      cpu.enumerate(0, 1'b1, 1'b0);
+      cpu.enable_devices();
+      wait_idle(20000);
+
+      foreach (ports[i]) begin
+        sites[i] = ram_of(kinds[i], ports[i]);
+        if (sites[i] < 0) begin
+          error($sformatf("no %s of port %0d found", kind_name(kinds[i]), ports[i]));
+          return;
+        end
+        rams[i] = scrub_mem_of(upset_site_path[sites[i]]);
+        if (scrub_mem_words[rams[i]] > longest) longest = scrub_mem_words[rams[i]];
+        set_port_msi(ports[i], host_addr(ports[i], 'hF00), 16'(16'h60 + i));
+        ref_model.expect_block_msi(ports[i]);
+        ref_model.raise(ports[i], ERR_UNCORR_INTERNAL);
+      end
+
+      // nothing goes to output 3, so the word its pool scrubber takes next holds no tlp
+      wait_scrub_ack(rams[0]);
+      words[0] = scrub_pointer[rams[0]];
+      begin
+        int index = scrub_mem_base[rams[0]] + words[0];
+        if (write_word_last[index] > links_up && read_word_last[index] < write_word_last[index])
+          error($sformatf("pool word %0d of output %0d holds a tlp", words[0], ports[0]));
+      end
+
+      // highest free-list word of input 5 that nothing has touched since initialization
+      words[1] = -1;
+      for (int w = scrub_mem_words[rams[1]] - 1; w >= 0 && words[1] < 0; w--) begin
+        int index = scrub_mem_base[rams[1]] + w;
+        if (write_word_last[index] < links_up && read_word_last[index] < links_up) words[1] = w;
+      end
+      if (words[1] < 0) begin
+        error($sformatf("every free-list word of input %0d was used", ports[1]));
+        return;
+      end
+
+      cpu.reg_read('h02C, uncorrectable);
+      cpu.reg_write('h080, 32'hFFFF_FFFF);
+      foreach (ports[i]) begin
+        int one[$];
+        one.push_back(words[i]);
+        upset_words(sites[i], one, 1'b1);
+      end
+      hit = cycle;
+      foreach (ports[i]) begin
+        last_visit[i] = scrub_word_last[scrub_mem_base[rams[i]]+words[i]];
+        $display("scrub_dbe_once: %s word %0d upset at cycle %0d", scrub_mem_path[rams[i]],
+                 words[i], hit);
+      end
+
+      // the first report and two whole passes after it, each containment released at once
+      start = cycle;
+      while (visits[0] < 3 || visits[1] < 3) begin
+        if (cycle - start > longint'((4 * longest + 8) * SCRUB_INTERVAL)) begin
+          error($sformatf("scrub visits %0d and %0d of the upset words in %0d cycles", visits[0],
+                          visits[1], cycle - start));
+          break;
+        end
+        repeat (512) @(tick);
+        foreach (ports[i]) begin
+          longint unsigned seen = scrub_word_last[scrub_mem_base[rams[i]]+words[i]];
+          if (seen != last_visit[i]) begin
+            last_visit[i] = seen;
+            visits[i]++;
+            cpu.reg_read('h02C, value);
+            $display("scrub_dbe_once: %s word %0d visit %0d at cycle %0d, ECC_UNCORRECTABLE %0d",
+                     scrub_mem_path[rams[i]], words[i], visits[i], seen, value);
+          end
+        end
+        cpu.reg_read('h080, status);
+        foreach (ports[i])
+        if (status[8+ports[i]]) begin
+          contained[i]++;
+          cpu.reg_write('h080, 32'(1) << (8 + ports[i]));
+          wait_contained(ports[i], 5'(ERR_UNCORR_INTERNAL));
+          release_port(ports[i]);
+        end
+      end
+
+      // a containment from the last visit has ended by now
+      repeat (4000) @(tick);
+      cpu.reg_read('h080, status);
+      foreach (ports[i]) begin
+        if (status[8+ports[i]]) contained[i]++;
+        cpu.port_read(ports[i], 'h11C, value);
+        if (value[0]) begin
+          wait_contained(ports[i], 5'(ERR_UNCORR_INTERNAL));
+          release_port(ports[i]);
+        end
+      end
+
+      cpu.reg_read('h02C, value);
+      $display("scrub_dbe_once: ECC_UNCORRECTABLE rose by %0d, ports contained %0d and %0d times, scrub reports %0d and %0d",
+               value - uncorrectable, contained[0], contained[1], scrub_dbes[rams[0]],
+               scrub_dbes[rams[1]]);
+      if (value - uncorrectable != 2)
+        error($sformatf("ECC_UNCORRECTABLE went from %0d to %0d for two upset words", uncorrectable,
+                        value));
+      foreach (ports[i]) begin
+        int index = scrub_mem_base[rams[i]] + words[i];
+        if (contained[i] != 1)
+          error($sformatf("port %0d contained %0d times for one upset %s word", ports[i],
+                          contained[i], kind_name(kinds[i])));
+        if (write_word_last[index] > hit || read_word_last[index] > hit)
+          error($sformatf("%s word %0d was accessed after the upset, so it did not stay for the passes",
+                          kind_name(kinds[i]), words[i]));
+      end
+
+      foreach (ports[i]) begin
+        int one[$];
+        one.push_back(words[i]);
+        restore_words(sites[i], one, hit);
+      end
+      foreach (ports[i]) cpu_round_trip(ports[i], 'h900, 64, 20 + i);
+      start_traffic(9, 2);
+      wait_idle(100000);
+    endtask
+
     // tlps the partner of port keeps rejecting stay in the replay buffer, every word they
     // occupy gets a double-bit error, and a nak replays them
     static task uncorrectable_replay(int port);

@@ -1508,7 +1508,8 @@ package wk_rc_test_pkg;
     static function longint unsigned test_budget(string name);
       case (name)
         "scrub_pass": return 4_000_000;
-        "ecc_single", "ecc_double", "nak_scrub_replay", "timer_upset_expiry", "upset_tmr":
+        "ecc_single", "ecc_double", "nak_scrub_replay", "timer_upset_expiry", "upset_tmr",
+            "ecc_pool_scrub_one", "scrub_dbe_once":
         return 1_000_000;
         "link_util", "link_util_mixed", "random_all", "link_faults": return 900_000;
         "reset_mid_traffic", "ordering", "dma", "peer", "cpu_read_buffer", "host_arbitration":
@@ -1579,6 +1580,8 @@ package wk_rc_test_pkg;
         "timer_upset_expiry": test_timer_upset_expiry();
         "ecc_single": test_ecc_single();
         "ecc_double": test_ecc_double();
+        "ecc_pool_scrub_one": test_ecc_pool_scrub_one();
+        "scrub_dbe_once": test_scrub_dbe_once();
         "ecc_dma_buffer": test_ecc_dma_buffer();
         "ecc_scrub_host_queue": test_ecc_scrub_host_queue();
         "link_disable_mid": test_link_disable_mid();
