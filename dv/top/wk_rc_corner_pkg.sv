@@ -817,13 +817,18 @@ package wk_rc_corner_pkg;
       end
     endfunction
 
+    // cycle at which each word of the last upset_words call was upset
+    static longint unsigned upset_time[int];
+
     // every held word of a ram upset in one bit, or two of one lane
     static task upset_words(int site, int words[$], bit double_bit);
       int width = upset_site_width[site];
+      upset_time.delete();
       foreach (words[i]) begin
         int bit_index = (words[i] * 7 + i) % width;
         upset(site, words[i], bit_index);
         if (double_bit) upset(site, words[i], partner_bit(bit_index, width));
+        upset_time[words[i]] = cycle;
       end
     endtask
 
@@ -1182,34 +1187,130 @@ package wk_rc_corner_pkg;
     // port owner, then released
     static task uncorrectable_held(int kind, int owner, int src, int dst);
       int site = ram_of(kind, owner);
+      int ram;
       int words[$];
+      int rank[];
+      int bytes;
+      int bank = kind == int'(MEM_POOL_BANK1) ? 1 : 0;
+      int held_tlps;
+      int found_at_stop;
+      int found_at_end;
+      bit pool = kind == int'(MEM_POOL_BANK0) || kind == int'(MEM_POOL_BANK1);
+      logic [31:0] value;
       longint unsigned mark;
+      longint unsigned first;
       longint unsigned hit;
+      longint unsigned start;
       string what = $sformatf("%s of port %0d", kind_name(kind), owner);
       if (site < 0) begin
         error($sformatf("no %s ram found", what));
         return;
       end
+      ram = scrub_mem_of(upset_site_path[site]);
       hold_writes(src, dst, 48, kind, mark);
-      held_words(scrub_mem_of(upset_site_path[site]), mark, words);
+      held_words(ram, mark, words);
       if (words.size() == 0) begin
         error($sformatf("%s: no word held", what));
         lp[dst].hold_tx = 1'b0;
         return;
       end
+
+      // tlp of each pool cell, from the order of the bank 0 writes of the held writes
+      if (pool) begin
+        bytes = piece_bytes(bar0(dst, 'h2000), ep[src].mps() < 256 ? ep[src].mps() : 256);
+        cell_order(scrub_mem_of(upset_site_path[ram_of(int'(MEM_POOL_BANK0), owner)]), mark,
+                   rank);
+        held_tlps = tlps_of(ram, bank, words, rank, bytes, 1'b0);
+      end
+
+      first = cycle;
       upset_words(site, words, 1'b1);
       hit = cycle;
-      $display("%s: %0d held words upset at cycle %0d", what, words.size(), hit);
+      $display("%s: %0d held words upset at cycles %0d to %0d", what, words.size(), first, hit);
       ref_model.raise(owner, ERR_UNCORR_INTERNAL);
       lp[dst].hold_tx = 1'b0;
+
+      // a tlp counts as uncorrectable once the scrubber or a read has met one of its upset
+      // words, and up to the stop that can be a few of them
+      if (pool) begin
+        start = cycle;
+        while (!link_disable_seen[owner] && cycle - start < 20000) @(tick);
+        found_at_stop = tlps_of(ram, bank, words, rank, bytes, 1'b1);
+      end
       wait_contained(owner, 5'(ERR_UNCORR_INTERNAL), 20000);
+      if (pool) found_at_end = tlps_of(ram, bank, words, rank, bytes, 1'b1);
       wait_flushed(50000, what);
       check_uncorrectable_discards(owner, what, kind != int'(MEM_VOQ_DESC));
+      if (!pool)
+        $display("%s: %0d of %0d upset words scrubbed before any read", what,
+                 scrubbed_before_read(ram, words), words.size());
+      if (pool) begin
+        read_port_reg(owner, 'h144, value);
+        $display("%s: %0d tlps of %0d bytes held with upset words, %0d found by the stop, %0d by the end of the sequence, %0d scrubbed first",
+                 what, held_tlps, bytes, found_at_stop, found_at_end,
+                 scrubbed_before_read(ram, words));
+        if (int'(value) < found_at_stop || int'(value) > found_at_end)
+          error($sformatf("%s: DISCARD_UNCORRECTABLE of port %0d is %0d, expected %0d to %0d", what,
+                          owner, value, found_at_stop, found_at_end));
+      end
       restore_words(site, words, hit);
       release_port(owner);
       wait_idle(50000);
       cpu_round_trip(owner, 'h900, 32, kind);
     endtask
+
+    // bytes of one write piece as the store cuts it into cells, header included
+    static function int piece_bytes(logic [63:0] addr, int payload);
+      return (addr[63:32] != 0 ? 16 : 12) + payload;
+    endfunction
+
+    // arrival order of the cells of a pool written since a cycle, from their bank 0 words, or -1
+    static function void cell_order(int pool0, longint unsigned since, ref int rank[]);
+      int base = scrub_mem_base[pool0];
+      rank = new[scrub_mem_words[pool0]];
+      foreach (rank[c]) begin
+        longint unsigned when = write_word_last[base+c];
+        rank[c] = -1;
+        if (when <= since) continue;
+        rank[c] = 0;
+        for (int other = 0; other < scrub_mem_words[pool0]; other++)
+        if (write_word_last[base+other] > since && write_word_last[base+other] < when) rank[c]++;
+      end
+    endfunction
+
+    // the scrubber or a functional read has reached the word since its upset
+    static function bit word_found(int ram, int word);
+      int index = scrub_mem_base[ram] + word;
+      if (!upset_time.exists(word)) return 1'b0;
+      return scrub_word_last[index] > upset_time[word] || read_word_last[index] > upset_time[word];
+    endfunction
+
+    // Distinct tlps among upset pool words that hold beats of theirs, each word being the cell
+    // of its own address and bank 1 holding beats 2 and 3, with found set only those that
+    // word_found gives.
+    static function int tlps_of(int ram, int bank, int words[$], int rank[], int bytes,
+                                bit found);
+      int cells = (bytes + 63) / 64;
+      bit tlps[int];
+      foreach (words[i]) begin
+        if (rank[words[i]] < 0 || bytes - 64 * (rank[words[i]] % cells) <= 32 * bank) continue;
+        if (found && !word_found(ram, words[i])) continue;
+        tlps[rank[words[i]]/cells] = 1'b1;
+      end
+      return tlps.num();
+    endfunction
+
+    static function int scrubbed_before_read(int ram, int words[$]);
+      int count = 0;
+      foreach (words[i]) begin
+        int index = scrub_mem_base[ram] + words[i];
+        if (upset_time.exists(words[i]) && scrub_word_last[index] > upset_time[words[i]] &&
+            (read_word_last[index] <= upset_time[words[i]] ||
+             read_word_last[index] > scrub_word_last[index]))
+          count++;
+      end
+      return count;
+    endfunction
 
     // Writes held toward port dst fill its pool, and the scrubber finds a double-bit error in
     // the one held word of bank 0 that it reaches first, before any egress read. The port is
