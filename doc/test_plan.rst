@@ -1343,7 +1343,8 @@ copy, at the next falling clock edge.
        word that waits. Each completion that carries such a word arrives
        with EP set, all others with their data, at least one poisoned
        completion per five words read, ECC_UNCORRECTABLE up by the words
-       read, ECC_LAST with the kind and the host port, HOST_ERROR, and no
+       read, ECC_LAST with the kind, the host port and one of the upset
+       words, HOST_ERROR, and no
        containment and no change of HOST_UNCORRECTABLE
      - Exists
    * - ``ecc_scrub_host_queue``
@@ -1516,7 +1517,8 @@ copy, at the next falling clock edge.
    * - ``contain_cpl_held``
      - A completion in input 1, held by the requester's missing
        completion credits, when port 1 is contained: its read still gets
-       exactly one answer
+       exactly one answer. Port 1's device must have sent all three
+       completions before the containment
      - Exists
    * - ``contain_cpl_race``
      - Containment at twelve moments around the completion of a peer read:

@@ -400,12 +400,14 @@ package wk_rc_corner_pkg;
     // is contained: its request is still answered once
     static task test_contain_cpl_held();
       int port = 1;
+      int answered;
       wk_ep_req held;
       wk_ep_req reqs[$];
       lp[0].adv_hdr[2]  = 2;
       lp[0].adv_data[2] = 8;
       setup(0);
       lp[0].hold_updates[2] = 1'b1;
+      answered = lp[port].final_cpls_sent;
       for (int i = 0; i < 2; i++) reqs.push_back(ep[0].mem_read(bar0(port, 'h300 + 16 * i), 16));
       begin
         longint unsigned start = cycle;
@@ -416,6 +418,9 @@ package wk_rc_corner_pkg;
       foreach (reqs[i])
         if (!reqs[i].done) error($sformatf("read %0d had credits and no answer", i));
       if (held.done) error("the held completion was delivered without credits");
+      if (lp[port].final_cpls_sent - answered != 3)
+        error($sformatf("port %0d's device sent %0d of 3 completions before the containment", port,
+                        lp[port].final_cpls_sent - answered));
       cpu.port_write(port, 'h118, 32'h1);
       wait_contained(port, 5'h1F);
       lp[0].hold_updates[2] = 1'b0;
@@ -1672,6 +1677,11 @@ package wk_rc_corner_pkg;
       cpu.reg_read('h030, value);
       if ((value & 32'h801F_F000) != ecc_last_value(int'(MEM_DMABUF), HOST_PORT, 0, 1'b1, 1'b0))
         error($sformatf("ECC_LAST %h after double-bit errors in the dma read-data buffer", value));
+      begin
+        bit upset_word = 1'b0;
+        foreach (words[i]) if (int'(value[8:0]) == words[i]) upset_word = 1'b1;
+        if (!upset_word) error($sformatf("ECC_LAST %h holds a word that was not upset", value));
+      end
       cpu.reg_read('h080, value);
       if (!value[16]) error($sformatf("INT_STATUS %h without HOST_ERROR", value));
       cpu.reg_read('h09C, value);
