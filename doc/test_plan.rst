@@ -1381,7 +1381,8 @@ copy, at the next falling clock edge.
        PORT_CONTAINED exactly once and send exactly one MSI, neither word
        may be written or read by its owner meanwhile, and after the words
        are put back CPU round trips to both ports and mixed traffic pass
-     - Exists
+     - Passes (seed 1, 398,872 cycles, each word reported once over three
+       visits)
    * - ``intx_msg``
      - INTx and ERR messages from each port
      - Exists

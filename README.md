@@ -167,9 +167,8 @@ Each line gives an open problem and its reason.
 - The host memory latency that the DMA read-data buffer and the 32 read slots cover (about 1,100 cycles at 4.1 GB/s) is derived, not measured in the block.
 - The host bridge keeps waiting DMA reads in a pool of 24 with one list per port, and output 8 releases no read while more than 10 wait there, so more than 10 reads of ports that wait for their own B responses hold back the reads of other ports at output 8. Taking reads from output 8 per port would need per-port release at output 8, which is not built. Read slots and buffer words are reclaimed in allocation order, so a read whose R data comes late holds back space freed by later reads, and the host port chapter states that bound.
 - The top test ecc_pool_scrub_one fails and stays in `dv/top/bench.mk` as a known failure, for the design fault that `pool_dbe_scrub` shows (below). The scrubber finds the double-bit error in one held word of output 6's pool bank 0 before any read of it, and port 6 counts all 32 held writes by class and none in DISCARD_UNCORRECTABLE, where one is expected.
-- The top test scrub_dbe_once fails and stays in `dv/top/bench.mk` as a known failure, for the fault described below in which a double-bit error is found again on every scrub pass. A pool word of output 3 that holds no TLP and free-list word 127 of input 5 are each reported on three passes in a row (ECC_UNCORRECTABLE rises by 6 for two upset words), and ports 3 and 5 are each contained three times and send three MSIs.
 - The output bench test `pool_dbe_scrub` is a listed known failure. A double-bit error that the scrubber finds in a pool word is not tied to the TLP that holds the word, so that TLP is dropped at containment and counted by class instead of in DISCARD_UNCORRECTABLE.
-- A double-bit error stays in its word until the word is written again, because the scrubber never writes back a word with an uncorrectable lane. Each SECDED memory keeps four such words and reports each of them to the scrubber once, but a fifth word of one memory that keeps its error is reported on every scrub pass, so it is counted in ECC_UNCORRECTABLE and contains its root port, or reinitializes input 8, once per pass. The prim bench runs repeated passes over such words at the memory (`ecc_ram_dbe_once`, `ecc_ram_dbe_words`). The top test scrub_dbe_once runs two passes over one such word in each of two memories, and no top test runs passes over a fifth word.
+- A double-bit error stays in its word until the word is written again, because the scrubber never writes back a word with an uncorrectable lane. Each SECDED memory keeps four such words and reports each of them to the scrubber once, but a fifth word of one memory that keeps its error is reported on every scrub pass, so it is counted in ECC_UNCORRECTABLE and contains its root port, or reinitializes input 8, once per pass. The prim bench runs repeated passes over such words at the memory (`ecc_ram_dbe_once`, `ecc_ram_dbe_words`). The top test scrub_dbe_once runs two passes over one such word in each of two memories and passes, and no top test runs passes over a fifth word.
 - The index of a host request whose header beat takes a double-bit error in input 8 stays out of allocation until input 8 next holds no host request, and the request ends at its timeout, because its tag cannot be read. The reinitialization of input 8 waits for every TLP already crossing, so an output that stops taking cells without being flushed holds up the host input.
 - `make synth` of the whole block ran to its end once, on the RTL before the last merges, and found one failing path (-17.5 ps in every root-port `wk_voq`). That path was then taken off the commit decision, and `wk_voq` alone meets 384 MHz again (+287.1 ps), but the whole block was not synthesized again. The block's timing run links root-port copies 0 and 1 of each unit only, because all eight copies took OpenSTA past 11 GB, so the black-boxed copies add no pin load to the nets that fan out to every port. Hold was timed with an ideal clock only.
 - `make pnr` has not been run, no layout has been run, and the gate-level check from X in Icarus has not been run. `wk_sched` has not been timed after layout.
