@@ -1212,6 +1212,11 @@ package wk_rc_corner_pkg;
         return;
       end
       ram = scrub_mem_of(upset_site_path[site]);
+      if (pool) begin
+        write_log_mem = scrub_mem_of(upset_site_path[ram_of(int'(MEM_POOL_BANK0), owner)]);
+        write_log_word.delete();
+        write_log_cycle.delete();
+      end
       hold_writes(src, dst, 48, kind, mark);
       held_words(ram, mark, words);
       if (words.size() == 0) begin
@@ -1223,8 +1228,8 @@ package wk_rc_corner_pkg;
       // tlp of each pool cell, from the order of the bank 0 writes of the held writes
       if (pool) begin
         bytes = piece_bytes(bar0(dst, 'h2000), ep[src].mps() < 256 ? ep[src].mps() : 256);
-        cell_order(scrub_mem_of(upset_site_path[ram_of(int'(MEM_POOL_BANK0), owner)]), mark,
-                   rank);
+        cell_order(write_log_mem, rank);
+        write_log_mem = -1;
         held_tlps = tlps_of(ram, bank, words, rank, bytes, 1'b0);
       end
 
@@ -1269,18 +1274,13 @@ package wk_rc_corner_pkg;
       return (addr[63:32] != 0 ? 16 : 12) + payload;
     endfunction
 
-    // arrival order of the cells of a pool written since a cycle, from their bank 0 words, or -1
-    static function void cell_order(int pool0, longint unsigned since, ref int rank[]);
-      int base = scrub_mem_base[pool0];
+    // Arrival number of the cell that each pool cell holds, from the log of its bank 0 writes,
+    // or -1. Cells read out early are written again by later arrivals, so each cell takes the
+    // number of its last write.
+    static function void cell_order(int pool0, ref int rank[]);
       rank = new[scrub_mem_words[pool0]];
-      foreach (rank[c]) begin
-        longint unsigned when = write_word_last[base+c];
-        rank[c] = -1;
-        if (when <= since) continue;
-        rank[c] = 0;
-        for (int other = 0; other < scrub_mem_words[pool0]; other++)
-        if (write_word_last[base+other] > since && write_word_last[base+other] < when) rank[c]++;
-      end
+      foreach (rank[c]) rank[c] = -1;
+      foreach (write_log_word[i]) rank[write_log_word[i]] = i;
     endfunction
 
     // the scrubber or a functional read has reached the word since its upset

@@ -22,6 +22,11 @@ package wk_scrub_mon_pkg;
   localparam int NEAR_CYCLES = 8;
   longint unsigned scrub_window_begin;
 
+  // every functional write of one chosen ram, in order
+  int write_log_mem = -1;
+  int write_log_word[$];
+  longint unsigned write_log_cycle[$];
+
   // the monitor sits inside the ram it watches, so the ram's path is the monitor's parent
   function automatic int add_scrub_mem(string monitor_path, int words);
     string path = monitor_path;
@@ -69,6 +74,10 @@ package wk_scrub_mon_pkg;
   function automatic void functional_access(int mem, int word, bit write);
     int index = scrub_mem_base[mem] + word;
     if (write) begin
+      if (mem == write_log_mem) begin
+        write_log_word.push_back(word);
+        write_log_cycle.push_back(cycle);
+      end
       write_word_last[index] = cycle;
       write_last_addr[mem] = word;
       writes_seen[mem]++;

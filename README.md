@@ -162,7 +162,7 @@ Each line gives an open problem and its reason.
 - Link utilization misses 95% for 12-byte reads with alternating RO from three ports (44.3% on the worst link, `make link-util`, run `link_util_reads`), after two attempts. Port 3's endpoint answers each read with a 16-byte completion, alternating RO gives each completion a cell of its own, and input 3 moves that deep queue one cell per grant (see the two-cell grant line below), so port 3's forwarded-request table fills with reads whose completions wait in input 3. The run leaves out the cycles in which 32 peer reads are out on the link without their final completion (interface specification, Performance), but that count peaks at 30 and 29, because reads waiting in the output's pool hold entries as well, so every cycle still counts. A monitor bound into an uncommitted build of the top bench measured 51.1% over the cycles in which the output offers a non-posted credit, and found that in 273 of 1,750 timeslots input 3 had weight toward idle outputs and got no grant, which was not traced to the matching or the revalidation. Each 12-byte read returns a 16-byte completion, so port 3's receive link caps the reads at about 85% of its transmit link under this stimulus. A second attempt kept the unit after the successor of each VOQ in a register, so that a deep queue of one-cell TLPs moved three cells per two grants. It raised the run to 67.8%, but host_arbitration (a CPU round trip of 7,164 cycles under DMA read load) and peer_table_full failed with it, so it is not in the design. Every other size and mix meets the target.
 - The top bench runs at 919 to 1,375 cycles per second of CPU time (seed 1, the test binary run directly: smoke 1,375, peer 1,336, random_all 1,317, upset_tmr 930), short of the tenfold aim of about 2,400. In a perf profile of the test peer, about 87% of the time is the block's own generated evaluation code with its interfaces, about 4% the testbench models, and most of the rest assertion sampling and memory allocation. -O2 and -Os measured no faster than -O1, and `--threads 2` about three times slower.
 - Verilator evaluates the block's clocked logic in its active region rather than its NBA region, because the RAM upset hook `wk_ram_1rw_upset` waits with a zero delay. A build whose hook waited for its hooks' count instead moved that logic to the NBA region. It ran at 971 to 1,526 cycles per second (smoke, peer and random_all slower, timeout_race, reset_mid_traffic and upset_tmr 1.5 to 1.6 times faster, 1.22 times over the nine tests together), and all nine tests passed, but random_all, ordering, timeout_race and reset_mid_traffic delivered one to seven TLPs more. The change was not kept, because it alters the stimulus. By reading, the cause is in the link partner models: at each rising edge the process of `wk_lp_dll` pushes packets into the port's `to_block` queue and reads `phy_up`, while the process of `wk_lp_phy` pops that queue and sets `phy_up`, and the order of the two processes at one edge is not defined, so it follows the simulator's scheduling. In the dll bench the same change fails replay_sbe and replay_dbe_tail.
-- The top test ecc_double fails and stays in `dv/top/bench.mk` as a known failure. Its replay, cell-bank, descriptor and output 6 steps pass. The double-bit errors placed in the held words of output 7's pool bank 1 are found by the scrubber before any egress read, so the 44 writes held there are dropped at containment and counted by class, and DISCARD_UNCORRECTABLE of port 7 stays 0. This is the design fault that the output bench test `pool_dbe_scrub` shows (below).
+- The top test ecc_double fails and stays in `dv/top/bench.mk` as a known failure. Its replay, cell-bank, descriptor and output 6 steps pass. In the output 7 step the scrubber and the egress reader between them reach upset words of two held TLPs before `link_disable` rises, and DISCARD_UNCORRECTABLE of port 7 is 1, because the TLP whose word the scrubber found is counted by class. This is the design fault that the output bench test `pool_dbe_scrub` shows (below).
 - The top test claim_many_inputs keeps eight inputs waiting on the posted class of one output and passes, but it has not been shown to catch the old fault in which a claim passed from input to input before any head was granted, because that fault was not planted in a copy and run.
 - The host memory latency that the DMA read-data buffer and the 32 read slots cover (about 1,100 cycles at 4.1 GB/s) is derived, not measured in the block.
 - The host bridge keeps waiting DMA reads in a pool of 24 with one list per port, and output 8 releases no read while more than 10 wait there, so more than 10 reads of ports that wait for their own B responses hold back the reads of other ports at output 8. Taking reads from output 8 per port would need per-port release at output 8, which is not built. Read slots and buffer words are reclaimed in allocation order, so a read whose R data comes late holds back space freed by later reads, and the host port chapter states that bound.
@@ -187,7 +187,7 @@ Each line gives an open problem and its reason.
 - With the hierarchy kept, as the OpenROAD flow reads the design, slang ties every modport output that a unit leaves unassigned to an undefined constant, and flattening lets that constant replace the real driver in another unit. `syn/canonicalize.tcl` drops those drivers before flattening in both `make synth` and `make elab`, and `syn/shared_outputs.py` leaves one driver per bit of the interface arrays that several units drive in part.
 - A nullified replay whose last beat holds two bytes has only the last two LCRC bytes complemented when only its last word is in error, because the first two have already left. The LCRC is still wrong, as the data link layer chapter states.
 - DISCARD_REPLAY is counted one TLP per cycle and can still be rising for up to 250 cycles after DL_Inactive is entered, so after a port reset sequence has ended.
-- The reference model does not predict DISCARD_REPLAY or HOST_STALE. HOST_STALE is checked only from below, against the host bridge drops that a port's counters leave out. A TLP cut off by a link down, or a completion of a CPU read that failed on a blocked port, is accepted whether or not its class counter took it, and the model charges a discard to the first port whose reset or containment put the TLP at risk. The held-TLP steps of ecc_double do not record whether the scrubber found an upset word before a functional read did.
+- The reference model does not predict DISCARD_REPLAY or HOST_STALE. HOST_STALE is checked only from below, against the host bridge drops that a port's counters leave out. A TLP cut off by a link down, or a completion of a CPU read that failed on a blocked port, is accepted whether or not its class counter took it, and the model charges a discard to the first port whose reset or containment put the TLP at risk. The input-store and descriptor steps of ecc_double print how many upset words the scrubber reached before a functional read, but check only that DISCARD_UNCORRECTABLE is above zero, so a TLP whose flagged cell the scrubber found first and that was then counted by class would not be caught there.
 - The reference model counts a root-port discard once per write, not per piece, so a peer write split at an egress with a smaller MPS and then dropped would be under-counted. No test drops such a write, because the endpoints cut their writes at their own MPS. The model allows a replay discard for each TLP delivered at a port in the 128 cycles before its link goes down, a window chosen for the bench (the partner acknowledges after 32 cycles by default), not a figure of the specification.
 - With 256 replay-buffer words at most 239 TLPs can be unacknowledged, so the 2048-outstanding limit is never reached.
 - The Murphi replay-pipeline model checks safety and deadlock but no progress property, because rumur's liveness proof over its 600,000 states would take over twenty minutes on two cores.
