@@ -1339,7 +1339,8 @@ copy, at the next falling clock edge.
        sequence ended. The TLP of each pool cell is taken from the order of
        the bank 0 writes since the writes were held and from the cell count
        of one write piece
-     - Exists
+     - Fails (known, seed 1) at output 7: two TLPs found by the stop and
+       DISCARD_UNCORRECTABLE 1. The output 6 step finds two and counts two
    * - ``ecc_pool_scrub_one``
      - Thirty-two 256-byte writes at MPS 512 from port 1 are held toward
        port 6, whose partner takes nothing, so each fills five cells of its
@@ -1351,7 +1352,8 @@ copy, at the next falling clock edge.
        port 6's partner, ECC_UNCORRECTABLE rises by exactly 1 and ECC_LAST
        holds the word with the uncorrectable and scrub bits. After release a
        CPU round trip and mixed traffic pass
-     - Exists
+     - Fails (known, seed 1): DISCARD_UNCORRECTABLE of port 6 is 0 and all
+       32 writes are counted as posted
    * - ``ecc_dma_buffer``
      - Four 4 KB DMA reads of port 2 with its link held, so completion data
        waits in the DMA read-data buffer, and a double-bit error in every
