@@ -1539,6 +1539,11 @@ copy, at the next falling clock edge.
        has risen by exactly 60, no class counter moves, and the link returns
        and carries traffic
      - Exists
+   * - ``replay_discard_contain``
+     - As ``replay_discard_link_down`` with 40 writes toward port 6 and a
+       containment by TRIGGER. DISCARD_REPLAY, read as soon as CONTAIN_STATUS
+       shows the sequence ended, has risen by exactly 40
+     - Exists
    * - ``contain_peer_half``
      - Containment at eight moments after a peer read and a 512-byte
        write enter toward port 1, exactly one UR each

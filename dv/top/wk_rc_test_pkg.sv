@@ -1205,6 +1205,46 @@ package wk_rc_test_pkg;
       cpu_round_trip(port, 'h200, 16, 16);
     endtask
 
+    // the same for a containment, with the count read as soon as the sequence has ended
+    static task test_replay_discard_contain();
+      int port = 6;
+      int count = 40;
+      int received;
+      logic [31:0] replay_start;
+      logic [31:0] replay_end;
+      longint unsigned start;
+      setup(0);
+      read_port_reg(port, 'h140, replay_start);
+      lp[port].hold_acks = 1'b1;
+      received = lp[port].tlps_received;
+      for (int i = 0; i < count; i++) ep[2].mem_write(bar0(port, 'h6000 + 4 * i), pattern(4, i));
+      start = cycle;
+      while (lp[port].tlps_received < received + count) begin
+        if (cycle - start > 50000) begin
+          error($sformatf("port %0d's partner took %0d of %0d writes", port,
+                          lp[port].tlps_received - received, count));
+          return;
+        end
+        @(tick);
+      end
+
+      cpu.port_write(port, 'h118, 32'h1);
+      wait_contained(port, 5'h1F);
+      read_port_reg(port, 'h140, replay_end);
+      $display("replay_discard_contain: DISCARD_REPLAY rose by %0d for %0d unacknowledged TLPs",
+               replay_end - replay_start, count);
+      if (int'(replay_end - replay_start) != count)
+        error($sformatf("port %0d DISCARD_REPLAY rose by %0d, expected %0d", port,
+                        replay_end - replay_start, count));
+      wait_idle(50000);
+      check_discards(port);
+      check_error_status(port, 24'h00_003F);
+
+      lp[port].hold_acks = 1'b0;
+      release_port(port);
+      cpu_round_trip(port, 'h200, 16, 17);
+    endtask
+
     // 512-byte writes toward a port at mps 128 are cut into four pieces each as they enter the
     // store, held there by a partner that takes nothing, and dropped when the port is contained,
     // and DISCARD_POSTED counts every piece
@@ -1683,6 +1723,7 @@ package wk_rc_test_pkg;
         "contain_link_down_egress": test_contain_link_down_egress();
         "contain_split_held": test_contain_split_held();
         "replay_discard_link_down": test_replay_discard_link_down();
+        "replay_discard_contain": test_replay_discard_contain();
         "dma_read_interleave": wk_rc_host_stress::test_dma_read_interleave();
         "dma_stale_link_down": wk_rc_host_stress::test_dma_stale_link_down();
         "dma_stale_contain": wk_rc_host_stress::test_dma_stale_contain();
