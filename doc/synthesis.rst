@@ -79,7 +79,7 @@ Results
 -------
 
 ``make synth`` ran to its end on this RTL, every unit synthesized from the
-block's own netlist. The block has 4,275,318 cells and 775,495 um2 before
+block's own netlist. The block has 4,278,670 cells and 775,993 um2 before
 placement, memory macros included.
 
 .. list-table::
@@ -92,20 +92,20 @@ placement, memory macros included.
      - Area (um2)
    * - Glue (``wk_rc``)
      - 1
-     - 10,522
-     - 1,027
+     - 10,419
+     - 1,017
    * - ``wk_voq`` (input 0)
      - 8
-     - 218,419
-     - 45,054
+     - 216,410
+     - 44,847
    * - ``wk_voq`` (input 8)
      - 1
-     - 213,525
-     - 44,396
+     - 213,079
+     - 44,301
    * - ``wk_root_port`` (port 0, flat)
      - 8
-     - 117,001
-     - 18,870
+     - 117,406
+     - 18,927
    * - ``wk_reasm`` (output 0)
      - 8
      - 88,330
@@ -116,12 +116,12 @@ placement, memory macros included.
      - 15,933
    * - ``wk_host_bridge``
      - 1
-     - 268,920
-     - 49,075
+     - 285,166
+     - 50,766
    * - ``wk_sched``
      - 1
-     - 120,697
-     - 14,668
+     - 120,417
+     - 14,650
    * - ``wk_xbar``
      - 1
      - 41,174
@@ -132,8 +132,8 @@ placement, memory macros included.
      - 4,364
    * - ``wk_contain``
      - 1
-     - 30,597
-     - 4,515
+     - 31,364
+     - 4,646
    * - ``wk_cfg``
      - 1
      - 29,296
@@ -147,14 +147,16 @@ placement, memory macros included.
      - 15,304
      - 2,250
 
-One setup path fails at 384 MHz. In every root-port input, the path from the
-write stage's commit register (``u_write/commit_q``) through the tail update
-to the discard counters (``discard_q``) of ``wk_voq`` has -17.5 ps of slack
-over 50 cells, at two endpoints per copy. On reinitialization the counters
-load the stored count of this cycle less the heads already sent, which puts
-the commit of the same cycle and nine subtractions per class on the path.
-Input 8's worst path, from the same register to ``host_lost_q``, has
-+373.7 ps. The worst path inside each unit is given below.
+No setup path fails at 384 MHz. The worst path, at +382.7 ps over 44 cells,
+starts at the flow-control state of root port 0's data link layer
+(``u_dll.u_fc.state``) and leaves the port as its link-active flag
+(``dl_active``). ``wk_contain`` merges that flag into ``contain.blocked[0]``,
+which holds back the output valid of the host bridge's multiplexer
+(``u_mux``), and the path ends at the credit-return accumulator of input 8
+(``acc_data_q``). Note that ``contain.blocked[0]`` fans out to every port and
+is driven by a single OR3x1 gate before placement. Its pins in root-port
+copies 2 to 7 carry no load in this run, so the slack of this path is
+optimistic. The worst path inside each unit is given below.
 
 .. list-table::
    :header-rows: 1
@@ -164,25 +166,32 @@ Input 8's worst path, from the same register to ``host_lost_q``, has
      - Setup slack (ps)
      - Worst path
    * - ``wk_voq`` (input 0)
-     - -17.5
-     - ``u_write/commit_q`` to ``discard_q``
+     - +415.5
+     - ``u_head/link_pipe_kind_q`` to the address of the link memory
    * - ``wk_voq`` (input 8)
-     - +373.7
-     - ``u_write/commit_q`` to ``host_lost_q``
+     - +459.1
+     - ``u_write/commit_q`` to ``acc_data_q``
    * - ``wk_root_port`` (port 0)
-     - +572.8
-     - ``u_dll.u_fc.state`` to ``u_egress`` credit counters, through the glue
+     - +520.2
+     - ``u_dll.u_fc.state`` to the data credits of ``u_egress``, through
+       ``wk_contain`` and output 0
    * - ``wk_sched``
-     - +586.2
+     - +583.3
      - ``phase`` to ``u_merge/delta``
    * - ``wk_host_bridge``
-     - +588.3
-     - ``u_sub_rd/bu_len_q`` to ``u_sub_rd/u_req_fifo``
+     - +636.8
+     - ``u_sub_rd/bu_addr_q`` to ``u_sub_rd/u_req_fifo``
 
-Between units, no path fails. The worst ones start at the flow-control state
-of root port 0's data link layer (``u_dll.u_fc.state``) and reach input 8, the
-scheduler, the outputs, the host bridge and the egress of root port 1 through
-the glue.
+On the RTL before the count of TLPs held at a reinitialization was taken off
+the commit decision, the path from the write stage's commit register
+(``u_write/commit_q``) to the discard counters (``discard_q``) of every
+root-port input failed by -17.5 ps. The worst path from that register now ends
+at ``stored_q`` with +568.1 ps, and the worst path into ``discard_q`` starts
+at the read pipeline of the link memory with +592.7 ps.
+
+No path between units fails either. The ones that start at root port 0's
+flow-control state pass through ``wk_contain``, and the one from the host
+bridge to ``wk_cfg`` passes through the glue.
 
 .. list-table::
    :header-rows: 1
@@ -194,27 +203,31 @@ the glue.
      - Endpoint
    * - ``wk_root_port`` (``u_dll.u_fc.state``)
      - ``wk_voq`` (input 8)
-     - +508.2
+     - +382.7
      - ``acc_data_q``
+   * - ``wk_root_port`` (port 0)
+     - ``wk_root_port`` (port 1)
+     - +520.2
+     - Data credits of ``u_egress``
    * - ``wk_root_port``
      - ``wk_sched``
-     - +586.2
+     - +525.3
      - ``u_merge/same_component``
+   * - ``wk_voq`` (input 0)
+     - ``wk_root_port`` (port 0)
+     - +619.7
+     - ``u_peer.free`` (forwarded-request table)
    * - ``wk_root_port``
      - ``wk_reasm``
-     - +708.6
+     - +684.3
      - ``dropped_q``
    * - ``wk_host_bridge``
      - ``wk_cfg``
-     - +753.9
+     - +757.9
      - ``u_blk/u_host_discards``
-   * - ``wk_root_port``
-     - ``wk_host_bridge``
-     - +782.9
-     - ``u_mux/data_avail_q``
 
 The report keeps the worst path to each of the 20,000 worst endpoints, whose
-slack reaches +814.5 ps, so every other path has at least that much. Apart
+slack reaches +818.2 ps, so every other path has at least that much. Apart
 from the paths between units above, no endpoint of ``wk_reasm``, ``wk_cfg``,
 ``wk_xbar``, ``wk_cpl_tracker``, ``wk_contain``, ``wk_reasm_quota`` or
 ``wk_scrub`` is among them.
@@ -222,5 +235,5 @@ from the paths between units above, no endpoint of ``wk_reasm``, ``wk_cfg``,
 The worst hold slack is +61.7 ps, on flops that drive output ports, with
 the clock still ideal.
 
-On the shared eight-core machine the units took 80 minutes, two or three at a
-time, and the timing run took 29 minutes with 5 GB.
+On the shared eight-core machine the units took 47 minutes, two or three at a
+time, and the timing run took 31 minutes with 5 GB.
