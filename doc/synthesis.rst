@@ -55,8 +55,8 @@ the bit of port 0 in every copy. Input 8 and output 8 have their own netlists.
 
 Copies 0 and 1 of the root port, input and output are linked in the timing
 run, and copies 2 to 7 enter it as black boxes (``SYNTH_STA_COPIES``). With
-every copy linked, OpenSTA grew past 11 GB before its first report and was
-stopped, because the machine was shared with other jobs. A black box
+every copy linked, OpenSTA holds 11.8 GB by its first report, which is more
+than a machine shared with other jobs can spare for the whole run. A black box
 has no timing arcs and no pin load, so the nets that fan out to all nine ports
 (grants, crossbar data, containment state) are timed with two of their eight
 root-port loads. ``SYNTH_STA_COPIES="0 1 2 3 4 5 6 7"`` links every copy.
@@ -153,10 +153,7 @@ starts at the flow-control state of root port 0's data link layer
 (``dl_active``). ``wk_contain`` merges that flag into ``contain.blocked[0]``,
 which holds back the output valid of the host bridge's multiplexer
 (``u_mux``), and the path ends at the credit-return accumulator of input 8
-(``acc_data_q``). Note that ``contain.blocked[0]`` fans out to every port and
-is driven by a single OR3x1 gate before placement. Its pins in root-port
-copies 2 to 7 carry no load in this run, so the slack of this path is
-optimistic. The worst path inside each unit is given below.
+(``acc_data_q``). The worst path inside each unit is given below.
 
 .. list-table::
    :header-rows: 1
@@ -234,6 +231,17 @@ from the paths between units above, no endpoint of ``wk_reasm``, ``wk_cfg``,
 
 The worst hold slack is +61.7 ps, on flops that drive output ports, with
 the clock still ideal.
+
+Note that ``contain.blocked[0]`` fans out to every port and is driven by a
+single OR3x1 gate before placement, and its pins in root-port copies 2 to 7
+carry no load in the run above. The run with every copy linked,
+``make synth SYNTH_STA_COPIES="0 1 2 3 4 5 6 7" SYNTH_PATHS=1000``, was
+stopped after its report of the ten worst setup paths, before the endpoint and
+hold reports, because the machine ran short of memory. In that report the gate
+takes 425.6 ps instead of 149.7 ps, and the worst path above has +51.9 ps. The
+other nine of the ten end in input 8 and in the scheduler
+(``u_merge/same_component``, +169.8 ps through input 6), so no setup path
+fails with every copy linked either.
 
 On the shared eight-core machine the units took 47 minutes, two or three at a
 time, and the timing run took 31 minutes with 5 GB.
