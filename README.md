@@ -140,7 +140,7 @@ not been measured.
 | Same, `wk_host_bridge` alone | 281,801 cells, 50,393 um2, worst setup slack +482.9 ps with the read pool, stale marks and AR room check (port to port through the room check), +709.0 ps between flops, hold +61.7 ps, no failing path | `make synth SYNTH_TOP=wk_host_bridge` |
 | Same, `wk_contain` alone | 28,087 cells, worst setup slack +1,502 ps (containment sequencing +1,643 ps, no multicycle path), hold +61.7 ps, measured with 34 discard sources before each egress had one of its own (42 now) | `make synth SYNTH_TOP=wk_contain SYNTH_PARAMS="NUM_DISCARD_SRC 34"` |
 | Same, `wk_cpl_tracker`, `wk_xbar` and `wk_cfg` alone | +1,091 ps, +1,814 ps and +1,344 ps, measured on an earlier RTL | `make synth SYNTH_TOP=...` |
-| Same, whole block (`wk_rc`), every unit mapped from the block's netlist and linked in one timing run | 4,278,670 cells, 775,993 um2 with macros. No failing setup path: worst +382.7 ps, from port 0's flow-control state through `contain.blocked[0]` to input 8, between units. Worst inside a unit +415.5 ps (root-port `wk_voq`, into the link memory address), and +592.7 ps into the root-port `wk_voq` discard counters, which failed by -17.5 ps before the count of TLPs held at a reinitialization was taken off the commit decision. Hold +61.7 ps with an ideal clock. The timing run links root-port copies 0 and 1 of each unit. With every copy linked, the worst path has +51.9 ps (ten worst setup paths only, the run stopped for memory before its other reports) | `make synth`, `make synth SYNTH_STA_COPIES="0 1 2 3 4 5 6 7" SYNTH_PATHS=1000` |
+| Same, whole block (`wk_rc`), every unit mapped from the block's netlist and linked in one timing run | 4,278,670 cells, 775,993 um2 with macros. No failing setup path: worst +382.7 ps, from port 0's flow-control state through `contain.blocked[0]` to input 8, between units. Worst inside a unit +415.5 ps (root-port `wk_voq`, into the link memory address), and +592.7 ps into the root-port `wk_voq` discard counters, which failed by -17.5 ps before the count of TLPs held at a reinitialization was taken off the commit decision. Hold +61.7 ps with an ideal clock. The timing run links root-port copies 0 and 1 of each unit. With every copy linked, the same path has +51.9 ps and hold +61.7 ps, which overstates the load on `contain.blocked[0]` | `make synth`, `make synth SYNTH_STA_COPIES="0 1 2 3 4 5 6 7" SYNTH_PATHS=1000` |
 | Formal proofs: FIFO order and fill, triplicated register voting, peer table ownership, scheduler grants as revalidated matchings, VOQ free list, posted-first ordering, containment step bounds and turns | 9 full proofs pass, the tracker's exactly-once tag ends bounded to 16 cycles and the containment turns bounded to 26 cycles pass | `make formal` |
 | Mutants: 30 one-line faults, at most two waived | 28 killed, m12 and m19 waived. m29 and m32 lost their lines to the reworked containment sequencer and retention draw and were replaced by m36 and m37, drawn by the same script, both killed | `make mutants` |
 | Coverage: 90% of RTL lines and branches, and the test plan's cover points | 96.6% of lines (1,339 of 1,386) and 98.2% of branches (2,272 of 2,314) over every unit bench and the top bench's CI tests, no exclusion, on the RTL before the last merges. 20 of 22 cover properties hit, and the other two (`c_cpl_with_timeout`, `c_cpl_with_own_timeout`, a completion and a timeout in one cycle) are bound in the tracker bench since, whose tests random and reset_mid hit them 5,011 and 27 times in a coverage build of that bench alone | `make coverage` |
@@ -170,7 +170,7 @@ Each line gives an open problem and its reason.
 - The output bench test `pool_dbe_scrub` is a listed known failure. A double-bit error that the scrubber finds in a pool word is not tied to the TLP that holds the word, so that TLP is dropped at containment and counted by class instead of in DISCARD_UNCORRECTABLE.
 - A double-bit error stays in its word until the word is written again, because the scrubber never writes back a word with an uncorrectable lane. By reading, a word that no functional access writes again (a link or descriptor of a cell not reused, or a free-list word above the stack's reach) is found again on every scrub pass, so its root port is contained, or input 8 reinitialized, once per pass. No test runs a second pass over such a word.
 - The index of a host request whose header beat takes a double-bit error in input 8 stays out of allocation until input 8 next holds no host request, and the request ends at its timeout, because its tag cannot be read. The reinitialization of input 8 waits for every TLP already crossing, so an output that stops taking cells without being flushed holds up the host input.
-- `make synth` times the block before placement with root-port copies 0 and 1 of each unit linked, because all eight copies hold 11.8 GB in OpenSTA, so the black-boxed copies add no pin load to the nets that fan out to every port. The worst path crosses one of them, `contain.blocked[0]`, which a single unbuffered gate drives before placement, and with every copy linked its slack falls from +382.7 ps to +51.9 ps. That run was stopped after its ten worst setup paths, because the machine ran short of memory, so its endpoint and hold reports were not produced. Hold was timed with an ideal clock only.
+- `make synth` times the block before placement with root-port copies 0 and 1 of each unit linked, because all eight copies take OpenSTA to 11.8 GB, so the nets that fan out to every port miss the pin load of six copies. Linking every copy does not give the true load either, because every copy is port 0's netlist and loads bit 0 of each per-port signal with its own-port logic. The worst path crosses such a net, `contain.blocked[0]`, driven by a single unbuffered gate before placement, and its slack is +382.7 ps with two copies and +51.9 ps with eight. Hold was timed with an ideal clock only.
 - `make pnr` has not been run, no layout has been run, and the gate-level check from X in Icarus has not been run. `wk_sched` has not been timed after layout.
 - The root port is synthesized flat in `make synth`. With its submodules kept, the modport outputs that its ingress and egress leave unassigned become undriven output ports, which Yosys reports as 43 second drivers. None is a real driver, and `make synth SYNTH_TOP=wk_root_port` with the hierarchical unit configuration still stops at that check.
 - `make coverage` is not part of CI. Its last run (every unit bench and the top bench's CI tests) was on the RTL before the last merges, and the tracker bench's cover properties were bound after it, so their hits come from a coverage build of that bench alone.
