@@ -24,6 +24,7 @@ rtl/common/wk_order_if.sv
 rtl/common/wk_tag_if.sv
 rtl/common/wk_depart_if.sv
 rtl/common/wk_discard_if.sv
+rtl/common/wk_replay_drop_if.sv
 rtl/common/wk_contain_stat_if.sv
 rtl/common/wk_blk_stat_if.sv
 rtl/switch/wk_reasm_ledger_if.sv
@@ -72,6 +73,7 @@ rtl/switch/wk_sched.sv
 rtl/switch/wk_xbar.sv
 rtl/switch/wk_reasm_arrive.sv
 rtl/switch/wk_reasm_list.sv
+rtl/switch/wk_reasm_scan.sv
 rtl/switch/wk_reasm_quota.sv
 rtl/switch/wk_reasm_read.sv
 rtl/switch/wk_reasm.sv
