@@ -136,7 +136,7 @@ not been measured.
 | Same, `wk_voq` for a root-port input alone | 216,366 cells, worst setup slack +287.1 ps, no failing path, after the count of TLPs held at a reinitialization was taken off the commit decision (-34.9 ps before) | `make synth SYNTH_TOP=wk_voq SYNTH_PARAMS="INPUT 0"` |
 | Same, `wk_voq` for input 8 alone | 213,069 cells, worst setup slack +235.5 ps, no failing path | `make synth SYNTH_TOP=wk_voq SYNTH_PARAMS="INPUT 8"` |
 | Same, `wk_reasm` for a root-port output alone | 97,246 cells, 15,621 um2, worst setup slack +533.7 ps with the pool scan (port to flop, from `reasm_valid` through the moved counts into the class discard count), +1,500 ps between flops, hold +61.7 ps, no failing path | `make synth SYNTH_TOP=wk_reasm SYNTH_PARAMS="OUTPUT 0"` |
-| Same, `wk_reasm` for output 8 alone | 98,377 cells, 15,885 um2, worst setup slack +796.7 ps (from the `contain.blocked` input to `dropped_q`), +1,158 ps between flops, hold +61.7 ps, no failing path | `make synth SYNTH_TOP=wk_reasm SYNTH_PARAMS="OUTPUT 8"` |
+| Same, `wk_reasm` for output 8 alone | 103,914 cells, 16,437 um2, worst setup slack +693.0 ps with the pool scan (from the `contain.blocked` input to `dropped_q`), +1,030 ps from a register (the list head into the pool macros' write enable), hold +61.7 ps, no failing path | `make synth SYNTH_TOP=wk_reasm SYNTH_PARAMS="OUTPUT 8"` |
 | Same, `wk_host_bridge` alone | 281,801 cells, 50,393 um2, worst setup slack +482.9 ps with the read pool, stale marks and AR room check (port to port through the room check), +709.0 ps between flops, hold +61.7 ps, no failing path | `make synth SYNTH_TOP=wk_host_bridge` |
 | Same, `wk_contain` alone | 30,862 cells, 4,605 um2, worst setup slack +1,273 ps (the DISCARD_REPLAY increment), containment sequencing +1,682 ps with no multicycle path, hold +61.7 ps, with 42 discard sources | `make synth SYNTH_TOP=wk_contain SYNTH_PARAMS="NUM_DISCARD_SRC 42"` |
 | Same, `wk_cpl_tracker`, `wk_xbar` and `wk_cfg` alone | +1,091 ps, +1,814 ps and +1,344 ps, measured on an earlier RTL | `make synth SYNTH_TOP=...` |
