@@ -85,7 +85,7 @@ synth-unit:
 comma := ,
 SYNTH_UNITS ?= wk_root_port,PORT,0 wk_voq,INPUT,0 wk_voq,INPUT,8 wk_sched wk_xbar \
   wk_reasm,OUTPUT,0 wk_reasm,OUTPUT,8 wk_reasm_quota wk_host_bridge wk_cpl_tracker \
-  wk_contain,NUM_DISCARD_SRC,42 wk_cfg wk_scrub,NUM_RAMS,73,NUM_UPSET_SRC,17
+  wk_contain,NUM_DISCARD_SRC,43 wk_cfg wk_scrub,NUM_RAMS,73,NUM_UPSET_SRC,17
 
 synth-units:
 	$(foreach unit,$(SYNTH_UNITS),$(MAKE) synth-unit SYNTH_TOP=$(firstword $(subst $(comma), ,$(unit))) \

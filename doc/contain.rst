@@ -32,7 +32,8 @@ Ports
        Index 8 is the host port
    * - ``discard[NUM_DISCARD_SRC]``
      - ``wk_discard_if.dst``
-     - Dropped TLPs, one source per unit instance
+     - Dropped TLPs, one source per unit instance and one for the CPU writes
+       that the host bridge drops, 43 in the block
    * - ``replay_drop[8]``
      - ``wk_replay_drop_if.dst``
      - Unacknowledged TLPs dropped together by the data link layer of root
@@ -671,8 +672,9 @@ sign-off flows have not been run. The per-module figures for
 ``wk_contain_seq`` predate the overlapping stages and the step bounds, and
 ``wk_peer_table`` has not been synthesized on its own.
 
-The whole unit, with its 42 discard sources of the block and the replay drop
-counts, was synthesized with
+The whole unit, with 42 discard sources (one fewer than the block now has,
+because the host bridge's source came later) and the replay drop counts, was
+synthesized with
 ``make synth SYNTH_TOP=wk_contain SYNTH_PARAMS="NUM_DISCARD_SRC 42"``: 30,862
 cells and 4,605 um2, worst setup slack +1,273 ps (the increment of a
 DISCARD_REPLAY counter, 42 sources and the drop count, 25 levels), +1,682 ps

@@ -349,7 +349,9 @@ ingress checks of the interface specification) and are not counted here.
      - The same counters of port p, by class
    * - Answered from the forwarded-request table of port p in step 4
      - DISCARD_NONPOSTED of port p
-   * - Reaching port p while it is blocked
+   * - Reaching port p while it is blocked, including each memory write of
+       a CPU burst that the host bridge decoded for port p while it was
+       blocked
      - The same counters of port p, by class
    * - Unacknowledged in the replay buffer of port p when it enters
        DL_Inactive. They are counted together, before the port reset or
@@ -361,7 +363,7 @@ ingress checks of the interface specification) and are not counted here.
    * - Message dropped quietly at port p
      - MSG_DROPPED of port p
    * - Host request not carried out because its tag ended before it left the
-       host input
+       host input. CPU writes are never counted here
      - HOST_DISCARDS
    * - Discarded because of a double-bit error in a memory of the host port
      - HOST_UNCORRECTABLE

@@ -66,7 +66,12 @@ Ports
      - Windows, bus ranges, memory enable and MPS of each root port
    * - ``contain``
      - ``wk_contain_if.unit``
-     - ``blocked`` of each root port, and the discard count of port 8
+     - ``blocked`` of each root port. The done bits and ``discard_pulse``
+       are driven low
+   * - ``discard``
+     - ``wk_discard_if.src``
+     - Memory writes of CPU bursts dropped for a blocked root port, each with
+       that port and DISCARD_POSTED
    * - ``scrub``
      - ``wk_scrub_if.ram``
      - Scrub slot of the read buffer
@@ -128,7 +133,8 @@ of 0xFFFF_FFFF in every dword of every beat.
      - Memory writes, OKAY
      - One memory read request or several (see CPU reads)
    * - Root port window of a blocked port
-     - Discarded and counted once per burst, OKAY
+     - Discarded, OKAY. Each memory write counted in DISCARD_POSTED of the
+       port (see CPU writes)
      - SLVERR, all ones
    * - ECAM, forwarded to a root port
      - Configuration write. OKAY on SC, SLVERR on any other status,
@@ -192,6 +198,20 @@ of the burst, and every memory write of the earlier bursts, has been
 accepted by input 8 (the end beat's valid and ready). A configuration write
 takes a tag and answers once its completion arrives or the tag ends. A
 register or bus 0 write answers when ``wk_cfg`` responds.
+
+The blocked state of the target port is sampled once per burst, when the
+burst is decoded on leaving the address register. A burst decoded while its
+port is blocked is taken through the splitter like any other, at one view or
+one closed write per cycle, but nothing is sent. Each memory write that it
+would have made is reported on ``discard`` in the cycle after it closes, so
+DISCARD_POSTED of the port rises by the number of writes that the splitting
+rule gives, and a burst with no strobe set counts nothing. Its response is
+OKAY and does not wait for earlier writes to enter input 8. The burst is discarded even if
+the port reopens before its W data arrives. A burst decoded before its port
+was blocked sends its writes to input 8, which discards each one that arrives
+while the port is still blocked and counts it in the same counter. Every
+write of a burst is therefore either sent or counted at its port, and
+HOST_DISCARDS takes none of them.
 
 CPU reads
 ---------
@@ -627,9 +647,8 @@ Error events
 
 Two errors of one kind that meet in a cycle give pulses in successive
 cycles. The two buffers also report their scrub results and functional errors
-on ``scrub`` and ``dma_scrub``. The bridge counts one discard on ``contain.discard_pulse[8]`` for
-each write burst dropped for a blocked port and drives no other containment
-signal, because the VOQ, the reassembly and the tracker carry out the flush.
+on ``scrub`` and ``dma_scrub``. The bridge drives no containment signal,
+because the VOQ, the reassembly and the tracker carry out the flush.
 
 Verification
 ------------
@@ -654,6 +673,14 @@ input 8 and the tag protocol.
      - Every memory write against the splitting rule, byte by byte, for
        random bursts with full, contiguous, random and dword-gap strobes to
        3 DW and 4 DW windows and across 512-byte boundaries
+   * - ``wr_blocked``
+     - Bursts of every type, size and strobe style to two blocked ports among
+       writes that go through. Every report names its port and
+       DISCARD_POSTED, and the count at each port equals the writes that the
+       splitting model gives. Then port 3 is blocked for 1,500 cycles under a
+       stream of short bursts with input 8 slowed, and every write reaches
+       input 8 or is counted, never both, with some of each and some writes
+       reaching input 8 while the port is blocked
    * - ``b_timing``
      - Write responses never ahead of their memory writes, with input 8
        stalled and its posted data credits used up, and configuration and
@@ -782,8 +809,8 @@ Every test passes with its fixed seed under ``make test-host``. The
 ``in_stale_contain``, ``in_stale_reset``, ``in_stale_random``,
 ``in_error_one``, ``in_read_pass``, ``in_stale_wrap``, ``in_stale_held``,
 ``rd_order``, ``rd_buffer``, ``rd_many``, ``fixed_wrap``, ``b_timing``,
-``timeout``, ``r_stall`` and ``msi`` tests also pass with seeds 2 to 8 on the
-current RTL. The other tests were last run with seeds 2 to 16 on the earlier
+``timeout``, ``r_stall``, ``msi``, ``wr_split``, ``wr_blocked`` and ``decerr``
+tests also pass with seeds 2 to 8 on the current RTL. The other tests were last run with seeds 2 to 16 on the earlier
 completion path, which had room for 16 beats. The bench has no upset
 injection into either buffer, so the poisoned completion of a double-bit
 error in the DMA read-data buffer is not tested.

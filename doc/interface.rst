@@ -1022,9 +1022,11 @@ port. Take the bytes of the burst in the order their beats arrive, each with
 its address from the burst type, keeping only the bytes whose strobes are set
 and that lie in the beat's active lanes. A run is a maximal sequence of these
 bytes with consecutive addresses. Each run is cut at each address that is a
-multiple of 512, and each piece becomes one memory write. So a write is broken
-wherever the strobes are not contiguous, a FIXED burst gives one write or more
-per beat, and a WRAP burst is broken where it wraps. A burst with no strobe set
+multiple of 512, and each piece becomes one memory write. A run never
+continues from one beat of a FIXED burst into the next, even where the next
+beat's bytes follow on. So a write is broken wherever the strobes are not
+contiguous, a FIXED burst gives one write or more per beat, and a WRAP burst
+is broken where it wraps. A burst with no strobe set
 produces no request. The writes use requester ID 0000h, tag 0, TC 0, RO 0,
 IDO equal to IDO Request Enable of the port, and the 32-bit header format for
 addresses below 4 GB.

@@ -720,6 +720,11 @@ Host bridge (host)
    * - ``write_split``
      - Runs of strobes, 512-byte cuts, B after all writes entered the input
      - Exists as ``wr_split``
+   * - ``write_blocked``
+     - Each memory write of a burst to a blocked port counted in
+       DISCARD_POSTED of that port, and writes in flight when a port becomes
+       blocked reach the input or are counted, never both
+     - Exists as ``wr_blocked``
    * - ``read_id_order``
      - R order per ID, interleaving across IDs
      - Exists as ``rd_order``

@@ -1,4 +1,5 @@
 rtl/common/wk_pkg.sv
+rtl/common/wk_reg_pkg.sv
 rtl/common/wk_tlp_if.sv
 rtl/common/wk_err_if.sv
 rtl/common/wk_scrub_if.sv
@@ -7,6 +8,7 @@ rtl/common/wk_mmio_if.sv
 rtl/common/wk_contain_if.sv
 rtl/common/wk_credit_ret_if.sv
 rtl/common/wk_tag_if.sv
+rtl/common/wk_discard_if.sv
 -f rtl/prim.f
 -f rtl/prim_sim_macros.f
 rtl/host/wk_host_pkg.sv

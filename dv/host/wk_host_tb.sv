@@ -103,6 +103,7 @@ module wk_host_tb;
   wk_mmio_if mmio ();
   wk_port_cfg_if route[NUM_ROOT_PORTS] ();
   wk_contain_if contain ();
+  wk_discard_if discard ();
   wk_scrub_if scrub ();
   wk_scrub_if dma_scrub ();
   wk_err_if err ();
@@ -181,6 +182,7 @@ module wk_host_tb;
       .mmio         (mmio),
       .route        (route),
       .contain      (contain),
+      .discard      (discard),
       .scrub        (scrub),
       .dma_scrub    (dma_scrub),
       .err          (err),
@@ -218,6 +220,10 @@ module wk_host_tb;
   logic [2:0] ep_status = CPL_SC;
   logic ep_poison = 1'b0;
   logic [NUM_ROOT_PORTS-1:0] blocked = '0;
+  // memory writes to this port are counted as they reach input 8, not matched
+  int loose_port = -1;
+  int loose_seen;
+  int loose_blocked;
   wk_mps_e port_mps[NUM_ROOT_PORTS];
   logic port_rcb128[NUM_ROOT_PORTS];
   logic port_ido_cpl[NUM_ROOT_PORTS] = '{default: 1'b1};
@@ -260,10 +266,20 @@ module wk_host_tb;
   assign contain.tags_valid  = 1'b0;
   assign contain.tags_port   = '0;
 
+  // cpu writes dropped for a blocked port, by the port they are counted at
   int discards;
+  int port_discards[NUM_ROOT_PORTS];
 
   always @(posedge clk) begin
-    if (rst_n && contain.discard_pulse[HOST_PORT]) discards++;
+    if (rst_n && discard.valid) begin
+      discards++;
+      if (int'(discard.port) >= NUM_ROOT_PORTS)
+        fail($sformatf("discard at port %0d", discard.port));
+      else port_discards[discard.port]++;
+      if (discard.kind != wk_reg_pkg::DISCARD_POSTED)
+        fail($sformatf("discard of counter %0d, expected DISCARD_POSTED", discard.kind));
+    end
+    if (rst_n && contain.discard_pulse != 0) fail("bridge raised a containment discard pulse");
     if (rst_n && (contain.flush_done != 0 || contain.reasm_done != 0 || contain.tags_done))
       fail("bridge raised a containment done bit");
   end
@@ -993,6 +1009,11 @@ module wk_host_tb;
     else port = port_of_addr(tlp.address());
     if (port < 0) begin
       fail($sformatf("request to %h reaches no port", tlp.address()));
+      return;
+    end
+    if (tlp.fmt() [1] && tlp.kind() == TYPE_MEM && port == loose_port) begin
+      loose_seen++;
+      if (blocked[port]) loose_blocked++;
       return;
     end
     if (tlp.fmt() [1]) begin
@@ -2110,8 +2131,120 @@ module wk_host_tb;
       random_write(8'd5, k % 6, 1'b0, 15, 0);
     end
     drain();
-    if (discards != 1) fail($sformatf("%0d discards counted for the contained port", discards));
+    if (discards != 1 || port_discards[6] != 1)
+      fail($sformatf(
+           "%0d discards counted, %0d of them at the contained port", discards, port_discards[6]));
     blocked = '0;
+  endtask
+
+  // A burst to a blocked port, of random shape and strobes. Returns the
+  // memory writes it would have made, each of which must be counted.
+  task automatic blocked_write(input logic [7:0] id, input int port, input int max_len,
+                               output int count);
+    logic       [ 63:0] addr;
+    logic       [127:0] data  [$];
+    logic       [ 15:0] strb  [$];
+    mem_write_t         writes[$];
+    int                 len;
+    int                 size;
+    logic       [  1:0] burst;
+    int                 style;
+    size = ($urandom_range(3) == 0) ? $urandom_range(3) : 4;
+    burst = 2'($urandom_range(2));
+    style = $urandom_range(3);
+    len = (burst == 2'b10) ? (2 << $urandom_range(3)) - 1 : $urandom_range(max_len);
+    addr = ($urandom_range(1) != 0) ? pref_addr(port, $urandom_range(32'hFFFF)) :
+        mem_addr(port, $urandom_range(32'hFFFF));
+    addr = addr & ~((64'd1 << size) - 1);
+    if ((addr & 64'hFFF) + 64'((len + 1) << size) > 64'h1000) addr = addr & ~64'hFFF;
+    for (int beat = 0; beat <= len; beat++) begin
+      logic [127:0] value;
+      for (int k = 0; k < 4; k++) value[32*k+:32] = $urandom;
+      data.push_back(value);
+      strb.push_back(random_strobe(
+                     style, beat_lanes(beat_address(addr, len, size, burst, beat), size)));
+    end
+    split_write(addr, len, size, burst, data, strb, writes);
+    count = writes.size();
+    cpu_write(id, addr, len, size, burst, data, strb, EXPECT_NONE, 2'b00, port);
+  endtask
+
+  task automatic test_wr_blocked();
+    int expected[NUM_ROOT_PORTS];
+    int count;
+    logic [127:0] data[$];
+    logic [15:0] strb[$];
+    mem_write_t writes[$];
+    voq_ready_rate = 70;
+    blocked = 8'h44;
+
+    // bursts of every shape to ports 2 and 6 among writes that go through
+    for (int k = 0; k < 160; k++) begin
+      int port;
+      port = (k % 2 == 0) ? 2 : 6;
+      blocked_write(8'($urandom_range(7)), port, 40, count);
+      expected[port] += count;
+      if (k % 4 == 0)
+        random_write(8'($urandom_range(7)), (k % 8 == 0) ? 1 : 5, 1'($urandom_range(1)), 20,
+                     $urandom_range(3));
+      if (k % 20 == 0) wait_cycles(40);
+    end
+
+    // cut at 512-byte boundaries, and a burst with no strobe set
+    for (int beat = 0; beat < 64; beat++) begin
+      data.push_back({4{$urandom}});
+      strb.push_back(16'hFFFF);
+    end
+    split_write(mem_addr(2, 32'h1F8), 63, 4, 2'b01, data, strb, writes);
+    expected[2] += writes.size();
+    cpu_write(8'd3, mem_addr(2, 32'h1F8), 63, 4, 2'b01, data, strb, EXPECT_NONE, 2'b00, 2);
+    for (int beat = 0; beat < 64; beat++) strb[beat] = '0;
+    cpu_write(8'd3, mem_addr(6, 32'h400), 63, 4, 2'b01, data, strb, EXPECT_NONE, 2'b00, 6);
+    drain();
+    for (int port = 0; port < NUM_ROOT_PORTS; port++) begin
+      if (port_discards[port] != expected[port])
+        fail($sformatf(
+             "%0d discards counted at port %0d, expected %0d",
+             port_discards[port],
+             port,
+             expected[port]
+             ));
+    end
+    if (expected[2] < 200 || expected[6] < 200) fail("too few dropped writes");
+
+    // Port 3 is blocked for a while under a stream of writes with input 8
+    // slowed. Each write reaches input 8 or is counted here, never both.
+    blocked = '0;
+    loose_port = 3;
+    voq_ready_rate = 15;
+    expected[3] = 0;
+    for (int k = 0; k < 200; k++) begin
+      blocked_write(8'($urandom_range(7)), 3, 3, count);
+      expected[3] += count;
+      if (k % 4 == 0) random_write(8'($urandom_range(7)), 4, 1'b0, 3, 0);
+    end
+    wait_cycles(150);
+    blocked[3] = 1'b1;
+    wait_cycles(1500);
+    blocked[3] = 1'b0;
+    drain();
+    if (port_discards[3] + loose_seen != expected[3])
+      fail($sformatf(
+           "port 3: %0d writes reached input 8 and %0d were counted, expected %0d in all",
+           loose_seen,
+           port_discards[3],
+           expected[3]
+           ));
+    if (port_discards[3] == 0 || loose_seen == loose_blocked || loose_blocked == 0)
+      fail($sformatf(
+           "port 3 closed outside the stream: %0d counted, %0d reached input 8, %0d while blocked",
+           port_discards[3],
+           loose_seen,
+           loose_blocked
+           ));
+    $display("port 3: %0d counted, %0d reached input 8, %0d of them while blocked",
+             port_discards[3], loose_seen, loose_blocked);
+    loose_port = -1;
   endtask
 
   task automatic test_cfg();
@@ -3047,6 +3180,7 @@ module wk_host_tb;
       "rd_many": test_rd_many();
       "fixed_wrap": test_fixed_wrap();
       "decerr": test_decerr();
+      "wr_blocked": test_wr_blocked();
       "cfg": test_cfg();
       "timeout": test_timeout();
       "in_write": test_in_write();

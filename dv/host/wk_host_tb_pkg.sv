@@ -238,12 +238,16 @@ package wk_host_tb_pkg;
   } mem_write_t;
 
   // Strobed bytes in the active lanes, taken in beat order, form runs of
-  // consecutive addresses, and each run is cut at every multiple of 512.
+  // consecutive addresses, and each run is cut at every multiple of 512. A
+  // run of a FIXED burst never continues into the next beat, even where the
+  // next beat's bytes follow on, because such a burst gives one write or more
+  // per beat.
   function automatic void split_write(input logic [63:0] addr, input int len, input int size,
                                       input logic [1:0] burst, input logic [127:0] data[$],
                                       input logic [15:0] strb[$], ref mem_write_t writes[$]);
     logic [63:0] byte_addr [$];
     logic [ 7:0] byte_value[$];
+    int          byte_beat [$];
     int          first;
     for (int beat = 0; beat <= len; beat++) begin
       logic [63:0] beat_addr;
@@ -254,6 +258,7 @@ package wk_host_tb_pkg;
         if (!lanes[lane] || !strb[beat][lane]) continue;
         byte_addr.push_back({beat_addr[63:4], 4'(lane)});
         byte_value.push_back(data[beat][8*lane+:8]);
+        byte_beat.push_back(beat);
       end
     end
     first = 0;
@@ -264,7 +269,7 @@ package wk_host_tb_pkg;
       logic       [63:0] dw_last;
       last = first;
       while (last + 1 < byte_addr.size() && byte_addr[last+1] == byte_addr[last] + 1 &&
-             byte_addr[last+1][8:0] != 0)
+             byte_addr[last+1][8:0] != 0 && (burst != 2'b00 || byte_beat[last+1] == byte_beat[last]))
       last++;
       dw_first     = byte_addr[first] >> 2;
       dw_last      = byte_addr[last] >> 2;

@@ -1,6 +1,7 @@
 module wk_host_bridge
   import wk_pkg::*;
   import wk_host_pkg::*;
+  import wk_reg_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -82,6 +83,7 @@ module wk_host_bridge
     wk_mmio_if.host mmio,
     wk_port_cfg_if.route route[NUM_ROOT_PORTS],
     wk_contain_if.unit contain,
+    wk_discard_if.src discard,
     wk_scrub_if.ram scrub,
     wk_scrub_if.ram dma_scrub,
     wk_err_if.src err,
@@ -170,7 +172,8 @@ module wk_host_bridge
   logic                        cfg_done;
   logic         [BENTRY_W-1:0] cfg_entry;
   logic                        cfg_error;
-  logic                        discard;
+  logic                        wr_discard;
+  logic         [  PORT_W-1:0] wr_discard_port;
 
   wk_host_sub_wr u_sub_wr (
       .clk          (clk),
@@ -209,7 +212,8 @@ module wk_host_bridge
       .cfg_done     (cfg_done),
       .cfg_entry    (cfg_entry),
       .cfg_error    (cfg_error),
-      .discard      (discard)
+      .discard      (wr_discard),
+      .discard_port (wr_discard_port)
   );
 
   // cpu reads
@@ -728,7 +732,16 @@ module wk_host_bridge
   assign contain.flush_done    = '0;
   assign contain.reasm_done    = '0;
   assign contain.tags_done     = 1'b0;
-  assign contain.discard_pulse = NUM_PORTS'(discard) << HOST_PORT;
+  assign contain.discard_pulse = '0;
+
+  // cpu writes dropped for a blocked port, counted at that port
+  always_ff @(posedge clk) begin
+    if (!rst_n) discard.valid <= 1'b0;
+    else discard.valid <= wr_discard;
+    discard.port <= wr_discard_port;
+  end
+
+  assign discard.kind = DISCARD_POSTED;
 
   // error events
   logic [1:0] abort_held_q;

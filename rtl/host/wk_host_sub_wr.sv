@@ -49,7 +49,9 @@ module wk_host_sub_wr
     input logic [BENTRY_W-1:0] cfg_entry,
     input logic                cfg_error,
 
-    output logic discard
+    // memory writes dropped for a blocked port
+    output logic              discard,
+    output logic [PORT_W-1:0] discard_port
 );
 
   localparam int ENTER_W = 10;
@@ -160,6 +162,7 @@ module wk_host_sub_wr
   logic                                              close;
   logic                                              share_last;
   logic                                              segment;
+  logic                                              send;
   logic                                              single;
   logic                                              one_dw;
   logic                                              aw_one_dw;
@@ -273,7 +276,10 @@ module wk_host_sub_wr
   assign s_axi_wready = w_in_ready && live_q;
 
   // burst kinds
-  assign segment = burst.dec.target == DEC_MEM && !burst.dec.blocked;
+  // A burst to a blocked port is walked like any other, so that each memory
+  // write it would have made is counted at that port, and nothing is pushed.
+  assign segment = burst.dec.target == DEC_MEM;
+  assign send = !burst.dec.blocked;
   assign single = burst.len == 8'd0;
 
   // configuration and register accesses are one beat inside one dword
@@ -396,7 +402,7 @@ module wk_host_sub_wr
   assign absorb = burst_valid && w_valid && segment && block_open;
   assign need_push = !pushed_q && taken != '0;
   assign seg_go = burst_valid && w_valid && segment && !block_open &&
-      (!need_push || data_in_ready) && (!close || desc_in_ready);
+      (!need_push || data_in_ready || !send) && (!close || desc_in_ready || !send);
   assign seg_close = seg_go && close;
   assign seg_beat_done = seg_go && (!close || left == '0);
 
@@ -427,7 +433,8 @@ module wk_host_sub_wr
   assign w_ready = seg_beat_done || local_go || absorb;
   assign seg_burst_done = (seg_beat_done || local_go) && w_beat.last;
   assign burst_ready = seg_burst_done;
-  assign discard = local_go && w_beat.last && burst.dec.target == DEC_MEM;
+  assign discard = seg_close && !send;
+  assign discard_port = burst.dec.port;
 
   // descriptors and beats toward the former
   always_comb begin
@@ -450,9 +457,9 @@ module wk_host_sub_wr
     end
   end
 
-  assign desc_push = seg_close ||
+  assign desc_push = (seg_close && send) ||
       (local_go && burst.dec.target == DEC_CFG && one_dw && !burst.dec.blocked);
-  assign data_push = (seg_go && need_push) ||
+  assign data_push = (seg_go && need_push && send) ||
       (local_go && burst.dec.target == DEC_CFG && one_dw && !burst.dec.blocked);
 
   always_ff @(posedge clk) begin

@@ -102,7 +102,8 @@ module wk_rc
   localparam int RAM_RDBUF = RAM_POOL + 2 * NUM_PORTS;
   localparam int RAM_DMABUF = RAM_RDBUF + 1;
   localparam int NUM_UPSET_SRC = 2 * NUM_ROOT_PORTS + 1;
-  localparam int NUM_DISCARD_SRC = 3 * NUM_ROOT_PORTS + 2 * NUM_PORTS;
+  localparam int DISCARD_HOST = 3 * NUM_ROOT_PORTS + 2 * NUM_PORTS;
+  localparam int NUM_DISCARD_SRC = DISCARD_HOST + 1;
   localparam int ERR_SRC = 5;
 
   // scrub table, one row per memory
@@ -483,6 +484,7 @@ module wk_rc
       .mmio         (mmio),
       .route        (port_cfg),
       .contain      (host_contain),
+      .discard      (discard[DISCARD_HOST]),
       .scrub        (scrub_ram[RAM_RDBUF]),
       .dma_scrub    (scrub_ram[RAM_DMABUF]),
       .err          (host_err),
@@ -594,12 +596,12 @@ module wk_rc
     end
   end
 
-  // Requests dropped by the bridge, and killed requests dropped at the root
-  // port outputs. Tlps of the host port lost to a double-bit error are
-  // counted apart: those of input 8 dropped at any output, those of output
-  // 8's pool, and those lost when input 8 reinitializes. A double-bit error in
-  // one of the bridge's buffers loses no tlp, because its data leaves poisoned
-  // or as SLVERR, so it is not counted here.
+  // Killed requests dropped at the root port outputs. Tlps of the host port
+  // lost to a double-bit error are counted apart: those of input 8 dropped at
+  // any output, those of output 8's pool, and those lost when input 8
+  // reinitializes. A double-bit error in one of the bridge's buffers loses no
+  // tlp, because its data leaves poisoned or as SLVERR, so it is not counted
+  // here.
   logic [HOST_DISCARD_W-1:0] host_discards;
   logic [HOST_DISCARD_W-1:0] host_uncorr;
   logic [NUM_ROOT_PORTS-1:0] killed;
@@ -618,7 +620,7 @@ module wk_rc
   end
 
   always_comb begin
-    host_discards = HOST_DISCARD_W'(host_contain.discard_pulse[HOST_PORT]);
+    host_discards = '0;
     for (int j = 0; j < NUM_ROOT_PORTS; j++) host_discards += HOST_DISCARD_W'(killed[j]);
 
     host_uncorr = HOST_DISCARD_W'(discard[2*NUM_ROOT_PORTS+HOST_PORT].valid &&

@@ -137,7 +137,7 @@ not been measured.
 | Same, `wk_voq` for input 8 alone | 213,069 cells, worst setup slack +235.5 ps, no failing path | `make synth SYNTH_TOP=wk_voq SYNTH_PARAMS="INPUT 8"` |
 | Same, `wk_reasm` for a root-port output alone | 87,996 cells, 14,600 um2, worst setup slack +842.7 ps with the second short-cell read, no failing path | `make synth SYNTH_TOP=wk_reasm SYNTH_PARAMS="OUTPUT 0"` |
 | Same, `wk_host_bridge` alone | 281,801 cells, 50,393 um2, worst setup slack +482.9 ps with the read pool, stale marks and AR room check (port to port through the room check), +709.0 ps between flops, hold +61.7 ps, no failing path | `make synth SYNTH_TOP=wk_host_bridge` |
-| Same, `wk_contain` alone | 28,087 cells, worst setup slack +1,502 ps (containment sequencing +1,643 ps, no multicycle path), hold +61.7 ps, measured with 34 discard sources before each egress had one of its own (42 now) | `make synth SYNTH_TOP=wk_contain SYNTH_PARAMS="NUM_DISCARD_SRC 34"` |
+| Same, `wk_contain` alone | 28,087 cells, worst setup slack +1,502 ps (containment sequencing +1,643 ps, no multicycle path), hold +61.7 ps, measured with 34 discard sources before each egress had one of its own (43 now) | `make synth SYNTH_TOP=wk_contain SYNTH_PARAMS="NUM_DISCARD_SRC 34"` |
 | Same, `wk_cpl_tracker`, `wk_xbar` and `wk_cfg` alone | +1,091 ps, +1,814 ps and +1,344 ps, measured on an earlier RTL | `make synth SYNTH_TOP=...` |
 | Same, whole block (`wk_rc`), every unit mapped from the block's netlist and linked in one timing run | 4,275,318 cells, 775,495 um2 with macros. Worst setup slack -17.5 ps in every root-port `wk_voq` (the count of TLPs held at a reinitialization, from the commit register to `discard_q`), on the RTL before that count was taken off the commit decision. No failing path between units (worst +508.2 ps, port 0's flow-control state to input 8). Hold +61.7 ps with an ideal clock. The timing run links root-port copies 0 and 1 of each unit | `make synth` |
 | Formal proofs: FIFO order and fill, triplicated register voting, peer table ownership, scheduler grants as revalidated matchings, VOQ free list, posted-first ordering, containment step bounds and turns | 9 full proofs pass, the tracker's exactly-once tag ends bounded to 16 cycles and the containment turns bounded to 26 cycles pass | `make formal` |
