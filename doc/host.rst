@@ -66,8 +66,9 @@ Ports
      - Windows, bus ranges, memory enable and MPS of each root port
    * - ``contain``
      - ``wk_contain_if.unit``
-     - ``blocked`` of each root port. The done bits and ``discard_pulse``
-       are driven low
+     - ``blocked`` of each root port, and ``discard_pulse[8]`` for each
+       request dropped because its tag ended (see `Host input`_). The done
+       bits are driven low
    * - ``discard``
      - ``wk_discard_if.src``
      - Memory writes of CPU bursts dropped for a blocked root port, each with
@@ -323,6 +324,7 @@ A request that needs a tag takes it as it is loaded into the bridge's output
 register. The bridge places the tag in byte 6 of the header. If the tag ends,
 or the request's port is blocked, while the request is still in that
 register, the request is dropped there and never enters input 8. A request
+dropped because its tag ended is counted in HOST_DISCARDS. A request
 toward a blocked port is not presented to input 8 at all, and keeps its tag
 until the tracker ends it.
 
@@ -647,7 +649,7 @@ Error events
 
 Two errors of one kind that meet in a cycle give pulses in successive
 cycles. The two buffers also report their scrub results and functional errors
-on ``scrub`` and ``dma_scrub``. The bridge drives no containment signal,
+on ``scrub`` and ``dma_scrub``. The bridge raises no containment done bit,
 because the VOQ, the reassembly and the tracker carry out the flush.
 
 Verification
@@ -711,7 +713,7 @@ input 8 and the tag protocol.
    * - ``timeout``
      - Reads and configuration requests that are never answered, late
        completions after the tag ended, and a request dropped in the output
-       register
+       register when its tag ends, counted once on ``discard_pulse[8]``
    * - ``in_write``
      - AWID, burst shape, data and strobes of DMA writes from eight inputs
        with stalls, and reads and CPU completions held until the earlier

@@ -269,6 +269,8 @@ module wk_host_tb;
   // cpu writes dropped for a blocked port, by the port they are counted at
   int discards;
   int port_discards[NUM_ROOT_PORTS];
+  // requests dropped in the bridge because their tag ended, for HOST_DISCARDS
+  int ended_drops;
 
   always @(posedge clk) begin
     if (rst_n && discard.valid) begin
@@ -279,7 +281,9 @@ module wk_host_tb;
       if (discard.kind != wk_reg_pkg::DISCARD_POSTED)
         fail($sformatf("discard of counter %0d, expected DISCARD_POSTED", discard.kind));
     end
-    if (rst_n && contain.discard_pulse != 0) fail("bridge raised a containment discard pulse");
+    if (rst_n && contain.discard_pulse[HOST_PORT]) ended_drops++;
+    if (rst_n && contain.discard_pulse[NUM_ROOT_PORTS-1:0] != 0)
+      fail("bridge raised a root port discard pulse");
     if (rst_n && (contain.flush_done != 0 || contain.reasm_done != 0 || contain.tags_done))
       fail("bridge raised a containment done bit");
   end
@@ -2313,6 +2317,7 @@ module wk_host_tb;
     drain();
     // a late completion for an ended tag is unexpected and dropped
     ep_drop = 0;
+    if (ended_drops != 0) fail($sformatf("%0d requests dropped in the bridge", ended_drops));
     while (dropped_q.size() != 0) begin
       tlp_t late;
       late = dropped_q.pop_front();
@@ -2333,6 +2338,8 @@ module wk_host_tb;
     voq_ready_rate = 100;
     drain();
     if (voq_tlps != seen) fail("request of an ended tag entered the host input");
+    if (ended_drops != 1)
+      fail($sformatf("%0d requests of ended tags counted, expected 1", ended_drops));
     ep_drop = 0;
   endtask
 

@@ -466,6 +466,7 @@ module wk_host_bridge
   logic                             stale_cpl;
   logic                             gen_closed;
   logic                             stale_out;
+  logic                             ended_out;
 
   wk_host_dmard u_dmard (
       .clk            (clk),
@@ -710,6 +711,7 @@ module wk_host_bridge
       .blocked         (contain.blocked[NUM_ROOT_PORTS-1:0]),
       .epoch_event     (epoch_event_q),
       .stale_out       (stale_out),
+      .ended_out       (ended_out),
       .out_valid       (to_voq.valid),
       .out_ready       (to_voq.ready),
       .out_data        (to_voq.data),
@@ -732,7 +734,7 @@ module wk_host_bridge
   assign contain.flush_done    = '0;
   assign contain.reasm_done    = '0;
   assign contain.tags_done     = 1'b0;
-  assign contain.discard_pulse = '0;
+  assign contain.discard_pulse = NUM_PORTS'(ended_out) << HOST_PORT;
 
   // cpu writes dropped for a blocked port, counted at that port
   always_ff @(posedge clk) begin

@@ -61,6 +61,9 @@ module wk_host_mux
     // a completion whose input closed and reopened before it entered was dropped
     output logic stale_out,
 
+    // a request was dropped because its tag ended before it entered
+    output logic ended_out,
+
     // host input
     output logic                        out_valid,
     input  logic                        out_ready,
@@ -194,6 +197,7 @@ module wk_host_mux
   assign cpl_kill = out_valid_q && reopened;
   assign kill = tag_kill || cpl_kill;
   assign stale_out = cpl_kill;
+  assign ended_out = tag_kill && end_valid && end_tag == out_tag_q;
 
   assign enter_valid = transfer && out_sop && out_tagged_q;
   assign enter_index = out_tag_q[TAG_INDEX_W-1:0];

@@ -596,9 +596,10 @@ module wk_rc
     end
   end
 
-  // Killed requests dropped at the root port outputs. Tlps of the host port
-  // lost to a double-bit error are counted apart: those of input 8 dropped at
-  // any output, those of output 8's pool, and those lost when input 8
+  // Host requests dropped in the bridge because their tag ended, and killed
+  // requests dropped at the root port outputs. Tlps of the host port lost to
+  // a double-bit error are counted apart: those of input 8 dropped at any
+  // output, those of output 8's pool, and those lost when input 8
   // reinitializes. A double-bit error in one of the bridge's buffers loses no
   // tlp, because its data leaves poisoned or as SLVERR, so it is not counted
   // here.
@@ -620,7 +621,7 @@ module wk_rc
   end
 
   always_comb begin
-    host_discards = '0;
+    host_discards = HOST_DISCARD_W'(host_contain.discard_pulse[HOST_PORT]);
     for (int j = 0; j < NUM_ROOT_PORTS; j++) host_discards += HOST_DISCARD_W'(killed[j]);
 
     host_uncorr = HOST_DISCARD_W'(discard[2*NUM_ROOT_PORTS+HOST_PORT].valid &&
