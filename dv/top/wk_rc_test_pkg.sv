@@ -8,6 +8,7 @@ package wk_rc_test_pkg;
   import wk_rc_util_pkg::*;
   import wk_rc_corner_pkg::*;
   import wk_rc_host_stress_pkg::*;
+  import wk_rc_reset_pkg::*;
   import wk_scrub_mon_pkg::*;
 
   // gen3 x4 link rate in bytes per core cycle
@@ -1587,6 +1588,9 @@ package wk_rc_test_pkg;
         "dma_read_interleave": wk_rc_host_stress::test_dma_read_interleave();
         "dma_stale_link_down": wk_rc_host_stress::test_dma_stale_link_down();
         "dma_stale_contain": wk_rc_host_stress::test_dma_stale_contain();
+        "init_scrub": wk_rc_reset::test_init_scrub();
+        "reset_block_kept": wk_rc_reset::test_reset_block_kept();
+        "reset_port_kept": wk_rc_reset::test_reset_port_kept();
         default: error($sformatf("unknown test %s", name));
       endcase
     endtask
