@@ -178,6 +178,8 @@ package wk_rc_reset_pkg;
       if (first_active != 0 && first_active - released < longint'(INIT_LOWER))
         error($sformatf("a link reached DL_Active %0d cycles after reset", first_active - released
               ));
+      $display("reset_block_kept: first reads accepted %0d, %0d and %0d cycles after reset",
+               first[0].t_addr - released, first[1].t_addr - released, first[2].t_addr - released);
       if (first[0].resp[0] != 2'b00 || beat_dword(first[0]) != 32'h0000_C350)
         error(
             $sformatf(
@@ -298,6 +300,100 @@ package wk_rc_reset_pkg;
       port_reset_round(port, PORT_LINK_DISABLE, 3, log_status);
     endtask
 
+    // A peer write, and with cpu_write a cpu write before it, that reach the blocked port once
+    // its flush is over, each discarded and counted in DISCARD_POSTED of the port.
+    static task blocked_writes_counted(int port, int writer, int seed, string what, bit cpu_write);
+      logic [31:0] first;
+      logic [31:0] second;
+      logic [31:0] third;
+      bytes_t data = pattern(32, seed);
+      wk_axi_txn writes[$];
+      read_port_reg(port, 'h134, first);
+      second = first;
+      if (cpu_write) begin
+        cpu.start_write_bytes(bar0(port, 'h700), data, 47, writes);
+        foreach (writes[i]) begin
+          cpu.wait_txn(writes[i]);
+          if (writes[i].resp[0] != 2'b00 ||
+              writes[i].t_resp - writes[i].t_addr > longint'(BLOCKED_ANSWER))
+            error($sformatf(
+                  "%s: memory write to the blocked port gave resp %0d after %0d cycles",
+                  what,
+                  writes[i].resp[0],
+                  writes[i].t_resp - writes[i].t_addr
+                  ));
+        end
+        repeat (64) @(tick);
+        read_port_reg(port, 'h134, second);
+        if (second != first + 1)
+          error($sformatf(
+                "%s: a cpu write to blocked port %0d took DISCARD_POSTED from %0d to %0d",
+                what,
+                port,
+                first,
+                second
+                ));
+      end
+      ep[writer].mem_write(bar0(port, 'h780), data);
+      while (ep[writer].issue_q.size() != 0 || lp[writer].tx_q.size() != 0) @(tick);
+      repeat (300) @(tick);
+      read_port_reg(port, 'h134, third);
+      if (third != second + 1)
+        error($sformatf(
+              "%s: a peer write to blocked port %0d took DISCARD_POSTED from %0d to %0d",
+              what,
+              port,
+              second,
+              third
+              ));
+    endtask
+
+    // Link down, hot reset, Link Disable and containment of one port in turn, each followed by a
+    // cpu write and a peer write to the blocked port once its flush has ended.
+    static task test_reset_blocked_write();
+      int port = 5;
+      int writer = 1;
+      setup(0);
+      for (int round = 0; round < 4; round++) begin
+        logic [31:0] control;
+        string what;
+        case (round)
+          0: begin
+            what = "link down";
+            lp[port].train = 1'b0;
+            while (lp[port].phy_up) @(tick);
+          end
+          1: begin
+            what = "hot reset";
+            cpu.port_read(port, 'h03C, control);
+            cpu.port_write(port, 'h03C, control | 32'h0040_0000);
+          end
+          2: begin
+            what = "link disable";
+            cpu.port_read(port, 'h070, control);
+            cpu.port_write(port, 'h070, {16'h0, control[15:0]} | 32'h10);
+          end
+          default: begin
+            what = "containment";
+            cpu.port_write(port, 'h118, 32'h1);
+            wait_contained(port, 5'h1F);
+          end
+        endcase
+        repeat (20) @(tick);
+        wait_idle(50000);
+        blocked_writes_counted(port, writer, 10 + round, what, 1'b1);
+        case (round)
+          0: lp[port].train = 1'b1;
+          1: cpu.port_write(port, 'h03C, control & ~32'h0040_0000);
+          2: cpu.port_write(port, 'h070, {16'h0, control[15:0]} & ~32'h10);
+          default: release_port(port);
+        endcase
+        wait_links(NUM_ROOT_PORTS'(1) << port);
+        wait_idle(50000);
+        cpu_round_trip(port, 'h900, 16, round);
+      end
+    endtask
+
     static task port_reset_round(int port, port_reset_e kind, int seed, logic [31:0] log_status);
       int other = (port + 1) % NUM_ROOT_PORTS;
       int writer = (port + 3) % NUM_ROOT_PORTS;
@@ -360,10 +456,6 @@ package wk_rc_reset_pkg;
                      ));
       late_write.push_back(start_cfg_write(
                            cpu.ecam(cpu.sec_bus[port], 5'd0, 3'd0, 'h03C), 32'h0000_0005, 46));
-      begin
-        bytes_t data = pattern(32, seed);
-        cpu.start_write_bytes(bar0(port, 'h700), data, 47, late_write);
-      end
       foreach (late[i]) cpu.wait_txn(late[i]);
       foreach (late_write[i]) cpu.wait_txn(late_write[i]);
       if (late[0].resp[0] != 2'b10 || beat_dword(late[0]) != 32'hFFFF_FFFF)
@@ -389,9 +481,6 @@ package wk_rc_reset_pkg;
             $sformatf(
             "%s: configuration write to the blocked port gave resp %0d", what, late_write[0].resp[0]
             ));
-      if (late_write[1].resp[0] != 2'b00)
-        error($sformatf(
-              "%s: memory write to the blocked port gave resp %0d", what, late_write[1].resp[0]));
       foreach (late[i])
         if (late[i].t_resp - late[i].t_addr > longint'(BLOCKED_ANSWER))
           error($sformatf(
@@ -430,6 +519,7 @@ package wk_rc_reset_pkg;
       end
       wait_idle(50000);
       foreach (peers[i]) check_single_answer(peers[i], $sformatf("%s: peer read %0d", what, i));
+      blocked_writes_counted(port, writer, seed, what, 1'b0);
       check_discards(port);
 
       // kept

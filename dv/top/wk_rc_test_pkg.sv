@@ -1591,6 +1591,7 @@ package wk_rc_test_pkg;
         "init_scrub": wk_rc_reset::test_init_scrub();
         "reset_block_kept": wk_rc_reset::test_reset_block_kept();
         "reset_port_kept": wk_rc_reset::test_reset_port_kept();
+        "reset_blocked_write": wk_rc_reset::test_reset_blocked_write();
         default: error($sformatf("unknown test %s", name));
       endcase
     endtask
