@@ -107,10 +107,11 @@ Serious findings
        containment end. A request that times out in the host input is
        discarded there and counted
      - tracker bench, test ``late_cpl_reuse`` (passes). host bench, test
-       ``timeout`` (passes). top bench, test ``timeout`` (passes). The store
-       does not yet discard a timed-out request queued at input 8 (Cell
-       switching, Limits). Only a request still in the host bridge's output
-       register is dropped
+       ``timeout`` (passes). top bench, tests ``timeout`` and
+       ``timeout_cfg_credits`` (pass). A request that times out while queued
+       at input 8 stays in the store, crosses with the kill flag and is
+       dropped at its output (see the departure check in Review of the
+       change)
    * - A double-bit error in a cell read raised no flag on the crossbar, so
        output 6 released the TLP and the data link layer gave it a good LCRC.
        A double-bit error in a link memory made the flush of a contained input
@@ -177,7 +178,10 @@ Minor findings
      - Matching and expiry commit in one stage that rechecks the voted tag
        state
      - tracker bench, test ``cpl_timeout_same_cycle`` (passes) and test
-       ``cpl_timeout_adjacent`` (passes)
+       ``cpl_timeout_adjacent`` (passes). top bench, test ``timeout_race``
+       (passes), which sweeps the completion across the timeout in steps of
+       6 cycles. The last coverage run shows that no top test brought a
+       completion and a timeout into the same cycle
    * - Unacknowledged TLPs thrown away at link down were not counted
      - Minor
      - They are counted in DISCARD_REPLAY
@@ -285,8 +289,11 @@ Second review
        ``random`` and ``reset`` (pass). contain bench, all tests (pass), with
        the answer step and the input half of the blocked state asserted in
        ``wk_contain_chk``. top bench, tests ``contain_peer_table``,
-       ``contain_peer_sent``, ``contain_cpl_held`` and ``contain_cpl_race``
-       (passes), ``contain_peer_released`` and ``contain_peer_half`` (passes)
+       ``contain_peer_sent``, ``contain_peer_released``,
+       ``contain_peer_half``, ``contain_cpl_held``, ``contain_cpl_race``,
+       ``contain_two_held`` and ``contain_link_down_egress`` (pass), each
+       checking exactly one answer per peer read, and ``link_down_mid`` and
+       ``reset_port_kept`` for the same answers at a port reset
    * - Alternating 76-byte and 16-byte TLPs keep an egress link near 87% busy,
        below the 95% target
      - Serious
@@ -312,7 +319,9 @@ Review of the change
 
 One reviewer read the changed plan (two-cell grants, splitting on entry, the
 forwarded-request table, the output 8 quotas, write-through replay, memory
-initialization, and the scheduler's retention and fill).
+initialization, and the scheduler's retention and fill). The last row is a
+failure of the top bench that memory initialization in the changed plan
+answers.
 
 .. list-table::
    :header-rows: 1
@@ -371,7 +380,10 @@ initialization, and the scheduler's retention and fill).
      - Built. tracker bench, tests ``depart_expiry_same_cycle``,
        ``depart_then_timeout`` and ``random`` (pass). voq bench, test
        ``depart_kill`` (passes). switch_out bench, test ``kill`` (passes). top
-       bench, tests ``timeout_cfg_credits`` and ``timeout_departure`` (pass)
+       bench, tests ``timeout_cfg_credits`` and ``timeout_departure`` (pass).
+       The top test returns the credit in steps of 5 cycles around the expiry
+       and sees both outcomes, but cannot show from the ports that one trial
+       departs in the expiry cycle itself, which only the tracker bench shows
    * - Drawing each retention iteration over the unmarked ports puts rank,
        pair, weight select, compares, sum and marks into one cycle, twice in
        series in A3, which may not meet 384 MHz
@@ -384,6 +396,21 @@ initialization, and the scheduler's retention and fill).
        +636 ps before placement, +715 ps on the A1 to A3 iteration
        path. ``make sched-perf`` variants ``planned``, ``uniform-draw`` and
        ``independent``
+   * - After power-up an SRAM word holds any pattern, and a reset does not
+       change it. The first scrub or functional read of a word that was never
+       written can find a double-bit error that no upset caused, and in the
+       top bench port 1 was contained with no error injected
+     - Serious
+     - After the block reset every SRAM word is written once with valid check
+       bits, all memories in parallel, before its unit accepts traffic and
+       before the scrubber's first request. No AXI channel accepts a transfer
+       and every link is treated as down until initialization ends
+     - Built. top bench, test ``init_scrub`` (passes), which scrubs every
+       word of every RAM from the first reset with random memory contents.
+       top bench, test ``reset_first_access`` (passes) for the first access
+       after reset, and test ``reset_block_kept`` (passes), which checks
+       that no AXI channel or link is served before initialization can have
+       ended
 
 Review of the third change
 --------------------------

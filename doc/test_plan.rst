@@ -1199,6 +1199,45 @@ copy, at the next falling clock edge.
    * - ``reset_mid_traffic``
      - Block reset under full traffic, then normal traffic
      - Exists
+   * - ``reset_block_kept``
+     - Block reset in mid-traffic after the block registers, the Cache Line
+       Size and ERR_MASK of port 2 were changed and port 2 was contained. A
+       register read, a read of a former memory window and a bus 0 header
+       read are presented in the first cycle after reset. None is accepted
+       earlier than 512 cycles after ``rst_n`` rises (the largest memory
+       holds 512 words, written one per cycle) or later than INIT_CYCLES +
+       16, and no link partner reaches DL_Active earlier than 512 cycles. The
+       window read gets DECERR, and every block register, Type 1 header field,
+       error register, contained state, header log and discard counter that
+       is read shows its reset value. Enumeration and traffic follow
+     - Exists
+   * - ``reset_port_kept``
+     - Link down, hot reset and Link Disable of port 6 in turn, each in
+       mid-traffic, with peer reads held unanswered by its device and a
+       header log left by an earlier timeout. Host reads outstanding at the
+       reset end with SLVERR and all ones within 6,600 cycles. A memory read,
+       configuration read and configuration write that reach the blocked port
+       get SLVERR with all ones, OKAY with all ones and SLVERR, each within
+       512 cycles of its handshake, and a peer write that reaches it after the
+       flush adds exactly one to DISCARD_POSTED. Each peer read gets exactly
+       one UR, another port completes a CPU round trip meanwhile, the discard
+       counters match the model and never fall, and the header log,
+       ERR_STATUS, ERR_MASK and Cache Line Size are kept. Endpoint TLPs and a
+       CPU read are presented in the first cycle the link is back, posted
+       writes then stay within the partner's new credits, and the partner
+       sends no Nak and sees no duplicate, so sequence numbers start again
+       at 0
+     - Exists
+   * - ``reset_blocked_write``
+     - Link down, hot reset, Link Disable and containment of port 5 in turn.
+       Once each flush has ended, a CPU memory write to the blocked port gets
+       OKAY within 512 cycles and adds exactly one to DISCARD_POSTED of the
+       port, and a peer write that follows adds one more
+     - Exists
+   * - ``smoke``
+     - One port set up by hand, a memory write and read and a configuration
+       read behind them
+     - Exists
    * - ``enumerate``
      - Enumeration of the eight root ports and their endpoints as
        cocotbext-pcie's root complex model does it
@@ -1303,6 +1342,17 @@ copy, at the next falling clock edge.
      - Exists
    * - ``fixed_wrap``
      - FIXED and WRAP reads and writes to a port
+     - Exists
+   * - ``init_scrub``
+     - From the first reset, with every memory holding the random contents
+       that the simulator gives it and no traffic, until every word of every
+       RAM has been scrubbed once. No RAM reports a corrected or
+       uncorrectable word at its scrub port, SCRUB_PASSES advances,
+       ECC_CORRECTED, ECC_UNCORRECTABLE and HOST_UNCORRECTABLE read 0, ECC_LAST
+       is not valid, INT_STATUS has no SCRUB_UNCORRECTABLE, HOST_ERROR or
+       PORT_CONTAINED, no link is disabled, and no root port has
+       ERR_CORR_INTERNAL or ERR_UNCORR_INTERNAL or is contained. Traffic
+       follows
      - Exists
    * - ``ecc_double``
      - A double-bit error in each RAM kind. First in the word the RAM's
