@@ -42,6 +42,26 @@ package wk_rc_reset_pkg;
 
       // one pass takes 2^19 cycles, and the specification allows 2^20
       if (watchdog < 64'd1_500_000) watchdog = 64'd1_500_000;
+
+      // the test shows nothing unless the memories start out random, so sample some bits while
+      // the block is still held in its first reset
+      begin
+        int sites[$];
+        int ones = 0;
+        int zeros = 0;
+        block_rams(sites);
+        foreach (sites[i])
+        if (i % 8 == 0)
+          for (int word = 0; word < 16; word++) begin
+            logic stored;
+            peek_site(sites[i], word, (word * 37) % upset_site_width[sites[i]], stored);
+            if (stored === 1'b1) ones++;
+            else if (stored === 1'b0) zeros++;
+          end
+        $display("init_scrub: %0d ones and %0d zeros sampled before the first reset ends", ones,
+                 zeros);
+        if (ones == 0 || zeros == 0) error("memory contents are not random before the first reset");
+      end
       reset_block();
       acks_at_start = scrub_acks;
       start = cycle;
