@@ -293,7 +293,7 @@ Second review
        ``contain_peer_half``, ``contain_cpl_held``, ``contain_cpl_race``,
        ``contain_two_held`` and ``contain_link_down_egress`` (pass), each
        checking exactly one answer per peer read, and ``link_down_mid`` and
-       ``reset_port_kept`` for the same answers at a port reset
+       ``reset_port_kept`` (pass) for the same answers at a port reset
    * - Alternating 76-byte and 16-byte TLPs keep an egress link near 87% busy,
        below the 95% target
      - Serious
