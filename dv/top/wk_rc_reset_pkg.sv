@@ -44,7 +44,9 @@ package wk_rc_reset_pkg;
       if (watchdog < 64'd1_500_000) watchdog = 64'd1_500_000;
 
       // the test shows nothing unless the memories start out random, so sample some bits while
-      // the block is still held in its first reset
+      // the block is still held in its first reset, after a few cycles so that the upset sites
+      // already wait for their events
+      repeat (4) @(tick);
       begin
         int sites[$];
         int ones = 0;
