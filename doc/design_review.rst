@@ -131,7 +131,9 @@ Serious findings
        ``two_cell_host_reinit`` (pass). tracker bench, test ``purge_queued``
        (passes). switch_out
        bench, test ``pool_dbe`` (passes) and test ``discard`` (passes). top
-       bench, test ``ecc_double`` (fails, listed in the known issues)
+       bench, test ``ecc_double`` (fails, listed in the known issues), test
+       ``ecc_scrub_host_queue`` (passes) for input 8 and test
+       ``ecc_dma_buffer`` (passes) for the DMA read-data buffer
    * - A 512-byte write queued at input 2 reserves PH 1 toward port 5, then
        port 5's MPS drops to 128 and the egress splits it into four TLPs that
        need PH 4. The reverse change leaks three PH for good
