@@ -298,6 +298,16 @@ Primitives (prim)
    * - ``ecc_ram_reset``
      - Reset in mid-traffic and an access in the first cycle after it
      - Exists
+   * - ``ecc_ram_dbe_once``
+     - A double-bit error left in a word is reported by the scrub once over
+       three passes and flagged by every read, and again after a write and a
+       new upset or after a second bad lane
+     - Exists
+   * - ``ecc_ram_dbe_words``
+     - Two and then six words with a double-bit error left in place. Words
+       beyond the four kept are reported on every pass until a write frees an
+       entry
+     - Exists
    * - ``tmr_reg``
      - An upset in each copy is outvoted and resynchronized, an upset in the
        cycle of a write, disagreement reporting
@@ -402,7 +412,11 @@ Data link layer (dll)
      - Exists
    * - ``link_down_replay``
      - Link down in mid-replay discards the buffer and counts each
-       unacknowledged TLP
+       unacknowledged TLP in one report
+     - Exists
+   * - ``link_down_none``, ``link_down_one``, ``link_down_many``
+     - Link down with 0, 1 and 239 TLPs unacknowledged gives the exact count
+       in one report, complete before the shortest port reset sequence ends
      - Exists
    * - ``reset_mid``
      - Reset in mid-traffic and a TLP in the first cycle after it
@@ -439,7 +453,8 @@ Data link layer (dll)
      - Exists
    * - ``contain_mid_replay``
      - Containment during a timer replay raises link disable and counts the
-       replay discards, and the link comes back after release
+       replay discards exactly, in one report, and the link comes back after
+       release
      - Exists
    * - ``retrain_width``
      - Retrain to Gen2 x2 under traffic, with rate and width following
@@ -1093,6 +1108,37 @@ Crossbar, reassembly and egress (switch_out)
    * - ``pool_dbe_second``
      - A double-bit error in a second short cell's word drops only its TLP
      - Exists
+   * - ``pool_dbe_scrub``
+     - A held write whose word the scrubber found in error is counted in
+       DISCARD_UNCORR at containment, the other held writes by class
+     - Exists
+   * - ``pool_dbe_scrub_packed``
+     - In a packed cell only the TLP with beats in the word found in error is
+       counted in DISCARD_UNCORR, in bank 0 and in bank 1
+     - Exists
+   * - ``pool_dbe_scrub_free``
+     - An error found in a free cell counts no held TLP in DISCARD_UNCORR
+     - Exists
+   * - ``pool_dbe_scrub_partial``
+     - A partial TLP whose chain holds a word found in error is counted in
+       DISCARD_UNCORR at containment of the output's port
+     - Exists
+   * - ``pool_dbe_fifo``
+     - A TLP whose bad beat waits in the output FIFO of a blocked port is
+       counted in DISCARD_UNCORR at containment, without an error
+     - Exists
+   * - ``pool_dbe_scrub_other``
+     - A partial TLP from a contained input whose chain holds a word found in
+       error is counted in DISCARD_UNCORR of the output's port
+     - Exists
+   * - ``pool_dbe_scrub_tail``
+     - A TLP whose bad beat waits in the output FIFO and whose flagged tail is
+       still in the pool is counted in DISCARD_UNCORR once
+     - Exists
+   * - ``pool_dbe_scrub_race``
+     - A scrub report for a word that a new cell wrote after the scrub read
+       flags nothing
+     - Exists
    * - ``contain_forced``
      - A step 3 forced by the sequencer ends at every output within 64
        cycles, and its late discards are still counted
@@ -1158,13 +1204,45 @@ them in any counter it can reach. A DMA read of a blocked port that had left
 input p but not issued on AR, and a completion built from a read whose data
 had all returned but not yet entered input 8, are dropped in the host bridge
 and counted in HOST_STALE instead of the port's counters. HOST_STALE must then
-reach at least what the port's counters leave out. A TLP that a link down cuts
+reach at least what the port's counters leave out. At the end of a test it is
+also checked from both sides. Each R beat and B response of an AXI manager
+burst that a closure of its port left outstanding counts once, with a burst
+issued and a response returned more than 16 cycles from the closure taken as
+certain and the others as possible, because the bridge registers the closure
+and the model sees it at the link. A write counts as possibly outstanding
+from the cycle it entered the block, because the bridge may take it from
+output 8 before its AW. To the possible count are added the reads and
+completions of closed ports that the model could not place in another
+counter. A TLP that a link down cuts
 off in transmission, which the partner reports with the header bytes it got,
 already had its sequence number, so it may be counted in DISCARD_REPLAY
 instead of its class. The completions of a CPU read that failed on a blocked
 port, and whose bytes the CPU never got, are counted at the port if they were
 dropped in input p or while output 8 assembled them. They are not counted if
 they had reached the host bridge, where the end of their tag discards them.
+A write or completion that was split toward a root port is counted once per
+piece that had not left, with the pieces cut at the egress MPS that the port
+had when the TLP entered.
+
+DISCARD_REPLAY is predicted from the link boundary of each root port. Since
+the last entry to DL_Inactive, the model counts the new TLPs whose last beat
+the block transferred without ``tx_nullify`` and the Acks and Naks with a good
+CRC that were presented to the block. At the next entry, the TLPs not covered
+by an Ack are the expected replay discards. An Ack or a packet end within 8
+cycles of the entry may fall on either side of it, because the specification
+gives no cycle for either. One more TLP may hold a sequence number when a new
+packet was cut off or nullified at the entry, or when traffic toward the port
+was still held in the block, because the framer may have taken a TLP whose
+first beat never reached the link. A replay nullified for a double-bit error
+is left out unless an Ack freed it first. The counter must lie between the
+sums of these bounds, and the lower bound of an entry applies from the fifth
+cycle after it, when the interface specification makes the count final. A TLP
+that the block ended on the link and the partner never accepted is counted in
+DISCARD_REPLAY, and one with a double-bit error in DISCARD_UNCORRECTABLE.
+The model cannot tell which of the held TLPs those were, so the class
+counters of the port together may fall short of its certain drops by the
+unaccepted TLPs of its entries to DL_Inactive plus its DISCARD_UNCORRECTABLE,
+and that shortfall is not asked of HOST_STALE.
 
 An AR burst of the AXI manager is matched to the oldest DMA read of its port
 that has not issued. A read that a reset or containment may have flushed is
@@ -1367,15 +1445,36 @@ copy, at the next falling clock edge.
        for the descriptor memory, which is read ahead, so its error can
        contain the port before a flagged cell crosses) and the discards of
        that port within the model's count. A double-bit error in a replayed
-       TLP must end its packet with ``tx_nullify``
-     - Exists
+       TLP must end its packet with ``tx_nullify``. In the pool steps every
+       held TLP has an upset word, and DISCARD_UNCORRECTABLE must lie between
+       the number of those TLPs whose upset words the scrubber or a read had
+       reached when ``link_disable`` rose and the number reached when the
+       sequence ended. The TLP of each pool cell is taken from the order of
+       the bank 0 writes since the writes were held and from the cell count
+       of one write piece
+     - Fails (known, seed 1) at output 7: two TLPs found by the stop and
+       DISCARD_UNCORRECTABLE 1. The output 6 step finds two and counts two
+   * - ``ecc_pool_scrub_one``
+     - Thirty-two 256-byte writes at MPS 512 from port 1 are held toward
+       port 6, whose partner takes nothing, so each fills five cells of its
+       own. A double-bit error is placed in the held bank 0 word of output
+       6's pool that the scrubber reaches first. The scrubber must find it
+       before any read of the word, port 6 is contained with
+       ERR_UNCORR_INTERNAL, DISCARD_UNCORRECTABLE of port 6 is exactly 1,
+       every discard of port 6 is within the model's count, nothing reaches
+       port 6's partner, ECC_UNCORRECTABLE rises by exactly 1 and ECC_LAST
+       holds the word with the uncorrectable and scrub bits. After release a
+       CPU round trip and mixed traffic pass
+     - Fails (known, seed 1): DISCARD_UNCORRECTABLE of port 6 is 0 and all
+       32 writes are counted as posted
    * - ``ecc_dma_buffer``
      - Four 4 KB DMA reads of port 2 with its link held, so completion data
        waits in the DMA read-data buffer, and a double-bit error in every
        word that waits. Each completion that carries such a word arrives
        with EP set, all others with their data, at least one poisoned
        completion per five words read, ECC_UNCORRECTABLE up by the words
-       read, ECC_LAST with the kind and the host port, HOST_ERROR, and no
+       read, ECC_LAST with the kind, the host port and one of the upset
+       words, HOST_ERROR, and no
        containment and no change of HOST_UNCORRECTABLE
      - Exists
    * - ``ecc_scrub_host_queue``
@@ -1387,6 +1486,18 @@ copy, at the next falling clock edge.
        pieces (two per write at MPS 128, each a TLP of its own), and a CPU
        round trip then passes
      - Exists
+   * - ``scrub_dbe_once``
+     - A double-bit error in the word that output 3's pool bank 0 scrubs
+       next, with no traffic toward port 3, and in the highest free-list word
+       of input 5 that nothing has written or read since initialization.
+       Both are left in place until each word has had its first scrub visit
+       and two more, one per pass, and each containment is released at
+       once. ECC_UNCORRECTABLE must rise by exactly 2, each port must set
+       PORT_CONTAINED exactly once and send exactly one MSI, neither word
+       may be written or read by its owner meanwhile, and after the words
+       are put back CPU round trips to both ports and mixed traffic pass
+     - Passes (seed 1, 398,872 cycles, each word reported once over three
+       visits)
    * - ``intx_msg``
      - INTx and ERR messages from each port
      - Exists
@@ -1530,6 +1641,23 @@ copy, at the next falling clock edge.
        CPU read gets SLVERR, the forwarded peer read exactly one UR, and the
        discard counters match the model
      - Exists
+   * - ``contain_split_held``
+     - Six 512-byte peer writes and one 512-byte CPU write toward port 5 at
+       MPS 128, held in the block by a partner that takes no packet, then
+       port 5 contained. DISCARD_POSTED rises by exactly 28, four per write,
+       and the discard counters match the model
+     - Exists
+   * - ``replay_discard_link_down``
+     - Port 4's partner takes 60 writes and acknowledges none, then its link
+       goes down. DISCARD_REPLAY, read five cycles after the link falls,
+       has risen by exactly 60, no class counter moves, and the link returns
+       and carries traffic
+     - Exists
+   * - ``replay_discard_contain``
+     - As ``replay_discard_link_down`` with 40 writes toward port 6 and a
+       containment by TRIGGER. DISCARD_REPLAY, read as soon as CONTAIN_STATUS
+       shows the sequence ended, has risen by exactly 40
+     - Exists
    * - ``contain_peer_half``
      - Containment at eight moments after a peer read and a 512-byte
        write enter toward port 1, exactly one UR each
@@ -1537,7 +1665,8 @@ copy, at the next falling clock edge.
    * - ``contain_cpl_held``
      - A completion in input 1, held by the requester's missing
        completion credits, when port 1 is contained: its read still gets
-       exactly one answer
+       exactly one answer. Port 1's device must have sent all three
+       completions before the containment
      - Exists
    * - ``contain_cpl_race``
      - Containment at twelve moments around the completion of a peer read:
@@ -1608,6 +1737,9 @@ cover points of this plan.
      - ``c_full_pop``, ``c_empty_push`` (``wk_fifo_chk``)
    * - The scrub race in both orders
      - ``c_write_back``, ``c_write_back_cancelled`` (``wk_ecc_ram_chk``)
+   * - A kept double-bit word scrubbed again, and one found with every entry
+       taken
+     - ``c_dbe_not_reported_again``, ``c_dbe_words_full`` (``wk_ecc_ram_chk``)
    * - A replay, a halted link, a nullified TLP
      - ``c_replay``, ``c_halted``, ``c_nullify`` (``wk_dll_chk``)
    * - A cell packed full, a packed cell sealed by a grant in the commit cycle,
