@@ -1521,6 +1521,21 @@ copy, at the next falling clock edge.
        entry, PEER_AGED_LAST holds the last one, and later peer reads to the
        port find free entries
      - Exists
+   * - ``random_faults``
+     - Random peer, DMA and CPU traffic with RO and IDO, drawn from the
+       run's seed, while twelve faults come one at a time at random ports
+       and moments, each kind twice in a random order: link down, Secondary
+       Bus Reset, Link Disable, containment by TRIGGER with release, a
+       single-bit upset in the word that a RAM's scrubber takes next, and an
+       upset in one copy of a TMR register. Every port reset or containment
+       sequence ends within the bound for one port alone (`Errors and
+       containment <errors.rst>`_) with FORCED and INCOMPLETE clear, and the
+       endpoint and the CPU access the port in the first cycle it is back in
+       DL_Active. The RAM upset is
+       written back and counted in ECC_CORRECTED, with ECC_UNCORRECTABLE
+       unchanged, and the TMR upset adds exactly one to UPSET_COUNT with its
+       group and port in UPSET_LAST. No link is disabled by an upset
+     - Exists
 
 Cover points of the top level:
 

@@ -1587,6 +1587,7 @@ package wk_rc_test_pkg;
         "dma_read_interleave": wk_rc_host_stress::test_dma_read_interleave();
         "dma_stale_link_down": wk_rc_host_stress::test_dma_stale_link_down();
         "dma_stale_contain": wk_rc_host_stress::test_dma_stale_contain();
+        "random_faults": wk_rc_stress_pkg::wk_rc_stress::test_random_faults();
         default: error($sformatf("unknown test %s", name));
       endcase
     endtask
