@@ -11,7 +11,8 @@ top_TESTS := reset_first_access smoke enumerate cpu_mem cpu_cfg dma peer reset_m
   nak_scrub_replay upset_tmr ecc_single ecc_double random_all peer_age \
   contain_two_held contain_link_down_egress dma_read_interleave dma_stale_link_down \
   dma_stale_contain claim_many_inputs ecc_dma_buffer ecc_scrub_host_queue ecc_pool_scrub_one \
-  scrub_dbe_once contain_split_held replay_discard_link_down replay_discard_contain
+  scrub_dbe_once contain_split_held replay_discard_link_down replay_discard_contain init_scrub \
+  reset_block_kept reset_port_kept reset_blocked_write random_faults
 # ci runs every top test that has passed
 top_CI_TESTS := reset_first_access smoke enumerate cpu_cfg peer intx_msg link_faults \
   continuation_credits ordering mps_split_credits cpu_mem timeout_race packed_relaxation \

@@ -350,6 +350,9 @@ module wk_rc_tb;
   initial begin
     cycle = 0;
     rst_n = 1'b0;
+    // the reset checks start on the second edge, after the block has seen its reset once, and
+    // never on the random value this flop starts with
+    in_reset = 1'b0;
     reset_request = 1'b1;
     create_link_models();
     create_axi_models();
