@@ -4,15 +4,18 @@ Design review
 The architecture was reviewed before design work by reviewers who had no part
 in it, working from the requirements and the plan alone. They worked concrete
 cases through the plan and reported only faults they could show. A second
-review of the revised plan added six cases, and a review of the changed plan
-added five more. Each fault is listed below with
-its failing case, its severity, the fix that was adopted and the tests or runs
-that cover it. Tests are named by bench and test as their bench's make
+review of the revised plan added six cases, a review of the changed plan five
+more, and a review of the third change seven more. Each fault is listed below
+with its failing case, its severity, the fix that was adopted and the tests or
+runs that cover it. Tests are named by bench and test as their bench's make
 fragment lists them (see the `Test plan <test_plan.rst>`_), each with the
-result of its last run. A failing test is listed in the known issues. A test
-that is built but has no result yet is marked "not run", and one that is
-planned but does not exist is marked "not built yet". For the cases of the
-second review the last column also says whether the rule is built in the RTL.
+result of its last run. A top test is given as passing only while the top
+bench's make fragment lists it among the tests that CI runs, and a failing
+test is listed there and in the known issues as a known failure. A test that
+is built but has no result on the current design yet is marked "not run", and
+one that is planned but does not exist is marked "not built yet". From the
+second review on, the last column also says whether the rule is built in the
+RTL.
 
 Serious findings
 ----------------
@@ -58,10 +61,11 @@ Serious findings
        so links run 58% busy, or 49% for three-DW reads
      - Serious
      - Whole TLPs of four beats or fewer share a cell under the packing rules.
-       Two-cell TLPs of 65 to 73 bytes still reach only about 92%, to be
-       measured and listed if it misses
-     - voq bench, test ``pack_rules`` (passes). top bench, test ``link_util``
-       (passes)
+       Two-cell TLPs of 65 to 73 bytes were estimated at about 92%, which the
+       two-cell grants of the second review then raised
+     - voq bench, test ``pack_rules`` (passes). ``make link-util``, runs
+       ``link_util`` (16 to 128-byte TLPs 100% on the worst link) and
+       ``link_util_mixed`` (68-byte TLPs 95.9%), both meeting the target
    * - A 16 KB read buffer allocated at issue holds four 4096-byte reads, not
        64
      - Serious
@@ -132,8 +136,10 @@ Serious findings
        (passes). switch_out
        bench, test ``pool_dbe`` (passes) and test ``discard`` (passes). top
        bench, test ``ecc_double`` (fails, listed in the known issues), test
-       ``ecc_scrub_host_queue`` (passes) for input 8 and test
-       ``ecc_dma_buffer`` (passes) for the DMA read-data buffer
+       ``ecc_pool_scrub_one`` (fails, listed in the known issues) for a pool
+       word that the scrubber finds first, test ``ecc_scrub_host_queue``
+       (passes) for input 8 and test ``ecc_dma_buffer`` (passes) for the DMA
+       read-data buffer
    * - A 512-byte write queued at input 2 reserves PH 1 toward port 5, then
        port 5's MPS drops to 128 and the egress splits it into four TLPs that
        need PH 4. The reverse change leaks three PH for good
@@ -188,8 +194,10 @@ Minor findings
      - Minor
      - They are counted in DISCARD_REPLAY
      - dll bench, test ``link_down_replay`` (passes). top bench, test
-       ``link_down_mid`` (passes, although the reference model does not
-       predict DISCARD_REPLAY)
+       ``link_down_mid`` (passes), with DISCARD_REPLAY checked against the
+       reference model's count of unacknowledged TLPs at each entry to
+       DL_Inactive, and tests ``replay_discard_link_down`` and
+       ``replay_discard_contain``, which check the count exactly (not run)
    * - Non-posted requests already released at output p when p is contained
        were dropped without a completion
      - Minor
@@ -274,11 +282,10 @@ Second review
      - Output 8 keeps one release queue per class. Posted TLPs may pass the
        others, and reads and completions wait only for the earlier posted TLPs
        of their input
-     - Partly described. The Host port chapter has output 8 start a TLP of a
-       class only while that class is ready, but no chapter describes the
-       reassembly release queues yet. switch_out bench, test ``host_order``
-       (passes). host bench, tests ``in_ar_stall`` and ``r_stall`` (pass). top
-       bench, tests ``host_read_stall`` and ``host_r_stall`` (pass)
+     - Built, as the Crossbar and reassembly chapter (Output 8, Release
+       queues) describes. switch_out bench, test ``host_order`` (passes).
+       host bench, tests ``in_ar_stall`` and ``r_stall`` (pass). top bench,
+       tests ``host_read_stall`` and ``host_r_stall`` (pass)
    * - Containment drops a peer read that was already released at output p or
        transmitted, and the requester never gets a completion
      - Serious
@@ -294,8 +301,9 @@ Second review
        ``contain_peer_sent``, ``contain_peer_released``,
        ``contain_peer_half``, ``contain_cpl_held``, ``contain_cpl_race``,
        ``contain_two_held`` and ``contain_link_down_egress`` (pass), each
-       checking exactly one answer per peer read, and ``link_down_mid`` and
-       ``reset_port_kept`` (pass) for the same answers at a port reset
+       checking exactly one answer per peer read. ``link_down_mid`` (passes)
+       and ``reset_port_kept`` (not run) check the same answers at a port
+       reset
    * - Alternating 76-byte and 16-byte TLPs keep an egress link near 87% busy,
        below the 95% target
      - Serious
@@ -307,14 +315,14 @@ Second review
        not offered from a queue deeper than three units (known issues). voq
        bench, tests ``two_cell_throughput``, ``two_cell_next_throughput``,
        ``two_cell_next_credits``, ``two_cell_next_order``,
-       ``two_cell_next_posted`` and ``two_cell_pack_random``. switch_out
-       bench, tests ``two_cell``, ``two_cell_contain`` and ``two_cell_ledger``,
-       whose second cells may start a TLP. sched bench, tests ``two_cell_tlp``,
-       ``two_cell_next``, ``two_cell_stays``, ``two_cell_weights`` and
-       ``two_cell_mix``. top bench, ``make link-util``: the three mixes pass
-       (99.8%, 100% and 95.9% on the worst link), 16-byte TLPs 100%, and
-       12-byte reads with alternating RO miss at 44.3% (listed in the known
-       issues)
+       ``two_cell_next_posted`` and ``two_cell_pack_random`` (pass).
+       switch_out bench, tests ``two_cell``, ``two_cell_contain`` and
+       ``two_cell_ledger`` (pass), whose second cells may start a TLP. sched
+       bench, tests ``two_cell_tlp``, ``two_cell_next``, ``two_cell_stays``,
+       ``two_cell_weights`` and ``two_cell_mix`` (pass). ``make link-util``:
+       the three mixes pass (99.8%, 100% and 95.9% on the worst link),
+       16-byte TLPs 100%, and 12-byte reads with alternating RO miss at 44.3%
+       (listed in the known issues)
 
 Review of the change
 --------------------
@@ -378,11 +386,15 @@ answers.
        tracker decides in its commit stage, where an end in the same cycle
        wins, and marks the tag departed. An ended request crosses with a kill
        flag, and the output drops it, returns its credits and cells and counts
-       it in HOST_DISCARDS
+       it in HOST_DISCARDS. A request whose tag ends while it still waits in
+       the host bridge's output register never enters input 8 and is counted
+       in HOST_DISCARDS there
      - Built. tracker bench, tests ``depart_expiry_same_cycle``,
        ``depart_then_timeout`` and ``random`` (pass). voq bench, test
-       ``depart_kill`` (passes). switch_out bench, test ``kill`` (passes). top
-       bench, tests ``timeout_cfg_credits`` and ``timeout_departure`` (pass).
+       ``depart_kill`` (passes). switch_out bench, test ``kill`` (passes).
+       host bench, test ``timeout`` (passes), which checks the drop in the
+       output register. top bench, tests ``timeout_cfg_credits`` and
+       ``timeout_departure`` (pass).
        The top test returns the credit in steps of 5 cycles around the expiry
        and sees both outcomes, but cannot show from the ports that one trial
        departs in the expiry cycle itself, which only the tracker bench shows
@@ -407,19 +419,22 @@ answers.
        bits, all memories in parallel, before its unit accepts traffic and
        before the scrubber's first request. No AXI channel accepts a transfer
        and every link is treated as down until initialization ends
-     - Built. top bench, test ``init_scrub`` (passes), which scrubs every
-       word of every RAM from the first reset with random memory contents.
-       top bench, test ``reset_first_access`` (passes) for the first access
-       after reset, and test ``reset_block_kept`` (passes), which checks
-       that no AXI channel or link is served before initialization can have
-       ended
+     - Built. prim bench, test ``ecc_ram_init`` (passes), which fills a RAM
+       with single-bit and double-bit errors, resets it and finds none in a
+       read and a scrub of every word. top bench, test ``init_scrub`` (not
+       run), which checks that sampled memories hold both ones and zeros in
+       the first reset and then scrubs every word of every RAM, test
+       ``reset_first_access`` (passes) for the first access after reset, and
+       test ``reset_block_kept`` (not run), which checks that no AXI channel
+       or link is served before initialization can have ended
 
 Review of the third change
 --------------------------
 
 One reviewer read the plan after the scheduler's weighted retention draws,
 stage A's weights, the second short-cell read at each reassembly output and
-the concurrent DMA read path with its epochs were added.
+the concurrent DMA read path with its epochs were added. It found seven
+cases.
 
 .. list-table::
    :header-rows: 1
@@ -438,7 +453,8 @@ the concurrent DMA read path with its epochs were added.
        whole completions in each port's request order. RREADY stays high
      - Built. host bench, tests ``in_interleave``, ``in_reorder`` and
        ``in_error_one`` (pass), with the bound checker's ``a_rready``. top
-       bench, test ``dma_read_interleave`` (passes)
+       bench, test ``dma_read_interleave`` (passes), with R busy 71.6% of the
+       cycles for eight 4 KB reads at once (``make test-top``)
    * - Port 3 has two reads outstanding on ARID 19 when its link goes down. The
        endpoint returns and reuses tag 0, and the old read's data arrives
        first on ARID 19 and completes the new read
@@ -450,8 +466,10 @@ the concurrent DMA read path with its epochs were added.
        built but not yet sent are dropped. Each waiting read and completion
        carries its own stale mark, so any number of closures is handled
      - Built. host bench, tests ``in_stale_contain``, ``in_stale_reset``,
-       ``in_stale_random``, ``in_stale_wrap`` and ``in_stale_held``. top
-       bench, tests ``dma_stale_link_down`` and ``dma_stale_contain``
+       ``in_stale_random``, ``in_stale_wrap`` and ``in_stale_held`` (pass).
+       top bench, tests ``dma_stale_link_down`` and ``dma_stale_contain``
+       (pass), and HOST_STALE checked against the reference model's range at
+       the end of every top test
    * - A 128-byte completion at MPS 128 takes three cells, and input 8 takes
        one cell per timeslot, so inbound read data cannot exceed about
        4.1 GB/s (minor)
@@ -460,8 +478,9 @@ the concurrent DMA read path with its epochs were added.
        MPS 128, 256 and 512), and the buffer and the 32 read slots are sized
        to it across the host memory latency given there
      - Derived, not measured in the block. host bench, test
-       ``in_interleave``: R busy 4,096 of 5,279 cycles with 4 KB reads at a
-       latency of 300 to 500 cycles, with input 8 taking a beat every cycle
+       ``in_interleave`` (``make test-host``): R busy 4,096 of 5,279 cycles
+       with 4 KB reads at a latency of 300 to 500 cycles, with input 8 taking
+       a beat every cycle
    * - Every VOQ holds one cell. Every input requests the output that comes
        first in the permutation, that output grants one input, and M(t) ends
        with four edges

@@ -161,7 +161,7 @@ Each line gives an open problem and its reason.
 
 - The scheduler misses the matched-weight target under uniform traffic: 0.8785 of the maximum against 0.9 (`make sched-perf`), after two forms of the weighted draw. Occupancy (1.453 and 1.323 times the model) and the diagonal weight (0.951) are met. The loss is the timeslot of arrivals that stage A cannot see: no model form that fits two timeslots exceeds 0.879, and only forms without the pipeline delay reach 0.940 (`make sched-perf SCHED_PERF_VARIANTS=...`). Two departures from the planned form are stated in the scheduler chapter: iteration 1 takes one cell off M(t-1) rather than off S(t-2) again, and the retention test compares 3-bit weights after the draw instead of bits prepared in A0.
 - Link utilization misses 95% for 12-byte reads with alternating RO from three ports (44.3% on the worst link, `make link-util`, run `link_util_reads`), after two attempts. Port 3's endpoint answers each read with a 16-byte completion, alternating RO gives each completion a cell of its own, and input 3 moves that deep queue one cell per grant (see the two-cell grant line below), so port 3's forwarded-request table fills with reads whose completions wait in input 3. The run leaves out the cycles in which 32 peer reads are out on the link without their final completion (interface specification, Performance), but that count peaks at 30 and 29, because reads waiting in the output's pool hold entries as well, so every cycle still counts. A monitor bound into an uncommitted build of the top bench measured 51.1% over the cycles in which the output offers a non-posted credit, and found that in 273 of 1,750 timeslots input 3 had weight toward idle outputs and got no grant, which was not traced to the matching or the revalidation. Each 12-byte read returns a 16-byte completion, so port 3's receive link caps the reads at about 85% of its transmit link under this stimulus. A second attempt kept the unit after the successor of each VOQ in a register, so that a deep queue of one-cell TLPs moved three cells per two grants. It raised the run to 67.8%, but host_arbitration (a CPU round trip of 7,164 cycles under DMA read load) and peer_table_full failed with it, so it is not in the design. Every other size and mix meets the target.
-- The top bench runs at 919 to 1,375 cycles per second of CPU time (seed 1, the test binary run directly: smoke 1,375, peer 1,336, random_all 1,317, upset_tmr 930), short of the tenfold aim of about 2,400. In a perf profile of the test peer, about 87% of the time is the block's own generated evaluation code with its interfaces, about 4% the testbench models, and most of the rest assertion sampling and memory allocation. -O2 and -Os measured no faster than -O1, and `--threads 2` about three times slower.
+- The top bench runs at 919 to 1,375 cycles per second of CPU time (seed 1, the binary that `make test-top` builds, run directly: smoke 1,375, peer 1,336, random_all 1,317, upset_tmr 930), short of the tenfold aim of about 2,400. In a perf profile of the test peer, about 87% of the time is the block's own generated evaluation code with its interfaces, about 4% the testbench models, and most of the rest assertion sampling and memory allocation. -O2 and -Os measured no faster than -O1, and `--threads 2` about three times slower.
 - Verilator evaluates the block's clocked logic in its active region rather than its NBA region, because the RAM upset hook `wk_ram_1rw_upset` waits with a zero delay. A build whose hook waited for its hooks' count instead moved that logic to the NBA region. It ran at 971 to 1,526 cycles per second (smoke, peer and random_all slower, timeout_race, reset_mid_traffic and upset_tmr 1.5 to 1.6 times faster, 1.22 times over the nine tests together), and all nine tests passed, but random_all, ordering, timeout_race and reset_mid_traffic delivered one to seven TLPs more. The change was not kept, because it alters the stimulus. By reading, the cause is in the link partner models: at each rising edge the process of `wk_lp_dll` pushes packets into the port's `to_block` queue and reads `phy_up`, while the process of `wk_lp_phy` pops that queue and sets `phy_up`, and the order of the two processes at one edge is not defined, so it follows the simulator's scheduling. In the dll bench the same change fails replay_sbe and replay_dbe_tail.
 - The top test ecc_double fails and stays in `dv/top/bench.mk` as a known failure. Every step passes its own check. In the pool steps of outputs 6 and 7 the scrubber and the egress reader reach upset words of two held TLPs each before `link_disable` rises, and DISCARD_UNCORRECTABLE is 2 at each of the two ports. The test then fails its end-of-test class counter checks at ports 0, 1, 2, 6 and 7, because the reference model counts the held TLPs that the block puts in DISCARD_UNCORRECTABLE or DISCARD_REPLAY as certain class drops. Before the pool fix the step error of port 7 stopped the test before those checks ran.
 - The top test claim_many_inputs keeps eight inputs waiting on the posted class of one output and passes, but it has not been shown to catch the old fault in which a claim passed from input to input before any head was granted, because that fault was not planted in a copy and run.
@@ -188,7 +188,8 @@ Each line gives an open problem and its reason.
 - The elab check places the undefined constants that slang leaves on process paths which do not assign a variable (about 77,000), and fails if one reaches anything but a multiplexer data input. That they are never observed at a flop or output is not proven, because a two-copy equivalence check of the flattened block ran out of memory.
 - With the hierarchy kept, as the OpenROAD flow reads the design, slang ties every modport output that a unit leaves unassigned to an undefined constant, and flattening lets that constant replace the real driver in another unit. `syn/canonicalize.tcl` drops those drivers before flattening in both `make synth` and `make elab`, and `syn/shared_outputs.py` leaves one driver per bit of the interface arrays that several units drive in part.
 - A nullified replay whose last beat holds two bytes has only the last two LCRC bytes complemented when only its last word is in error, because the first two have already left. The LCRC is still wrong, as the data link layer chapter states.
-- The reference model does not predict DISCARD_REPLAY or HOST_STALE. HOST_STALE is checked only from below, against the host bridge drops that a port's counters leave out. A TLP cut off by a link down, or a completion of a CPU read that failed on a blocked port, is accepted whether or not its class counter took it, and the model charges a discard to the first port whose reset or containment put the TLP at risk. The input-store and descriptor steps of ecc_double print how many upset words the scrubber reached before a functional read, but check only that DISCARD_UNCORRECTABLE is above zero, so a TLP whose flagged cell the scrubber found first and that was then counted by class would not be caught there.
-- The reference model counts a root-port discard once per write, not per piece, so a peer write split at an egress with a smaller MPS and then dropped would be under-counted. No test drops such a write, because the endpoints cut their writes at their own MPS. The model allows a replay discard for each TLP delivered at a port in the 128 cycles before its link goes down, a window chosen for the bench (the partner acknowledges after 32 cycles by default), not a figure of the specification.
+- The reference model predicts DISCARD_REPLAY from the link of each root port. At every entry to DL_Inactive it takes the new TLPs that the block ended on the link without a nullify and that no Ack or Nak with a good CRC covered. An Ack or a packet end within 8 cycles of the entry is taken as falling on either side of it, and one more TLP is allowed when a packet was cut off or nullified at the entry or traffic toward the port was still held, because the specification gives no cycle count from an Ack to ACKD_SEQ or from the fall of `link_up` or the rise of `link_disable` to DL_Inactive. A replay nullified for a double-bit error is left out unless an Ack freed it first. The model cannot tell which held TLPs the block counted in DISCARD_REPLAY or DISCARD_UNCORRECTABLE, so the class counters of a port may together fall short of its certain drops by the unaccepted TLPs of its entries to DL_Inactive plus its DISCARD_UNCORRECTABLE, and a class drop missing from such a port is not caught up to that number.
+- HOST_STALE is checked against a range at the end of each top test that has found no error before it. The low end is the AXI responses that the model is sure a closure of their port left outstanding, plus the drops that the port counters leave out. The high end takes every response within 16 cycles of a closure and every read or completion of a closed port that the model could not place in another counter, so it is loose. A TLP cut off by a link down, or a completion of a CPU read that failed on a blocked port, is accepted whether or not its class counter took it, and the model charges a discard to the first port whose reset or containment put the TLP at risk. The input-store steps of ecc_double print how many upset words the scrubber reached before a functional read, but check only that DISCARD_UNCORRECTABLE is above zero and that the discards of the port in all lie within the model's range. The descriptor step checks only that range, because a descriptor is read ahead and its error can contain the port before a flagged cell crosses. A TLP whose flagged cell the scrubber found first and that was then counted by class would not be caught there.
+- The top tests init_scrub, reset_block_kept, reset_port_kept, reset_blocked_write, random_faults, contain_split_held, replay_discard_link_down and replay_discard_contain are listed in `dv/top/bench.mk` but not in the CI list, and no result of theirs on the current RTL and reference model is given here. Of these, contain_split_held drops writes split toward a port with a smaller MPS, which the reference model now counts per piece not yet sent, and the replay-discard tests check DISCARD_REPLAY to the exact count.
 - With 256 replay-buffer words at most 239 TLPs can be unacknowledged, so the 2048-outstanding limit is never reached.
 - The Murphi replay-pipeline model checks safety and deadlock but no progress property, because rumur's liveness proof over its 600,000 states would take over twenty minutes on two cores.
