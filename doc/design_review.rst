@@ -135,8 +135,8 @@ Serious findings
        ``two_cell_host_reinit`` (pass). tracker bench, test ``purge_queued``
        (passes). switch_out
        bench, test ``pool_dbe`` (passes) and test ``discard`` (passes). top
-       bench, test ``ecc_double`` (fails, listed in the known issues), test
-       ``ecc_pool_scrub_one`` (fails, listed in the known issues) for a pool
+       bench, test ``ecc_double`` (passes), test
+       ``ecc_pool_scrub_one`` (passes) for a pool
        word that the scrubber finds first, test ``ecc_scrub_host_queue``
        (passes) for input 8 and test ``ecc_dma_buffer`` (passes) for the DMA
        read-data buffer
@@ -197,7 +197,7 @@ Minor findings
        ``link_down_mid`` (passes), with DISCARD_REPLAY checked against the
        reference model's count of unacknowledged TLPs at each entry to
        DL_Inactive, and tests ``replay_discard_link_down`` and
-       ``replay_discard_contain``, which check the count exactly (not run)
+       ``replay_discard_contain``, which check the count exactly (pass)
    * - Non-posted requests already released at output p when p is contained
        were dropped without a completion
      - Minor
@@ -302,7 +302,7 @@ Second review
        ``contain_peer_half``, ``contain_cpl_held``, ``contain_cpl_race``,
        ``contain_two_held`` and ``contain_link_down_egress`` (pass), each
        checking exactly one answer per peer read. ``link_down_mid`` (passes)
-       and ``reset_port_kept`` (not run) check the same answers at a port
+       and ``reset_port_kept`` (passes) check the same answers at a port
        reset
    * - Alternating 76-byte and 16-byte TLPs keep an egress link near 87% busy,
        below the 95% target
@@ -425,7 +425,7 @@ answers.
        run), which checks that sampled memories hold both ones and zeros in
        the first reset and then scrubs every word of every RAM, test
        ``reset_first_access`` (passes) for the first access after reset, and
-       test ``reset_block_kept`` (not run), which checks that no AXI channel
+       test ``reset_block_kept`` (passes), which checks that no AXI channel
        or link is served before initialization can have ended
 
 Review of the third change

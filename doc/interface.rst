@@ -1124,7 +1124,9 @@ the tag's end. A request that crosses in the cycle its tag ends is not carried
 out, and one that crosses a cycle earlier is carried out and then ends as an
 ordinary timeout. A request that is not carried out is dropped at its root
 port's output without any effect on the link, its credits and buffer space are
-returned, and it is counted once in HOST_DISCARDS. A completion that arrives
+returned, and it is counted once in HOST_DISCARDS. A request whose tag ends
+before it has entered the host input is dropped in the host bridge and is
+counted once in HOST_DISCARDS as well. A completion that arrives
 after its request timed out carries a stale generation and is an unexpected
 completion.
 

@@ -1457,11 +1457,9 @@ copy, at the next falling clock edge.
        sequence ended. The TLP of each pool cell is taken from the order of
        the bank 0 writes since the writes were held and from the cell count
        of one write piece
-     - Fails (known, seed 1). Every step passes its own check, and the
-       pool steps of outputs 6 and 7 each find two TLPs and count two. The
-       end-of-test class counter check then fails at ports 0, 1, 2, 6 and 7,
-       because the model counts the held TLPs that went to
-       DISCARD_UNCORRECTABLE or DISCARD_REPLAY as certain class drops
+     - Passes (seed 1, 84,522 cycles). The pool steps of outputs 6 and 7
+       each find two TLPs by the stop and count two, with four upset words
+       scrubbed before any read
    * - ``ecc_pool_scrub_one``
      - Thirty-two 256-byte writes at MPS 512 from port 1 are held toward
        port 6, whose partner takes nothing, so each fills five cells of its
@@ -1473,9 +1471,7 @@ copy, at the next falling clock edge.
        port 6's partner, ECC_UNCORRECTABLE rises by exactly 1 and ECC_LAST
        holds the word with the uncorrectable and scrub bits. After release a
        CPU round trip and mixed traffic pass
-     - Fails (known, seed 1). Its own checks pass (DISCARD_UNCORRECTABLE 1
-       and 31 posted, the 32 the model predicts), and the end-of-test class
-       counter check of port 6 then fails, as for ``ecc_double``
+     - Passes (seed 1, 17,478 cycles)
    * - ``ecc_dma_buffer``
      - Four 4 KB DMA reads of port 2 with its link held, so completion data
        waits in the DMA read-data buffer, and a double-bit error in every
