@@ -421,8 +421,8 @@ answers.
        and every link is treated as down until initialization ends
      - Built. prim bench, test ``ecc_ram_init`` (passes), which fills a RAM
        with single-bit and double-bit errors, resets it and finds none in a
-       read and a scrub of every word. top bench, test ``init_scrub`` (not
-       run), which checks that sampled memories hold both ones and zeros in
+       read and a scrub of every word. top bench, test ``init_scrub``
+       (passes), which checks that sampled memories hold both ones and zeros in
        the first reset and then scrubs every word of every RAM, test
        ``reset_first_access`` (passes) for the first access after reset, and
        test ``reset_block_kept`` (passes), which checks that no AXI channel

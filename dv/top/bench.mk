@@ -13,8 +13,8 @@ top_TESTS := reset_first_access smoke enumerate cpu_mem cpu_cfg dma peer reset_m
   dma_stale_contain claim_many_inputs ecc_dma_buffer ecc_scrub_host_queue ecc_pool_scrub_one \
   scrub_dbe_once contain_split_held replay_discard_link_down replay_discard_contain init_scrub \
   reset_block_kept reset_port_kept reset_blocked_write random_faults
-# ci runs every top test that has passed
-top_CI_TESTS := reset_first_access smoke enumerate cpu_cfg peer intx_msg link_faults \
+# ci runs every top test that has passed, the two longest first
+top_CI_TESTS := init_scrub scrub_dbe_once reset_first_access smoke enumerate cpu_cfg peer intx_msg link_faults \
   continuation_credits ordering mps_split_credits cpu_mem timeout_race packed_relaxation \
   claim_starvation timer_upset_expiry retrain_width contain_peer_table \
   contain_peer_sent contain_cpl_held reset_mid_traffic dma fixed_wrap random_all \
@@ -24,14 +24,14 @@ top_CI_TESTS := reset_first_access smoke enumerate cpu_cfg peer intx_msg link_fa
   mps_change host_read_stall host_r_stall host_arbitration dma_stale_link_down \
   dma_stale_contain ecc_single peer_table_full claim_many_inputs link_down_mid link_disable_mid \
   contain_uncorr host_quota contain_half_xbar ecc_scrub_host_queue hot_reset \
-  cpu_read_buffer ecc_dma_buffer scrub_dbe_once ecc_double ecc_pool_scrub_one reset_blocked_write \
+  cpu_read_buffer ecc_dma_buffer ecc_double ecc_pool_scrub_one reset_blocked_write \
   contain_split_held replay_discard_link_down replay_discard_contain reset_block_kept reset_port_kept
 top_SEED := 1
 # the block simulates at about a thousand cycles a second, and a main-path test runs for tens of
 # thousands of cycles after its setup
 top_TIMEOUT := 900
 # the upset and scrubbing tests run for up to about a million cycles
-top_LONG_TESTS := nak_scrub_replay upset_tmr ecc_single ecc_double scrub_pass scrub_dbe_once
+top_LONG_TESTS := nak_scrub_replay upset_tmr ecc_single ecc_double scrub_pass scrub_dbe_once init_scrub
 top_LONG_TIMEOUT := 10800
 # failing tests, each listed in the README known issues
 top_KNOWN_FAIL := random_faults

@@ -188,6 +188,6 @@ Each line gives an open problem and its reason.
 - A nullified replay whose last beat holds two bytes has only the last two LCRC bytes complemented when only its last word is in error, because the first two have already left. The LCRC is still wrong, as the data link layer chapter states.
 - The reference model predicts DISCARD_REPLAY from the link of each root port. At every entry to DL_Inactive it takes the new TLPs that the block ended on the link without a nullify and that no Ack or Nak with a good CRC covered. An Ack or a packet end within 8 cycles of the entry is taken as falling on either side of it, and one more TLP is allowed when a packet was cut off or nullified at the entry or traffic toward the port was still held, because the specification gives no cycle count from an Ack to ACKD_SEQ or from the fall of `link_up` or the rise of `link_disable` to DL_Inactive. A replay nullified for a double-bit error is left out unless an Ack freed it first. The model cannot tell which held TLPs the block counted in DISCARD_REPLAY or DISCARD_UNCORRECTABLE, so the class counters of a port may together fall short of its certain drops by the unaccepted TLPs of its entries to DL_Inactive plus its DISCARD_UNCORRECTABLE, and a class drop missing from such a port is not caught up to that number.
 - HOST_STALE is checked against a range at the end of each top test that has found no error before it. The low end is the AXI responses that the model is sure a closure of their port left outstanding, plus the drops that the port counters leave out. The high end takes every response within 16 cycles of a closure and every read or completion of a closed port that the model could not place in another counter, so it is loose. A TLP cut off by a link down, or a completion of a CPU read that failed on a blocked port, is accepted whether or not its class counter took it, and the model charges a discard to the first port whose reset or containment put the TLP at risk. The input-store steps of ecc_double print how many upset words the scrubber reached before a functional read, but check only that DISCARD_UNCORRECTABLE is above zero and that the discards of the port in all lie within the model's range. The descriptor step checks only that range, because a descriptor is read ahead and its error can contain the port before a flagged cell crosses. A TLP whose flagged cell the scrubber found first and that was then counted by class would not be caught there.
-- The top tests init_scrub, reset_block_kept, reset_port_kept, reset_blocked_write, random_faults, contain_split_held, replay_discard_link_down and replay_discard_contain are listed in `dv/top/bench.mk` but not in the CI list, and no result of theirs on the current RTL and reference model is given here. Of these, contain_split_held drops writes split toward a port with a smaller MPS, which the reference model now counts per piece not yet sent, and the replay-discard tests check DISCARD_REPLAY to the exact count.
+- The top test random_faults fails on seed 1 and stays in `dv/top/bench.mk` as a known failure: a peer write delivered shortly after its port returned to DL_Active is taken by the reference model as discarded for the blocked port, and an endpoint whose port was reset earlier receives a UR completion that a forwarded-request table sent for a request of its previous link.
 - With 256 replay-buffer words at most 239 TLPs can be unacknowledged, so the 2048-outstanding limit is never reached.
 - The Murphi replay-pipeline model checks safety and deadlock but no progress property, because rumur's liveness proof over its 600,000 states would take over twenty minutes on two cores.
