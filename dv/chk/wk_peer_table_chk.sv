@@ -25,7 +25,12 @@ module wk_peer_table_chk #(
     input logic answer,
     input logic answer_done,
     input logic cpl_valid,
-    input logic cpl_ready
+    input logic cpl_ready,
+
+    input logic [ENTRIES-1:0] orphan,
+    input logic [ENTRIES-1:0] stale,
+    input logic [INDEX_W-1:0] answer_index,
+    input logic               answer_dropped
 );
 
   // Reservations not yet matched by an arrival, and arrivals whose
@@ -106,6 +111,27 @@ module wk_peer_table_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       answer_done && answer && !enter_valid |=> answer_done || !answer)
   else $error("wk_peer_table: answer_done dropped while answer held");
+
+  // an entry of a requester whose port has reset since gets no completion, and keeps its mark
+  a_orphan_silent :
+  assert property (@(posedge clk) disable iff (!rst_n) cpl_valid |-> !orphan[answer_index])
+  else $error("wk_peer_table: completion offered for orphaned entry %0d", answer_index);
+
+  a_dropped_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      answer_dropped |-> answer && !cpl_valid && valid[answer_index] && orphan[answer_index])
+  else $error("wk_peer_table: entry %0d dropped outside the answers", answer_index);
+
+  a_orphan_held :
+  assert property (@(posedge clk) disable iff (!rst_n) (orphan & ~valid) == '0)
+  else $error("wk_peer_table: orphan mark on a free entry");
+
+  for (genvar index = 0; index < ENTRIES; index++) begin : g_entry
+    a_orphan_marked :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        valid[index] && (orphan[index] || stale[index]) |=> orphan[index] || !valid[index])
+    else $error("wk_peer_table: entry %0d of a reset requester lost its mark", index);
+  end
 
   // verilator lint_off UNUSEDSIGNAL
   logic unused_ready;

@@ -122,21 +122,28 @@ package wk_peer_table_model_pkg;
     longint   entered;
     longint   due;
     bit       closing;
+    longint   orphan_at;
   } entry_t;
 
   class peer_model;
-    entry_t entries  [$];
+    entry_t entries       [$];
     int     reserved;
     int     aged;
     int     finals;
     int     answered;
+    int     dropped;
+    int     orphan_finals;
+    int     orphan_aged;
 
     function new();
       entries.delete();
-      reserved = 0;
-      aged     = 0;
-      finals   = 0;
-      answered = 0;
+      reserved      = 0;
+      aged          = 0;
+      finals        = 0;
+      answered      = 0;
+      dropped       = 0;
+      orphan_finals = 0;
+      orphan_aged   = 0;
     endfunction
 
     function int used();
@@ -153,6 +160,22 @@ package wk_peer_table_model_pkg;
         if (entries[k].request.requester == requester && entries[k].request.tag == tag) return 1;
       end
       return 0;
+    endfunction
+
+    // an entry is orphaned from the cycle its mark takes effect
+    function bit orphaned(int index, longint cycle);
+      return entries[index].orphan_at >= 0 && entries[index].orphan_at <= cycle;
+    endfunction
+
+    function int find_orphan(longint cycle);
+      foreach (entries[k]) if (orphaned(k, cycle)) return k;
+      return -1;
+    endfunction
+
+    function int count_src(int src);
+      int count = 0;
+      foreach (entries[k]) if (entries[k].request.src == src) count++;
+      return count;
     endfunction
 
     function int find(int requester, int tag);

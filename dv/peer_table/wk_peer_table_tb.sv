@@ -9,69 +9,73 @@ module wk_peer_table_tb;
   // an aged entry is found by the sweep within one pass of the table
   localparam int AGE_SLACK = ENTRIES + 2;
 
-  logic                             clk;
-  logic                             rst_n;
-  longint                           cycle;
-  longint                           ticks;
-  int                               errors;
-  string                            test_name;
+  logic                                    clk;
+  logic                                    rst_n;
+  longint                                  cycle;
+  longint                                  ticks;
+  int                                      errors;
+  string                                   test_name;
 
-  logic   [        1:0]             enter_valid;
-  logic   [        1:0][BEAT_W-1:0] enter_hdr;
-  logic   [ PORT_W-1:0]             enter_src;
-  logic   [        1:0]             leave_valid;
-  logic   [        1:0][BEAT_W-1:0] leave_hdr;
-  logic                             leave_start;
-  logic   [ PORT_W-1:0]             leave_dest;
-  logic   [        1:0]             leave_cell;
-  logic   [        1:0]             leave_uerr;
-  logic                             rsv_valid;
-  logic   [COUNT_W-1:0]             rsv_count;
-  logic                             ret_valid;
-  logic   [COUNT_W-1:0]             ret_count;
-  logic                             rsv_clear;
-  logic   [COUNT_W-1:0]             free;
-  logic                             tick;
-  logic   [       23:0]             age_limit;
-  logic                             aged_valid;
-  logic   [       15:0]             aged_requester;
-  logic   [        7:0]             aged_tag;
-  logic                             answer;
-  logic                             answer_done;
-  logic                             overflow;
-  int                               ready_percent;
+  logic   [               1:0]             enter_valid;
+  logic   [               1:0][BEAT_W-1:0] enter_hdr;
+  logic   [        PORT_W-1:0]             enter_src;
+  logic   [               1:0]             leave_valid;
+  logic   [               1:0][BEAT_W-1:0] leave_hdr;
+  logic                                    leave_start;
+  logic   [        PORT_W-1:0]             leave_dest;
+  logic   [               1:0]             leave_cell;
+  logic   [               1:0]             leave_uerr;
+  logic                                    rsv_valid;
+  logic   [       COUNT_W-1:0]             rsv_count;
+  logic                                    ret_valid;
+  logic   [       COUNT_W-1:0]             ret_count;
+  logic                                    rsv_clear;
+  logic   [       COUNT_W-1:0]             free;
+  logic                                    tick;
+  logic   [              23:0]             age_limit;
+  logic                                    aged_valid;
+  logic   [              15:0]             aged_requester;
+  logic   [               7:0]             aged_tag;
+  logic   [NUM_ROOT_PORTS-1:0]             requester_reset;
+  logic                                    answer;
+  logic                                    answer_done;
+  logic                                    answer_dropped;
+  logic                                    overflow;
+  int                                      ready_percent;
 
   wk_tlp_if cpl_out ();
 
   wk_peer_table #(
       .PORT(PORT)
   ) dut (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .enter_valid   (enter_valid),
-      .enter_hdr     (enter_hdr),
-      .enter_src     (enter_src),
-      .leave_valid   (leave_valid),
-      .leave_hdr     (leave_hdr),
-      .leave_start   (leave_start),
-      .leave_dest    (leave_dest),
-      .leave_cell    (leave_cell),
-      .leave_uerr    (leave_uerr),
-      .rsv_valid     (rsv_valid),
-      .rsv_count     (rsv_count),
-      .ret_valid     (ret_valid),
-      .ret_count     (ret_count),
-      .rsv_clear     (rsv_clear),
-      .free          (free),
-      .tick          (tick),
-      .age_limit     (age_limit),
-      .aged_valid    (aged_valid),
-      .aged_requester(aged_requester),
-      .aged_tag      (aged_tag),
-      .answer        (answer),
-      .answer_done   (answer_done),
-      .cpl_out       (cpl_out),
-      .overflow      (overflow)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .enter_valid    (enter_valid),
+      .enter_hdr      (enter_hdr),
+      .enter_src      (enter_src),
+      .leave_valid    (leave_valid),
+      .leave_hdr      (leave_hdr),
+      .leave_start    (leave_start),
+      .leave_dest     (leave_dest),
+      .leave_cell     (leave_cell),
+      .leave_uerr     (leave_uerr),
+      .rsv_valid      (rsv_valid),
+      .rsv_count      (rsv_count),
+      .ret_valid      (ret_valid),
+      .ret_count      (ret_count),
+      .rsv_clear      (rsv_clear),
+      .free           (free),
+      .tick           (tick),
+      .age_limit      (age_limit),
+      .aged_valid     (aged_valid),
+      .aged_requester (aged_requester),
+      .aged_tag       (aged_tag),
+      .requester_reset(requester_reset),
+      .answer         (answer),
+      .answer_done    (answer_done),
+      .cpl_out        (cpl_out),
+      .answer_dropped (answer_dropped),
+      .overflow       (overflow)
   );
 
   `include "wk_peer_table_chk_bind.svh"
@@ -229,6 +233,7 @@ module wk_peer_table_tb;
   int used_due[longint];
   int reserved_due[longint];
   longint ticks_prev;
+  logic [NUM_ROOT_PORTS-1:0] reset_prev;
 
   function automatic bit final_completion(logic [BEAT_W-1:0] beat);
     int status = int'(beat[55:53]);
@@ -249,6 +254,7 @@ module wk_peer_table_tb;
       reserved_due.delete();
       ticks = 0;
       ticks_prev = 0;
+      reset_prev = '0;
     end else begin
       // a completion takes its entry in the cycle after it leaves
       while (leaving.size() > 0 && leaving[0].at + 1 <= cycle) begin
@@ -256,6 +262,7 @@ module wk_peer_table_tb;
         automatic pending_leave_t done = leaving.pop_front();
         index = model.find(done.requester, done.tag);
         if (index >= 0 && !model.entries[index].closing) begin
+          if (model.orphaned(index, cycle)) model.orphan_finals++;
           model.entries.delete(index);
           model.finals++;
         end
@@ -270,6 +277,7 @@ module wk_peer_table_tb;
             model.entries[index].closing = 0;
             model.entries[index].due = 0;
           end else begin
+            if (model.orphaned(index, cycle)) model.orphan_finals++;
             model.entries.delete(index);
             model.finals++;
           end
@@ -293,6 +301,7 @@ module wk_peer_table_tb;
                  age_limit
                  ));
           end
+          if (model.orphaned(index, cycle)) model.orphan_aged++;
           model.entries.delete(index);
           model.aged++;
           if (used_due.exists(cycle)) used_due[cycle]--;
@@ -346,6 +355,12 @@ module wk_peer_table_tb;
           if (beat[95:0] !== want[95:0]) begin
             fail($sformatf("answer %h, expected %h", beat[95:0], want[95:0]));
           end
+          if (model.orphaned(index, cycle)) begin
+            fail(
+                $sformatf(
+                "answer for %h/%h, whose requester's port has reset since", beat[79:64], beat[87:80]
+                ));
+          end
           if (int'(cpl_out.meta.dest) != model.entries[index].request.src) begin
             fail($sformatf(
                  "answer routed to %0d, requester behind %0d",
@@ -358,6 +373,18 @@ module wk_peer_table_tb;
         end
       end
 
+      // an orphaned entry is freed by the answers without a completion, and counted
+      if (answer_dropped) begin
+        automatic int index = model.find_orphan(cycle);
+        if (cpl_out.valid) fail("entry dropped while a completion is offered");
+        if (index < 0) begin
+          fail("entry dropped without a completion, none orphaned");
+        end else begin
+          model.entries.delete(index);
+          model.dropped++;
+        end
+      end
+
       for (int lane = 0; lane < 2; lane++) begin
         if (leave_valid[lane] && final_completion(leave_hdr[lane])) begin
           automatic int requester = int'({leave_hdr[lane][71:64], leave_hdr[lane][79:72]});
@@ -367,13 +394,25 @@ module wk_peer_table_tb;
           else if (index >= 0 && !answer) model.entries[index].closing = 1;
         end
       end
-      for (int lane = 0; lane < 2; lane++) begin
-        if (enter_valid[lane]) begin
-          if (model.used() >= ENTRIES) fail("bench entered more requests than entries");
-          model.entries.push_back('{request: enter_request[lane], stamp: ticks, entered: cycle,
-                                  due: 0, closing: 0});
+      // The level of each requester is registered once, and the mark once
+      // more, except for an entry written while the registered level is high.
+      foreach (model.entries[k]) begin
+        if (requester_reset[model.entries[k].request.src] && model.entries[k].orphan_at < 0) begin
+          model.entries[k].orphan_at = cycle + 2;
         end
       end
+      for (int lane = 0; lane < 2; lane++) begin
+        if (enter_valid[lane]) begin
+          automatic int src = enter_request[lane].src;
+          automatic longint orphan_at = -1;
+          if (reset_prev[src]) orphan_at = cycle + 1;
+          else if (requester_reset[src]) orphan_at = cycle + 2;
+          if (model.used() >= ENTRIES) fail("bench entered more requests than entries");
+          model.entries.push_back('{request: enter_request[lane], stamp: ticks, entered: cycle,
+                                  due: 0, closing: 0, orphan_at: orphan_at});
+        end
+      end
+      reset_prev = requester_reset;
       if (rsv_valid) model.reserved += int'(rsv_count);
       if (ret_valid) model.reserved -= int'(ret_count);
       if (rsv_clear) model.reserved = 0;
@@ -422,9 +461,9 @@ module wk_peer_table_tb;
   endfunction
 
   // a unit of up to four requests: reserve, enter and return, as revalidation and reassembly do
-  task automatic send_unit(int count);
+  task automatic send_unit(int count, int from = -1);
     request_t batch[$];
-    int src = $urandom_range(NUM_ROOT_PORTS - 1);
+    int src = (from < 0) ? $urandom_range(NUM_ROOT_PORTS - 1) : from;
     while (int'(free) < count) @(negedge clk);
     rsv_queue.push_back(count);
     @(negedge clk);
@@ -538,6 +577,8 @@ module wk_peer_table_tb;
 
   task automatic drain_answers();
     int expected_answers;
+    int answered_before = model.answered;
+    int dropped_before = model.dropped;
     if (!stop_leaving) wait_leaving();
     expected_answers = model.used();
     answer = 1'b1;
@@ -546,7 +587,8 @@ module wk_peer_table_tb;
     answer = 1'b0;
     @(negedge clk);
     if (model.used() != 0) fail($sformatf("%0d entries left after the answers", model.used()));
-    $display("%0d entries answered", expected_answers);
+    $display("%0d entries answered, %0d with a completion and %0d without", expected_answers,
+             model.answered - answered_before, model.dropped - dropped_before);
   endtask
 
   // the table fills to 32 entries through reservations, never overflows, and frees by completion
@@ -651,6 +693,174 @@ module wk_peer_table_tb;
     drain_answers();
   endtask
 
+  // random requester levels, one flipped about every 30 cycles
+  bit toggle_levels;
+
+  always @(negedge clk) begin
+    if (toggle_levels && $urandom_range(29) == 0) begin
+      automatic int port = $urandom_range(NUM_ROOT_PORTS - 1);
+      requester_reset[port] = !requester_reset[port];
+    end
+  end
+
+  // a requester port other than the one given
+  function automatic int other_port(int port);
+    return (port + $urandom_range(1, NUM_ROOT_PORTS - 1)) % NUM_ROOT_PORTS;
+  endfunction
+
+  task automatic pulse_reset(int port, int cycles);
+    requester_reset[port] = 1'b1;
+    repeat (cycles) @(negedge clk);
+    requester_reset[port] = 1'b0;
+  endtask
+
+  // Entries of a requester whose port resets while they are held are freed
+  // by the answers without a completion and counted, the others still get
+  // their completion, and the table is empty afterwards.
+  task automatic test_orphan_answer();
+    int first;
+    int second;
+    int third;
+    int expect_dropped;
+    ready_percent = 50;
+    for (int round = 0; round < 4; round++) begin
+      first  = $urandom_range(NUM_ROOT_PORTS - 1);
+      second = other_port(first);
+      third  = other_port(first);
+      while (third == second) third = other_port(first);
+      for (int k = 0; k < 6; k++) send_unit($urandom_range(1, 4), (k < 2) ? first : -1);
+      send_unit(2, second);
+      send_unit(1, third);
+      repeat ($urandom_range(0, 20)) @(negedge clk);
+      expect_dropped = model.count_src(first);
+      pulse_reset(first, $urandom_range(1, 200));
+      if (round % 2 == 1) begin
+        expect_dropped += model.count_src(second);
+        pulse_reset(second, 1);
+      end
+      repeat ($urandom_range(2, 10)) @(negedge clk);
+      if (model.used() == expect_dropped) fail("no entry of another requester held");
+      begin
+        int answered_before = model.answered;
+        int dropped_before = model.dropped;
+        int held = model.used();
+        drain_answers();
+        if (model.dropped - dropped_before != expect_dropped) begin
+          fail($sformatf(
+               "%0d entries dropped, %0d of reset requesters",
+               model.dropped - dropped_before,
+               expect_dropped
+               ));
+        end
+        if (model.answered - answered_before != held - expect_dropped) begin
+          fail($sformatf(
+               "%0d completions for %0d entries of other requesters",
+               model.answered - answered_before,
+               held - expect_dropped
+               ));
+        end
+      end
+      if (free != ENTRIES) fail("table not empty after the answers");
+    end
+  endtask
+
+  // Requests entered while their requester's level is high are orphaned,
+  // and those entered after it falls are not. The level falls at a random
+  // cycle around the arrivals, where the model decides each entry.
+  task automatic test_orphan_enter();
+    int port;
+    int held_high;
+    ready_percent = 70;
+    for (int round = 0; round < 12; round++) begin
+      port = $urandom_range(NUM_ROOT_PORTS - 1);
+      requester_reset[port] = 1'b1;
+      repeat (2) @(negedge clk);
+      send_unit(4, port);
+      send_unit(2, other_port(port));
+      held_high = model.count_src(port);
+      fork
+        send_unit($urandom_range(1, 4), port);
+        begin
+          repeat ($urandom_range(0, 6)) @(negedge clk);
+          requester_reset[port] = 1'b0;
+        end
+      join
+      repeat (3) @(negedge clk);
+      send_unit(3, port);
+      begin
+        int dropped_before = model.dropped;
+        drain_answers();
+        if (model.dropped - dropped_before < held_high) begin
+          fail($sformatf(
+               "%0d entries dropped, %0d entered while the level was high",
+               model.dropped - dropped_before,
+               held_high
+               ));
+        end
+        if (model.dropped - dropped_before > held_high + 4) begin
+          fail("entries entered after the level fell were dropped");
+        end
+      end
+    end
+  endtask
+
+  // orphaned entries are still freed by their final completions, short and long
+  task automatic test_orphan_complete();
+    int port;
+    ready_percent = 60;
+    for (int round = 0; round < 6; round++) begin
+      port = $urandom_range(NUM_ROOT_PORTS - 1);
+      for (int k = 0; k < 5; k++) send_unit($urandom_range(1, 4), (k < 3) ? port : -1);
+      pulse_reset(port, $urandom_range(1, 30));
+      repeat (3) @(negedge clk);
+      complete_some(70);
+      wait_leaving();
+      drain_answers();
+    end
+    if (model.orphan_finals == 0) fail("no orphaned entry freed by its completion");
+    if (model.dropped == 0) fail("no orphaned entry left for the answers");
+    $display("%0d orphaned entries freed by their completions", model.orphan_finals);
+  endtask
+
+  // orphaned entries age out like any other, and are logged
+  task automatic test_orphan_age();
+    int port;
+    tick_every = 3;
+    age_limit  = 24'd40;
+    for (int round = 0; round < 20; round++) begin
+      port = $urandom_range(NUM_ROOT_PORTS - 1);
+      send_unit($urandom_range(1, 4), port);
+      if ($urandom_range(1)) pulse_reset(port, $urandom_range(1, 10));
+      repeat ($urandom_range(1, 30)) @(negedge clk);
+    end
+    repeat (400) @(negedge clk);
+    if (model.used() != 0) fail("entries not aged out");
+    if (model.orphan_aged == 0) fail("no orphaned entry aged out");
+    if (model.dropped != 0) fail("an entry was dropped outside the answers");
+    $display("%0d orphaned entries aged out", model.orphan_aged);
+  endtask
+
+  // Random units, completions, ageing and answers, with the levels of random
+  // requesters rising and falling at any cycle, during the answers too.
+  task automatic test_orphan_random();
+    tick_every = 5;
+    age_limit = 24'd300;
+    ready_percent = 60;
+    toggle_levels = 1;
+    for (int round = 0; round < 400; round++) begin
+      send_unit($urandom_range(1, 4));
+      if ($urandom_range(3) == 0) complete_some(40);
+      if ($urandom_range(40) == 0) drain_answers();
+      repeat ($urandom_range(0, 6)) @(negedge clk);
+    end
+    drain_answers();
+    toggle_levels   = 0;
+    requester_reset = '0;
+    if (model.dropped == 0 || model.answered == 0 || model.orphan_finals == 0) begin
+      fail("random run missed an outcome");
+    end
+  endtask
+
   // reset in mid-traffic, then a request in the first cycle after it
   task automatic test_reset();
     for (int k = 0; k < 5; k++) send_unit(3);
@@ -667,6 +877,8 @@ module wk_peer_table_tb;
     cycle = 0;
     rst_n = 1'b0;
     answer = 1'b0;
+    requester_reset = '0;
+    toggle_levels = 0;
     rsv_clear = 1'b0;
     tick_every = 0;
     age_limit = '0;
@@ -683,11 +895,16 @@ module wk_peer_table_tb;
       "random": test_random();
       "long_cut": test_long_cut();
       "reset": test_reset();
+      "orphan_answer": test_orphan_answer();
+      "orphan_enter": test_orphan_enter();
+      "orphan_complete": test_orphan_complete();
+      "orphan_age": test_orphan_age();
+      "orphan_random": test_orphan_random();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     repeat (8) @(negedge clk);
-    $display("%s: %0d finals, %0d aged, %0d answered", test_name, model.finals, model.aged,
-             model.answered);
+    $display("%s: %0d finals, %0d aged, %0d answered, %0d dropped", test_name, model.finals,
+             model.aged, model.answered, model.dropped);
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "%s failed with %0d errors", test_name, errors);
     $finish;

@@ -44,10 +44,14 @@ module wk_peer_table
     output logic [     15:0] aged_requester,
     output logic [      7:0] aged_tag,
 
+    // flush of each root port, which orphans the entries of its earlier requests
+    input logic [NUM_ROOT_PORTS-1:0] requester_reset,
+
     // unsupported request completions for every entry, while answer is held
     input  logic         answer,
     output logic         answer_done,
            wk_tlp_if.src cpl_out,
+    output logic         answer_dropped,
 
     output logic overflow
 );
@@ -59,6 +63,7 @@ module wk_peer_table
   } entry_t;
 
   logic   [ENTRIES-1:0] valid_q;
+  logic   [ENTRIES-1:0] orphan_q;
   entry_t [ENTRIES-1:0] entry_q;
   logic   [COUNT_W-1:0] used_q;
   logic   [COUNT_W-1:0] reserved_q;
@@ -326,8 +331,11 @@ module wk_peer_table
   logic                  answer_last;
 
   assign answer_last = answer_index_q == INDEX_W'(ENTRIES - 1);
-  assign answer_take = answer_q == ANSWER_SCAN && valid_q[answer_index_q] && cpl_out.ready;
+  assign answer_take = answer_q == ANSWER_SCAN && valid_q[answer_index_q] &&
+      (orphan_q[answer_index_q] || cpl_out.ready);
   assign answer_done = answer_q == ANSWER_DONE && answer;
+  assign answer_dropped = answer_q == ANSWER_SCAN && valid_q[answer_index_q] &&
+      orphan_q[answer_index_q];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -354,7 +362,7 @@ module wk_peer_table
   end
 
   always_comb begin
-    cpl_out.valid = answer_q == ANSWER_SCAN && valid_q[answer_index_q];
+    cpl_out.valid = answer_q == ANSWER_SCAN && valid_q[answer_index_q] && !orphan_q[answer_index_q];
     cpl_out.data = entry_q[answer_index_q].cpl;
     cpl_out.sop = 1'b1;
     cpl_out.eop = 1'b1;
@@ -405,6 +413,39 @@ module wk_peer_table
         entry_q[slot[lane]].cpl   <= ur_completion(enter_hdr[lane], PORT_W'(PORT));
         entry_q[slot[lane]].src   <= enter_src;
         entry_q[slot[lane]].stamp <= now_q;
+      end
+    end
+  end
+
+  // The answer of an entry whose requester's port has reset since would reach
+  // the new link as an unexpected completion, so such an entry is marked and
+  // freed without one. The mark waits a cycle on the registered level.
+  logic [NUM_ROOT_PORTS-1:0] requester_reset_q;
+  logic [       ENTRIES-1:0] stale;
+
+  for (genvar index = 0; index < ENTRIES; index++) begin : g_stale
+    always_comb begin
+      stale[index] = 1'b0;
+      for (int port = 0; port < NUM_ROOT_PORTS; port++) begin
+        if (requester_reset_q[port] && entry_q[index].src == PORT_W'(port)) stale[index] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      requester_reset_q <= '0;
+      orphan_q          <= '0;
+    end else begin
+      requester_reset_q <= requester_reset;
+      orphan_q          <= (orphan_q | stale) & valid_q & ~cleared;
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (enter_go[lane]) begin
+          orphan_q[slot[lane]] <= 1'b0;
+          for (int port = 0; port < NUM_ROOT_PORTS; port++) begin
+            if (requester_reset_q[port] && enter_src == PORT_W'(port)) orphan_q[slot[lane]] <= 1'b1;
+          end
+        end
       end
     end
   end

@@ -61,9 +61,10 @@ module wk_root_port
     output logic [           7:0] aged_tag,
     output logic                  answered,
 
-    // port state toward containment
-    input  logic flushing,
-    output logic dl_active,
+    // port state toward containment, and the flush of every root port for the peer table
+    input  logic                      flushing,
+    output logic                      dl_active,
+    input  logic [NUM_ROOT_PORTS-1:0] requester_reset,
 
     // terminated messages
     output logic [3:0] intx,
@@ -91,6 +92,8 @@ module wk_root_port
   logic                          peer_ret_valid;
   logic      [ENTRY_COUNT_W-1:0] peer_free;
   logic                          peer_overflow;
+  logic                          answer_dropped;
+  logic                          answer_sent;
   logic                          rsv_first;
   logic                          rsv_second;
   logic                          rsv_ret_valid;
@@ -236,32 +239,34 @@ module wk_root_port
       .ENTRIES(PEER_TABLE_ENTRIES),
       .AGE_W  (PEER_AGE_W)
   ) u_peer (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .enter_valid   (enter_valid),
-      .enter_hdr     (to_output.data),
-      .enter_src     (to_output.src_port),
-      .leave_valid   (leave_valid),
-      .leave_hdr     (from_input.data),
-      .leave_start   (grant_delay_q[XBAR_SEL_DELAY-1]),
-      .leave_dest    (dest_delay_q[XBAR_SEL_DELAY-1]),
-      .leave_cell    (from_input.cell_valid),
-      .leave_uerr    (from_input.uerr),
-      .rsv_valid     (peer_rsv_valid),
-      .rsv_count     (peer_rsv_count),
-      .ret_valid     (peer_ret_valid),
-      .ret_count     (ENTRY_COUNT_W'(rsv_ret_hdr)),
-      .rsv_clear     (ledger.clear),
-      .free          (peer_free),
-      .tick          (time_tick),
-      .age_limit     (peer_age_limit),
-      .aged_valid    (aged_valid),
-      .aged_requester(aged_requester),
-      .aged_tag      (aged_tag),
-      .answer        (contain.answer_valid && contain.answer_port == PORT_W'(PORT)),
-      .answer_done   (contain.answer_done[PORT]),
-      .cpl_out       (answer_tlp),
-      .overflow      (peer_overflow)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .enter_valid    (enter_valid),
+      .enter_hdr      (to_output.data),
+      .enter_src      (to_output.src_port),
+      .leave_valid    (leave_valid),
+      .leave_hdr      (from_input.data),
+      .leave_start    (grant_delay_q[XBAR_SEL_DELAY-1]),
+      .leave_dest     (dest_delay_q[XBAR_SEL_DELAY-1]),
+      .leave_cell     (from_input.cell_valid),
+      .leave_uerr     (from_input.uerr),
+      .rsv_valid      (peer_rsv_valid),
+      .rsv_count      (peer_rsv_count),
+      .ret_valid      (peer_ret_valid),
+      .ret_count      (ENTRY_COUNT_W'(rsv_ret_hdr)),
+      .rsv_clear      (ledger.clear),
+      .free           (peer_free),
+      .tick           (time_tick),
+      .age_limit      (peer_age_limit),
+      .aged_valid     (aged_valid),
+      .aged_requester (aged_requester),
+      .aged_tag       (aged_tag),
+      .requester_reset(requester_reset),
+      .answer         (contain.answer_valid && contain.answer_port == PORT_W'(PORT)),
+      .answer_done    (contain.answer_done[PORT]),
+      .cpl_out        (answer_tlp),
+      .answer_dropped (answer_dropped),
+      .overflow       (peer_overflow)
   );
 
   // root-port inputs see the smaller of the partner's header credit and the free entries
@@ -285,7 +290,8 @@ module wk_root_port
   assign voq_tlp.meta      = ingress_tlp.valid ? ingress_tlp.meta : answer_tlp.meta;
   assign ingress_tlp.ready = voq_tlp.ready;
   assign answer_tlp.ready  = voq_tlp.ready && !ingress_tlp.valid;
-  assign answered          = answer_tlp.valid && answer_tlp.ready;
+  assign answer_sent       = answer_tlp.valid && answer_tlp.ready;
+  assign answered          = answer_sent || answer_dropped;
 
   assign dl_active         = cfg.dl_active;
 
@@ -306,7 +312,7 @@ module wk_root_port
 
   always_ff @(posedge clk) begin
     if (!rst_n || (contain.flush_valid && contain.flush_port == PORT_W'(PORT))) debt_q <= '0;
-    else debt_q <= debt_q - DEBT_W'(kept) + DEBT_W'(answered);
+    else debt_q <= debt_q - DEBT_W'(kept) + DEBT_W'(answer_sent);
   end
 
   assign ingress_ret.valid = credit_ret.valid;

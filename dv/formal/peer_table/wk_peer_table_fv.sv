@@ -6,25 +6,26 @@ module wk_peer_table_fv
     parameter  int LANES   = 2,
     localparam int COUNT_W = $clog2(ENTRIES + 1)
 ) (
-    input logic                           clk,
-    input logic                           rst_n,
-    input logic [  LANES-1:0]             enter_valid,
-    input logic [  LANES-1:0][BEAT_W-1:0] enter_hdr,
-    input logic [ PORT_W-1:0]             enter_src,
-    input logic [  LANES-1:0]             leave_valid,
-    input logic [  LANES-1:0][BEAT_W-1:0] leave_hdr,
-    input logic                           leave_start,
-    input logic [ PORT_W-1:0]             leave_dest,
-    input logic [  LANES-1:0]             leave_cell,
-    input logic [  LANES-1:0]             leave_uerr,
-    input logic                           rsv_valid,
-    input logic [COUNT_W-1:0]             rsv_count,
-    input logic                           ret_valid,
-    input logic [COUNT_W-1:0]             ret_count,
-    input logic                           tick,
-    input logic [  AGE_W-1:0]             age_limit,
-    input logic                           answer,
-    input logic                           cpl_ready
+    input logic                                  clk,
+    input logic                                  rst_n,
+    input logic [         LANES-1:0]             enter_valid,
+    input logic [         LANES-1:0][BEAT_W-1:0] enter_hdr,
+    input logic [        PORT_W-1:0]             enter_src,
+    input logic [         LANES-1:0]             leave_valid,
+    input logic [         LANES-1:0][BEAT_W-1:0] leave_hdr,
+    input logic                                  leave_start,
+    input logic [        PORT_W-1:0]             leave_dest,
+    input logic [         LANES-1:0]             leave_cell,
+    input logic [         LANES-1:0]             leave_uerr,
+    input logic                                  rsv_valid,
+    input logic [       COUNT_W-1:0]             rsv_count,
+    input logic                                  ret_valid,
+    input logic [       COUNT_W-1:0]             ret_count,
+    input logic                                  tick,
+    input logic [         AGE_W-1:0]             age_limit,
+    input logic [NUM_ROOT_PORTS-1:0]             requester_reset,
+    input logic                                  answer,
+    input logic                                  cpl_ready
 );
 
   logic [COUNT_W-1:0] free;
@@ -32,6 +33,7 @@ module wk_peer_table_fv
   logic [       15:0] aged_requester;
   logic [        7:0] aged_tag;
   logic               answer_done;
+  logic               answer_dropped;
   logic               overflow;
 
   wk_tlp_if cpl_out ();
@@ -44,32 +46,34 @@ module wk_peer_table_fv
       .AGE_W  (AGE_W),
       .LANES  (LANES)
   ) u_dut (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .enter_valid   (enter_valid),
-      .enter_hdr     (enter_hdr),
-      .enter_src     (enter_src),
-      .leave_valid   (leave_valid),
-      .leave_hdr     (leave_hdr),
-      .leave_start   (leave_start),
-      .leave_dest    (leave_dest),
-      .leave_cell    (leave_cell),
-      .leave_uerr    (leave_uerr),
-      .rsv_valid     (rsv_valid),
-      .rsv_count     (rsv_count),
-      .ret_valid     (ret_valid),
-      .ret_count     (ret_count),
-      .rsv_clear     (1'b0),
-      .free          (free),
-      .tick          (tick),
-      .age_limit     (age_limit),
-      .aged_valid    (aged_valid),
-      .aged_requester(aged_requester),
-      .aged_tag      (aged_tag),
-      .answer        (answer),
-      .answer_done   (answer_done),
-      .cpl_out       (cpl_out),
-      .overflow      (overflow)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .enter_valid    (enter_valid),
+      .enter_hdr      (enter_hdr),
+      .enter_src      (enter_src),
+      .leave_valid    (leave_valid),
+      .leave_hdr      (leave_hdr),
+      .leave_start    (leave_start),
+      .leave_dest     (leave_dest),
+      .leave_cell     (leave_cell),
+      .leave_uerr     (leave_uerr),
+      .rsv_valid      (rsv_valid),
+      .rsv_count      (rsv_count),
+      .ret_valid      (ret_valid),
+      .ret_count      (ret_count),
+      .rsv_clear      (1'b0),
+      .free           (free),
+      .tick           (tick),
+      .age_limit      (age_limit),
+      .aged_valid     (aged_valid),
+      .aged_requester (aged_requester),
+      .aged_tag       (aged_tag),
+      .requester_reset(requester_reset),
+      .answer         (answer),
+      .answer_done    (answer_done),
+      .cpl_out        (cpl_out),
+      .answer_dropped (answer_dropped),
+      .overflow       (overflow)
   );
 
   // reset in the first cycle
@@ -129,6 +133,8 @@ module wk_peer_table_fv
       a_slot_free_0 : assert (!u_dut.enter_go[0] || !u_dut.valid_q[u_dut.slot[0]]);
       a_slot_free_1 : assert (!u_dut.enter_go[1] || !u_dut.valid_q[u_dut.slot[1]]);
       a_slots_differ : assert (!(&u_dut.enter_go) || u_dut.slot[0] != u_dut.slot[1]);
+      a_orphan_silent : assert (!cpl_out.valid || !u_dut.orphan_q[u_dut.answer_index_q]);
+      a_orphan_held : assert ((u_dut.orphan_q & ~u_dut.valid_q) == '0);
     end
   end
 
