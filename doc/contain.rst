@@ -376,6 +376,10 @@ address), the input the request came from and the tick count at its arrival.
    * - ``aged_valid``, ``aged_requester``, ``aged_tag``
      - out
      - An entry freed by ageing, one cycle after it was freed
+   * - ``requester_reset[8]``
+     - in
+     - ``flushing`` of every root port, the level that orphans the entries of
+       requests from that input
    * - ``answer``, ``answer_done``
      - in, out
      - Answer every entry while ``answer`` is held. ``answer_done`` rises when
@@ -384,6 +388,10 @@ address), the input the request came from and the tick count at its arrival.
      - ``wk_tlp_if.src``
      - One-beat UR completions of 12 bytes, with ``meta.dest`` set to the
        input the request came from and class CPL
+   * - ``answer_dropped``
+     - out
+     - An orphaned entry freed by the answers without a completion, one per
+       cycle at most
    * - ``overflow``
      - out
      - A request arrived with every entry in use, which reservation prevents
@@ -424,6 +432,16 @@ While ``answer`` is held the table offers its entries in index order on
 ``cpl_out``, one per accepted beat, and frees each one as it is taken. An
 entry that a completion frees before it is offered is skipped.
 
+Each entry has an orphan mark. ``requester_reset`` is registered, and every
+cycle each held entry compares its input with the registered bits and sets
+its mark when the bit of its input is high. A request written while the
+registered bit of its input is high gets its mark with its entry. The mark
+stays until the entry is freed and changes nothing else, so an orphaned entry
+is still freed by its final completion and by ageing. The answers free an
+orphaned entry in the cycle they reach it, without offering it on ``cpl_out``,
+and pulse ``answer_dropped``. The rule and the choice of the level are given in
+the port reset section of `Errors and containment <errors.rst>`_.
+
 An entry reserved and then written is counted twice until its unit completes,
 which only lowers ``free``. Because every request from a root-port input is
 reserved before it crosses, ``free`` never lets the entries in use exceed 32.
@@ -459,20 +477,24 @@ reserved before it crosses, ``free`` never lets the entries in use exceed 32.
        selection and revalidation, and the host input takes ``avail``
    * - ``tick``
      - ``time_tick`` of ``wk_cpl_tracker``, and PEER_AGE_LIMIT
+   * - ``requester_reset``
+     - ``flushing`` of ``wk_contain``, all eight bits
    * - ``answer``
      - ``answer_valid`` with ``answer_port`` equal to p
    * - ``cpl_out``
      - Multiplexed into input p behind the ingress, which is closed while the
        table answers. Each accepted answer is counted in DISCARD_NONPOSTED of
        port p through the port's message-drop discard source
+   * - ``answer_dropped``
+     - Counted in DISCARD_NONPOSTED of port p like an accepted answer
    * - ``overflow``
      - ERR_UNCORR_INTERNAL of port p
 
 The answers enter input p through the same path as the TLPs of the ingress,
 and input p returns their credits to the ingress like any other. They never
 took ingress credits, so ``wk_root_port`` counts the answers that have entered
-input p since its last reinitialization and keeps that many completion header
-credits back from the returns before the ingress sees them. Without this, a
+input p since its last reinitialization (not the orphaned entries that were
+dropped) and keeps that many completion header credits back from the returns before the ingress sees them. Without this, a
 link that came back while answers were still queued would be advertised up to
 32 completion headers that the input cannot hold.
 
@@ -591,9 +613,14 @@ uncorrectable flag on a beat after the header. A model written from this section
 (``dv/peer_table/wk_peer_table_model_pkg.sv``) keeps the entries and the
 reservations, predicts ``free`` every cycle, checks each aged entry against its
 age and the sweep bound, and builds the expected UR completion of each request
-from the PCI Express Base Specification independently of the RTL. The bound
-checker ``wk_peer_table_chk`` asserts that the table never overflows and that
-answers appear only while asked for.
+from the PCI Express Base Specification independently of the RTL. It also
+drives ``requester_reset``, keeps from it the cycle from which each entry is
+orphaned, fails a UR completion for an orphaned entry, and matches each
+``answer_dropped`` pulse with an orphaned entry. The bound checker
+``wk_peer_table_chk`` asserts that the table never overflows, that answers
+appear only while asked for, that no completion is offered for an orphaned
+entry, that only held entries carry a mark and that a mark stays until its
+entry is freed.
 
 .. list-table::
    :header-rows: 1
@@ -620,6 +647,26 @@ answers appear only while asked for.
        reinitialization of input p leaves them, and each of their requests is
        answered once. Completions that ended before the stop free their
        entries, and the table works on after the answers
+   * - ``orphan_answer``
+     - The level of one requester held for 1 to 200 cycles, and in half the
+       rounds a one-cycle level of a second. Their entries are freed by the
+       answers without a completion, one ``answer_dropped`` each, and the
+       entries of a third requester and the others get their UR completion,
+       with back-pressure
+   * - ``orphan_enter``
+     - Requests entered while their requester's level is high are orphaned.
+       The level falls 0 to 6 cycles around the arrival of another unit,
+       whose entries the model decides cycle by cycle, and a unit entered
+       after the fall gets its UR completions
+   * - ``orphan_complete``
+     - Orphaned entries freed by short and long final completions are not
+       dropped again, and the rest are dropped by the answers
+   * - ``orphan_age``
+     - Orphaned entries age out and are logged like any other, and none is
+       dropped outside the answers
+   * - ``orphan_random``
+     - 400 units with completions, ageing and answers, while one random
+       requester level flips about every 30 cycles, during the answers too
 
 Scrubber bench
 ~~~~~~~~~~~~~~

@@ -250,8 +250,10 @@ units that take part. STEP in CONTAIN_STATUS shows the step in progress
    TAGS). The forwarded-request table of port p is then answered (STEP reads
    ANSWER). Each entry becomes a UR completion from port p, with the Byte Count and Lower
    Address still expected, which enters input p and is routed to its
-   requester like any completion. Each answer is counted in DISCARD_NONPOSTED
-   of port p, and the table is left empty.
+   requester like any completion. An orphaned entry (see `Port reset`_) is
+   freed without a completion. Each entry is counted once in
+   DISCARD_NONPOSTED of port p, whether or not it was answered, and the
+   table is left empty.
 #. **Notify.** The discard counters hold their final values, PORT_CONTAINED
    bit p of INT_STATUS is set, and when MSI Enable and Bus Master Enable of
    port p are set its MSI is written through the AXI manager. SEQUENCE_ACTIVE
@@ -307,6 +309,33 @@ has ended. A link down of a port that is already contained adds nothing, and a
 containment that starts during a port reset flush sets the contained state at
 once and lets the flush in progress finish once before step 5.
 
+A port reset or containment of port q leaves the peer requests that q's old
+link sent without a requester. The entry of such a request in the
+forwarded-request table of the port p it was sent to stays until its final
+completion or its age frees it, but it is marked orphaned, and a later step 4
+of port p frees it without a UR completion, because that completion would reach
+q's new link as an unexpected completion for a request its device never sent.
+Host requests are not in the tables and are not affected. Each table takes the flush
+state of every root port (``flushing`` of `Containment unit <contain.rst>`_,
+high from step 1, the link down or the hot reset until step 4 of q has ended)
+as the level of that requester, and an entry from input q that is held, or
+written, while the level of q is high is orphaned. No request of the old link
+can be entered after the level falls, because input q discards what it holds
+in step 2 and the level falls only after step 3 of q, which starts at least 64
+cycles after step 2 began, when every cell granted from input q before step 1
+has been reassembled, and no request of the new link can be entered before it
+falls, because the data link layer of port q stays in DL_Inactive until then.
+
+The level and the mark are each registered. An entry held in the cycle the
+level rises is orphaned two cycles later, and the entry of a request that
+arrives in the cycle after one in which the level was high is orphaned from
+the first cycle it is valid. A UR
+completion that leaves the table in those two cycles enters input p while
+port q is blocked, so input p discards it and counts it at port q. A completion that the device behind port p sends
+for an orphaned entry still goes to port q like any completion, as in a PCI
+Express switch, and frees the entry. It is discarded and counted at port q
+while q is blocked, and reaches the new link otherwise.
+
 Credit stall and forwarded requests
 -----------------------------------
 
@@ -324,7 +353,9 @@ output p then sends it, holds it or drops it in step 3. It is answered in
 step 4 unless every cell of its final completion has left input p first. A
 final completion that is still queued in input p at step 2, or has only
 part of its cells across, is discarded, and its request is answered in
-step 4.
+step 4. A request whose requester's port was reset or contained after the
+request left it is not answered in step 4 (see `Port reset`_). Its entry is
+freed and counted like an answer.
 
 Discard counting
 ----------------
@@ -347,7 +378,8 @@ ingress checks of the interface specification) and are not counted here.
        when port p is contained or reset. Non-posted requests turned into UR
        completions are included
      - The same counters of port p, by class
-   * - Answered from the forwarded-request table of port p in step 4
+   * - Answered from the forwarded-request table of port p in step 4, or
+       freed there without an answer because it is orphaned
      - DISCARD_NONPOSTED of port p
    * - Reaching port p while it is blocked, including each memory write of
        a CPU burst that the host bridge decoded for port p while it was

@@ -911,6 +911,13 @@ answered with a UR completion from the port to its requester in step 4 of
 is counted once in DISCARD_NONPOSTED of the port. The requester sees exactly
 one of its final completion and the UR answer.
 
+An entry whose requesting root port has been reset or contained since its
+request left that port is orphaned (see the port reset rules of `Errors and
+containment <errors.rst>`_). Step 4 frees it without a UR completion and counts
+it in DISCARD_NONPOSTED like an answer. A final completion from the port's
+device still frees it and is routed to the requesting port like any
+completion, and ageing frees it as any other entry.
+
 Credit stall
 ~~~~~~~~~~~~
 
@@ -1978,7 +1985,10 @@ The port reset runs the flush path of containment (steps 2 to 4 in
      - TLPs held for or from the port, its replay buffer, sequence numbers and
        partner credits
      - Host requests to the port: error response. Peer requests to the port:
-       UR completion. Forwarded-request table: UR for each entry
+       UR completion. Forwarded-request table: UR for each entry, except
+       entries of requests sent by a port that has reset or been contained
+       since, which get none. Peer requests that the port sent earlier get
+       no UR from the tables of other ports afterwards
      - Blocked until the link trains and reaches DL_Active. The first TLP
        then carries sequence number 0
    * - Hot reset (Secondary Bus Reset set)
@@ -2071,6 +2081,12 @@ Meetings on one resource
    * - Host request and containment of its port
      - The request gets exactly one response, from its completion if that
        committed first and from containment otherwise
+   * - Peer request from port q in the table of port p, then a reset or
+       containment of q, then one of p
+     - The entry is freed in step 4 of p without a UR completion and counted
+       at p. An answer that leaves in the first two cycles of q's flush is
+       discarded at input p and counted at q. A completion from p's device
+       goes to q, and is discarded and counted at q while q is blocked
    * - DMA write and CPU read of one host memory address
      - No order. The AXI manager and subordinate are not ordered against
        each other

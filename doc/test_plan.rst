@@ -174,10 +174,13 @@ as well. The last column names them.
        freed exactly once. The reservation count equals the reservations not
        yet arrived plus the arrivals not yet returned. The free count never
        offers an entry that is held or reserved. An arriving request never
-       takes a held entry, and two lanes never take one entry
+       takes a held entry, and two lanes never take one entry. No completion
+       is offered for an orphaned entry, and only held entries are orphaned,
+       with every requester level free
      - Full, abc pdr
      - ``wk_peer_table_chk``: ``a_no_overflow``, ``a_used``, ``a_reserved``,
-       ``a_free_safe``, ``a_slot_free``, ``a_slots_differ``
+       ``a_free_safe``, ``a_slot_free``, ``a_slots_differ``,
+       ``a_orphan_silent``, ``a_orphan_held``
    * - ``sched_grant``
      - ``wk_sched_grant``, 9 ports
      - The grants form a matching. A pair is granted exactly when it passes
@@ -905,6 +908,61 @@ Completion tracker (tracker)
    * - ``empty_frees_queued``
      - The index of a request that left input 8 without a departure check is
        offered again once input 8 holds no request
+     - Exists
+
+Forwarded-request table (peer_table)
+------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 58 20
+
+   * - Test
+     - Checks
+     - Status
+   * - ``fill``
+     - The table fills to 32 through reservations with ``free`` at 0 and
+       never overflows, then final completions free every entry
+     - Exists
+   * - ``age``
+     - Entries past the age limit leave within one sweep and are logged, and
+       a limit of 0 keeps them
+     - Exists
+   * - ``answer``
+     - Every entry answered once with its UR completion and input, with
+       back-pressure
+     - Exists
+   * - ``random``
+     - Random reservations, entries, completions of every kind, ticks and a
+       reservation clear
+     - Exists
+   * - ``reset``
+     - Reset with entries held, then a request in the first cycle after it
+     - Exists
+   * - ``long_cut``
+     - Long final completions cut off by a reinitialization of input p leave
+       their requests to be answered once
+     - Exists
+   * - ``orphan_answer``
+     - Entries of a requester whose port resets while they are held are freed
+       by the answers without a UR completion and counted, and the entries
+       of other requesters still get their UR completion
+     - Exists
+   * - ``orphan_enter``
+     - Requests entered while their requester's level is high are orphaned,
+       those entered after it falls are not, with the fall at random cycles
+       around an arrival
+     - Exists
+   * - ``orphan_complete``
+     - An orphaned entry is freed by its real final completion, short or
+       long, and is not dropped again by the answers
+     - Exists
+   * - ``orphan_age``
+     - An orphaned entry ages out and is logged like any other
+     - Exists
+   * - ``orphan_random``
+     - Random traffic, completions, ageing and answers with requester levels
+       flipping at random cycles, during the answers too
      - Exists
 
 Configuration (cfg)
