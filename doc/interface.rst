@@ -719,10 +719,12 @@ the host.
 A completion from root port p goes by the bus of its requester ID to the port
 that claims that bus, provided that port is not p. A completion whose requester
 ID is 0000h goes to the host. Any other completion has no destination and is
-an unexpected completion. A peer completion must also match an entry of the
-forwarded-request table of port p (`Forwarded peer requests`_), and a host
-completion must match an outstanding host request (`Completion matching and
-timeout`_), or it is an unexpected completion.
+an unexpected completion. A host completion must also match an outstanding
+host request (`Completion matching and timeout`_), or it is an unexpected
+completion. A peer completion is forwarded by its bus alone, and whether it
+matches an entry of the forwarded-request table of port p (`Forwarded peer
+requests`_) decides only whether an entry is freed, so the requester judges a
+peer completion that it no longer expects, as behind any switch.
 
 An ID-routed message goes by the bus of its destination ID to the port that
 claims that bus, if that port is not p, and is otherwise terminated at port p.
