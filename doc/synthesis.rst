@@ -78,9 +78,15 @@ block, so the two slacks of one unit can differ.
 Results
 -------
 
-``make synth`` ran to its end on this RTL, every unit synthesized from the
-block's own netlist. The block has 4,278,670 cells and 775,993 um2 before
-placement, memory macros included.
+``make synth`` last ran to its end on an earlier RTL, every unit synthesized
+from the block's own netlist. Since that run the reassembly has gained its pool
+scan (``wk_reasm_scan``), the host bridge walks a CPU write burst to a blocked
+port through the write splitter and counts each write that it drops, and the
+SECDED memory wrapper, the replay buffer and the containment unit's discard
+sources have changed. The whole-block figures in this section are of the
+earlier RTL and have not been taken again. The host bridge and the reassembly
+have since been synthesized alone (see Units alone). The block had 4,278,670
+cells and 775,993 um2 before placement, memory macros included.
 
 .. list-table::
    :header-rows: 1
@@ -246,3 +252,75 @@ load. Only the inputs load every bit.
 On the shared eight-core machine the units took 47 minutes, two or three at a
 time, and the timing run took 31 minutes with 5 GB. The run with every copy
 linked took 6 minutes, because it reports 1,000 endpoints.
+
+Units alone
+-----------
+
+The host bridge and both kinds of reassembly were synthesized alone on the
+current RTL. As a unit alone sees the port delays on every port, a path that
+starts or ends at a port is timed more strictly than inside the block, so the
+worst path between flops is given as well. No setup path fails, and the worst
+hold slack of each unit is +61.7 ps, on flops that drive output ports.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 14 10 9 9 40
+
+   * - Unit
+     - Make target
+     - Cells
+     - Area (um2)
+     - Setup slack (ps)
+     - Worst path
+   * - ``wk_host_bridge``
+     - ``make synth SYNTH_TOP=wk_host_bridge``
+     - 282,559
+     - 50,492
+     - +482.9
+     - ``s_axi_arlen`` to ``s_axi_arready`` through the AR room check of
+       ``u_sub_rd``, port to port
+   * -
+     -
+     -
+     -
+     - +624.5
+     - ``u_sub_rd/bu_len_q`` to ``u_sub_rd/u_req_fifo``, between flops
+   * - ``wk_reasm`` (output 0)
+     - ``make synth SYNTH_TOP=wk_reasm SYNTH_PARAMS="OUTPUT 0"``
+     - 97,246
+     - 15,621
+     - +533.7
+     - ``contain.reasm_valid`` through the moved counts to the class discard
+       count ``dropped_q``, port to flop
+   * -
+     -
+     -
+     -
+     - +1,500
+     - ``phase_q`` to the address of pool bank 0, between flops
+   * - ``wk_reasm`` (output 8)
+     - ``make synth SYNTH_TOP=wk_reasm SYNTH_PARAMS="OUTPUT 8"``
+     - 103,914
+     - 16,437
+     - +693.0
+     - ``contain.blocked[8]`` to ``dropped_q``, port to flop
+   * -
+     -
+     -
+     -
+     - +1,030
+     - ``u_list/queue_head`` to the write enable of both pool banks, between
+       flops
+
+The logic added for the count of dropped CPU writes is far from the worst
+paths of the bridge. The flops that carry the count to the containment unit
+(``discard.valid`` and ``discard.port``) are not among the 20,000 worst
+endpoints, whose slack reaches +1,442 ps. The worst path from the write
+splitter's burst queue, whose decoded entry now decides whether a segment is
+pushed, reaches the data queue with +1,283 ps. The port-to-port path from
+``contain.blocked`` through the multiplexer's ended-tag check to
+``contain.discard_pulse[8]`` has +1,270 ps. Every endpoint of the two
+reassembly runs is reported, and the worst path into the pool scan
+(``g_scan.u_scan``) has +1,239 ps, from ``contain.reasm_valid``.
+
+The bridge took 27 minutes on two cores, and each reassembly 6 to 7 minutes.
