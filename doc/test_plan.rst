@@ -1262,6 +1262,13 @@ counted. Completions for CPU requests of different AXI IDs, or on the read and
 write channels, may reach the CPU in any order, so their order is checked only
 within one ID and channel.
 
+CI runs the top tests at seed 1. Every top test except ``random_faults`` was
+also run at seeds 5 and 6 on the design before the forwarded-request table's
+orphan rule, and each passed. Only ``cpu_mem``, ``dma``, ``link_faults``,
+``ordering``, ``host_quota``, ``random_all``, ``dma_read_interleave`` and
+``random_faults`` draw their stimulus from the seed, so in the other tests a
+seed changes only the initial state, which the reset clears.
+
 Some drops can land in more than one counter, and the model accepts each of
 them in any counter it can reach. A DMA read of a blocked port that had left
 input p but not issued on AR, and a completion built from a read whose data
