@@ -320,6 +320,8 @@ module wk_rc_tb;
     intx_seen <= intx;
     irq_seen <= irq;
     ->tick;
+    // flush now and then, so a run stopped by its time limit still leaves its log
+    if (cycle[13:0] == '0) $fflush();
     if (watchdog != 0 && cycle >= watchdog) begin
       $display("ERROR %0d: watchdog expired in test %s", cycle, test_name);
       wk_rc_test::dump_state();
