@@ -720,17 +720,21 @@ Each part was synthesized with Yosys and ABC against the ASAP7 RVT slow-corner
 libraries at 2,604 ps and timed with OpenSTA, with 100 ps of input delay, an
 ideal clock and no wire load. These are estimates before placement, and the
 sign-off flows have not been run. The per-module figures for
-``wk_contain_seq`` predate the overlapping stages and the step bounds, and
-``wk_peer_table`` has not been synthesized on its own.
+``wk_contain_seq`` predate the overlapping stages and the step bounds.
 
-The whole unit, with 42 discard sources (one fewer than the block now has,
-because the host bridge's source came later) and the replay drop counts, was
-synthesized with
-``make synth SYNTH_TOP=wk_contain SYNTH_PARAMS="NUM_DISCARD_SRC 42"``: 30,862
-cells and 4,605 um2, worst setup slack +1,273 ps (the increment of a
-DISCARD_REPLAY counter, 42 sources and the drop count, 25 levels), +1,682 ps
+The whole unit, with the block's 43 discard sources and the replay drop counts,
+was synthesized with
+``make synth SYNTH_TOP=wk_contain SYNTH_PARAMS="NUM_DISCARD_SRC 43"``: 30,940
+cells and 4,624 um2, worst setup slack +1,305.3 ps (the increment of a
+DISCARD_REPLAY counter, 43 sources and the drop count, 25 levels), +1,689 ps
 on the sequencer's own paths (the stage of a port to STEP, 7 levels), and
 worst hold slack +61.7 ps, with no multicycle path.
+
+``wk_peer_table`` with the parameters of root port 0 was synthesized with
+``make synth SYNTH_TOP=wk_peer_table``: 33,869 cells and 4,605 um2, worst
+setup slack +523.4 ps (``age_limit`` through the age compare to ``free``, 34
+levels), +1,324 ps between flops, +1,333 ps into the orphan marks, and worst
+hold slack +61.7 ps.
 
 .. list-table::
    :header-rows: 1

@@ -819,15 +819,16 @@ slow corner before placement, on data pins, at 384 MHz (2604 ps).
      - Worst setup slack
      - Worst path
    * - 0 (root port)
-     - 216,366
-     - 44,829
-     - +287.1 ps
-     - Grant into the address of the link memory (37 levels)
+     - 218,845
+     - 45,222
+     - +317.8 ps
+     - Grant into the write data of the link memory, through its SECDED
+       encoder (38 levels)
    * - 8 (host)
-     - 213,069
-     - 44,324
-     - +235.5 ps
-     - Grant through the posted departure count of the ordering engine (40
+     - 214,946
+     - 44,566
+     - +289.1 ps
+     - Grant through the posted departure count of the ordering engine (39
        levels)
 
 Hold before placement is +61.7 ps at worst in both, on flops driving output

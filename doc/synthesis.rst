@@ -83,10 +83,13 @@ from the block's own netlist. Since that run the reassembly has gained its pool
 scan (``wk_reasm_scan``), the host bridge walks a CPU write burst to a blocked
 port through the write splitter and counts each write that it drops, and the
 SECDED memory wrapper, the replay buffer and the containment unit's discard
-sources have changed. The whole-block figures in this section are of the
-earlier RTL and have not been taken again. The host bridge and the reassembly
-have since been synthesized alone (see Units alone). The block had 4,278,670
-cells and 775,993 um2 before placement, memory macros included.
+sources have changed, and the forwarded-request table of each root port has
+gained its orphan marks. The whole-block figures in this section are of the
+earlier RTL and have not been taken again. The host bridge, the reassembly,
+both kinds of input, the containment unit and the forwarded-request table have
+since been synthesized alone (see Units alone), but the root port as a whole
+has not. The block had 4,278,670 cells and 775,993 um2 before placement,
+memory macros included.
 
 .. list-table::
    :header-rows: 1
@@ -256,11 +259,11 @@ linked took 6 minutes, because it reports 1,000 endpoints.
 Units alone
 -----------
 
-The host bridge and both kinds of reassembly were synthesized alone on the
-current RTL. As a unit alone sees the port delays on every port, a path that
-starts or ends at a port is timed more strictly than inside the block, so the
-worst path between flops is given as well. No setup path fails, and the worst
-hold slack of each unit is +61.7 ps, on flops that drive output ports.
+The units below were synthesized alone on the current RTL. As a unit alone
+sees the port delays on every port, a path that starts or ends at a port is
+timed more strictly than inside the block, so the worst path between flops is
+given as well. No setup path fails, and the worst hold slack of each unit is
++61.7 ps, on flops that drive output ports.
 
 .. list-table::
    :header-rows: 1
@@ -272,6 +275,54 @@ hold slack of each unit is +61.7 ps, on flops that drive output ports.
      - Area (um2)
      - Setup slack (ps)
      - Worst path
+   * - ``wk_voq`` (input 0)
+     - ``make synth SYNTH_TOP=wk_voq SYNTH_PARAMS="INPUT 0"``
+     - 218,845
+     - 45,222
+     - +317.8
+     - ``sched.grant_valid`` through the head to the write data of the link
+       memory and its SECDED encoder, port to macro, 38 levels
+   * -
+     -
+     -
+     -
+     - +617.7
+     - ``u_head/unit_count`` to the address of the descriptor memory, between
+       flops, 34 levels
+   * - ``wk_voq`` (input 8)
+     - ``make synth SYNTH_TOP=wk_voq SYNTH_PARAMS="INPUT 8"``
+     - 214,946
+     - 44,566
+     - +289.1
+     - ``sched.grant_valid`` through the posted departure count of the
+       ordering engine (``u_order/posted_out_q``), port to flop, 39 levels
+   * -
+     -
+     -
+     -
+     - +477.4
+     - ``u_write/commit`` to the count of TLPs lost at a reinitialization
+       (``host_lost_q``), between flops, 45 levels
+   * - ``wk_peer_table`` (port 0)
+     - ``make synth SYNTH_TOP=wk_peer_table``
+     - 33,869
+     - 4,605
+     - +523.4
+     - ``age_limit`` through the age compare and the freed entries to
+       ``free``, port to flop, 34 levels
+   * -
+     -
+     -
+     -
+     - +1,324
+     - ``leave_key_q`` to ``closing_q``, between flops, 28 levels
+   * - ``wk_contain`` (43 discard sources)
+     - ``make synth SYNTH_TOP=wk_contain SYNTH_PARAMS="NUM_DISCARD_SRC 43"``
+     - 30,940
+     - 4,624
+     - +1,305.3
+     - ``u_count/valid_q`` to the DISCARD_REPLAY increment of port 4
+       (``inc_q``), between flops, 25 levels
    * - ``wk_host_bridge``
      - ``make synth SYNTH_TOP=wk_host_bridge``
      - 282,559
@@ -312,6 +363,29 @@ hold slack of each unit is +61.7 ps, on flops that drive output ports.
      - ``u_list/queue_head`` to the write enable of both pool banks, between
        flops
 
+The inputs differ from their earlier figures only by the SECDED wrapper, which
+now keeps four reported words in each of its memories. Input 0 has 2,479 cells
+more than before (216,366) and input 8 has 1,877 more (213,069). The worst
+path of input 0 was +287.1 ps before, into the address of the link memory, and
+that of input 8 was +235.5 ps, through the same posted departure count. From
+the write stage's commit register, input 0 reaches ``stored_q`` with +646.1
+ps, and its discard counters (``discard_q``) are reached from the read
+pipeline of the link memory with +675.5 ps.
+
+The forwarded-request table is timed with its defaults, which are those of root
+port 0 (32 entries, a 24-bit age). Each entry's orphan mark compares the
+entry's source port with the registered requester resets. Every endpoint of the
+table is reported, and the worst path into an orphan mark has +1,333 ps. It
+starts at ``age_limit`` and passes through the clear of the aged entry, and no
+path from the registered requester resets is worse than that.
+
+The containment unit takes the 43 discard sources that the block passes to it,
+one more than in its earlier figures (30,862 cells and +1,273 ps with 42). Its
+worst path is still the count of the DISCARD_REPLAY increment over every source
+and the replay drop count. The sequencer's worst path, from the stage of port
+7 to the STEP output (``stat.step``), has +1,689 ps over 7 levels, and its worst
+path between its own flops has +1,900 ps, with no multicycle path.
+
 The logic added for the count of dropped CPU writes is far from the worst
 paths of the bridge. The flops that carry the count to the containment unit
 (``discard.valid`` and ``discard.port``) are not among the 20,000 worst
@@ -323,4 +397,6 @@ pushed, reaches the data queue with +1,283 ps. The port-to-port path from
 reassembly runs is reported, and the worst path into the pool scan
 (``g_scan.u_scan``) has +1,239 ps, from ``contain.reasm_valid``.
 
-The bridge took 27 minutes on two cores, and each reassembly 6 to 7 minutes.
+On two cores each input took 15 minutes, the forwarded-request table 2
+minutes, the containment unit 3 minutes, the bridge 27 minutes, and each
+reassembly 6 to 7 minutes.

@@ -133,14 +133,15 @@ not been measured.
 | Idle latency of a 64-byte posted write, 48 cycles or fewer | 35 cycles (met), 2 of them in the data link layer's write-through transmit path | `make latency` |
 | Link utilization at least 95% of the cycles with credits and traffic, every link, full peer-to-peer load | 16, 32, 64 and 128-byte TLPs 100%, 76, 140 and 268-byte TLPs 99.9%, 524-byte TLPs 99.8%, alternating 76 and 16-byte TLPs 99.8%, alternating 20 and 36-byte TLPs 100%, 68-byte TLPs 95.9% (met), 12-byte reads with alternating RO from three ports 44.3% (missed), each the worst link of its run | `make link-util` |
 | 384 MHz at the ASAP7 slow corner, `wk_sched` alone | 117,552 cells, 14,418 um2, worst setup slack +636 ps before placement (A1 to A3 iteration path +715 ps), no failing path | `make synth SYNTH_TOP=wk_sched` |
-| Same, `wk_voq` for a root-port input alone | 216,366 cells, worst setup slack +287.1 ps, no failing path, after the count of TLPs held at a reinitialization was taken off the commit decision (-34.9 ps before) | `make synth SYNTH_TOP=wk_voq SYNTH_PARAMS="INPUT 0"` |
-| Same, `wk_voq` for input 8 alone | 213,069 cells, worst setup slack +235.5 ps, no failing path | `make synth SYNTH_TOP=wk_voq SYNTH_PARAMS="INPUT 8"` |
+| Same, `wk_voq` for a root-port input alone | 218,845 cells, 45,222 um2, worst setup slack +317.8 ps (port to macro, from `sched.grant_valid` into the link memory's write data and SECDED encoder), +617.7 ps between flops (the head's unit count into the descriptor memory address), hold +61.7 ps, no failing path, with four reported words in each SECDED memory | `make synth SYNTH_TOP=wk_voq SYNTH_PARAMS="INPUT 0"` |
+| Same, `wk_voq` for input 8 alone | 214,946 cells, 44,566 um2, worst setup slack +289.1 ps (from `sched.grant_valid` into the ordering engine's posted departure count), +477.4 ps between flops (the write stage's commit into the count of TLPs lost at a reinitialization), hold +61.7 ps, no failing path, with four reported words in each SECDED memory | `make synth SYNTH_TOP=wk_voq SYNTH_PARAMS="INPUT 8"` |
 | Same, `wk_reasm` for a root-port output alone | 97,246 cells, 15,621 um2, worst setup slack +533.7 ps with the pool scan (port to flop, from `reasm_valid` through the moved counts into the class discard count), +1,500 ps between flops, hold +61.7 ps, no failing path | `make synth SYNTH_TOP=wk_reasm SYNTH_PARAMS="OUTPUT 0"` |
 | Same, `wk_reasm` for output 8 alone | 103,914 cells, 16,437 um2, worst setup slack +693.0 ps with the pool scan (from the `contain.blocked` input to `dropped_q`), +1,030 ps from a register (the list head into the pool macros' write enable), hold +61.7 ps, no failing path | `make synth SYNTH_TOP=wk_reasm SYNTH_PARAMS="OUTPUT 8"` |
 | Same, `wk_host_bridge` alone | 282,559 cells, 50,492 um2, worst setup slack +482.9 ps (port to port through the AR room check), +624.5 ps between flops (the CPU read splitter's burst length into its request queue), hold +61.7 ps, no failing path, with each CPU write to a blocked port walked and counted | `make synth SYNTH_TOP=wk_host_bridge` |
-| Same, `wk_contain` alone | 30,862 cells, 4,605 um2, worst setup slack +1,273 ps (the DISCARD_REPLAY increment), containment sequencing +1,682 ps with no multicycle path, hold +61.7 ps, with 42 discard sources, one fewer than the block now has | `make synth SYNTH_TOP=wk_contain SYNTH_PARAMS="NUM_DISCARD_SRC 42"` |
+| Same, `wk_contain` alone | 30,940 cells, 4,624 um2, worst setup slack +1,305.3 ps (the DISCARD_REPLAY increment, between flops), containment sequencing +1,689 ps with no multicycle path, hold +61.7 ps, with the block's 43 discard sources | `make synth SYNTH_TOP=wk_contain SYNTH_PARAMS="NUM_DISCARD_SRC 43"` |
+| Same, `wk_peer_table` (forwarded-request table of root port 0) alone | 33,869 cells, 4,605 um2, worst setup slack +523.4 ps (from `age_limit` through the age compare into `free`), +1,324 ps between flops, +1,333 ps into the orphan marks, hold +61.7 ps, no failing path | `make synth SYNTH_TOP=wk_peer_table` |
 | Same, `wk_cpl_tracker`, `wk_xbar` and `wk_cfg` alone | +1,091 ps, +1,814 ps and +1,344 ps, measured on an earlier RTL | `make synth SYNTH_TOP=...` |
-| Same, whole block (`wk_rc`), every unit mapped from the block's netlist and linked in one timing run, on the RTL before the reassembly's pool scan, the count of dropped CPU writes and the last SECDED wrapper, replay and containment changes | 4,278,670 cells, 775,993 um2 with macros. No failing setup path: worst +382.7 ps, from port 0's flow-control state through `contain.blocked[0]` to input 8, between units. Worst inside a unit +415.5 ps (root-port `wk_voq`, into the link memory address), and +592.7 ps into the root-port `wk_voq` discard counters, which failed by -17.5 ps before the count of TLPs held at a reinitialization was taken off the commit decision. Hold +61.7 ps with an ideal clock. The timing run links root-port copies 0 and 1 of each unit. With every copy linked, the same path has +51.9 ps and hold +61.7 ps, which overstates the load on `contain.blocked[0]` | `make synth`, `make synth SYNTH_STA_COPIES="0 1 2 3 4 5 6 7" SYNTH_PATHS=1000` |
+| Same, whole block (`wk_rc`), every unit mapped from the block's netlist and linked in one timing run, on the RTL before the reassembly's pool scan, the count of dropped CPU writes, the last SECDED wrapper, replay and containment changes and the forwarded-request table's orphan marks | 4,278,670 cells, 775,993 um2 with macros. No failing setup path: worst +382.7 ps, from port 0's flow-control state through `contain.blocked[0]` to input 8, between units. Worst inside a unit +415.5 ps (root-port `wk_voq`, into the link memory address), and +592.7 ps into the root-port `wk_voq` discard counters, which failed by -17.5 ps before the count of TLPs held at a reinitialization was taken off the commit decision. Hold +61.7 ps with an ideal clock. The timing run links root-port copies 0 and 1 of each unit. With every copy linked, the same path has +51.9 ps and hold +61.7 ps, which overstates the load on `contain.blocked[0]` | `make synth`, `make synth SYNTH_STA_COPIES="0 1 2 3 4 5 6 7" SYNTH_PATHS=1000` |
 | Formal proofs: FIFO order and fill, triplicated register voting, peer table ownership, scheduler grants as revalidated matchings, VOQ free list, posted-first ordering, containment step bounds and turns | 9 full proofs pass, the tracker's exactly-once tag ends bounded to 16 cycles and the containment turns bounded to 26 cycles pass | `make formal` |
 | Mutants: 30 one-line faults, at most two waived | 28 killed, m12 and m19 waived. m29 and m32 lost their lines to the reworked containment sequencer and retention draw and were replaced by m36 and m37, drawn by the same script, both killed | `make mutants` |
 | Coverage: 90% of RTL lines and branches, and the test plan's cover points | 96.6% of lines (1,339 of 1,386) and 98.2% of branches (2,272 of 2,314) over every unit bench and the top bench's CI tests, no exclusion, on the RTL before the last merges. 20 of 22 cover properties hit, and the other two (`c_cpl_with_timeout`, `c_cpl_with_own_timeout`, a completion and a timeout in one cycle) are bound in the tracker bench since, whose tests random and reset_mid hit them 5,011 and 27 times in a coverage build of that bench alone | `make coverage` |
