@@ -1317,6 +1317,16 @@ copy, at the next falling clock edge.
        OKAY within 512 cycles and adds exactly one to DISCARD_POSTED of the
        port, and a peer write that follows adds one more
      - Exists
+   * - ``peer_requester_reset``
+     - Port 1's endpoint sends four peer reads to port 2, whose endpoint
+       holds them unanswered, then port 1's link goes down and comes back
+       with a host read, a peer write and a CPU read presented in the first
+       cycle it is back. Containment of port 2 then sends no completion from
+       port 2's table to port 1's new link and adds exactly four to
+       DISCARD_NONPOSTED of port 2. The host read completes, and after the
+       release 32 peer reads reach port 2's endpoint before it answers the
+       first, so the table was left empty
+     - Fails (known, seed 1)
    * - ``smoke``
      - One port set up by hand, a memory write and read and a configuration
        read behind them

@@ -102,11 +102,24 @@ module wk_lp_endpoint
     queue_answer(dev, cpl);
   endfunction
 
+  // A real completion from a peer device for a request that a link down ended. The block's own
+  // answers carry a completer ID on bus 0 and are never stale.
+  function automatic bit take_stale(wk_ep dev, wk_tlp cpl);
+    wk_ep_req req = dev.lost[cpl.cpl_tag()];
+    if (req == null || cpl.cpl_req_id() != req.tlp.req_id() || cpl.cpl_id() [15:8] == 8'h00)
+      return 1'b0;
+    dev.stale_cpl++;
+    note($sformatf("endpoint %0d: stale %s", port, cpl.sprint()));
+    if (cpl.final_completion() || !cpl.has_data()) dev.lost[cpl.cpl_tag()] = null;
+    return 1'b1;
+  endfunction
+
   function automatic void take_completion(wk_ep dev, wk_tlp cpl);
     wk_ep_req req = dev.outstanding[cpl.cpl_tag()];
     int offset;
     int count;
     if (req == null || cpl.cpl_req_id() != dev.id()) begin
+      if (take_stale(dev, cpl)) return;
       dev.unexpected_cpl++;
       note($sformatf("endpoint %0d: unexpected %s", port, cpl.sprint()));
       return;

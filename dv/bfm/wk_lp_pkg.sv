@@ -152,6 +152,13 @@ package wk_lp_pkg;
     int tlps_lost;
     int peer_reads_taken;
 
+    // Requests that a link down ended, by tag. A device of a switch behind a reset port may
+    // still get a completion for one of them, which it takes as a stale completion. Their tags
+    // are not used again until such a final completion arrives, so a stale completion never
+    // meets a new request.
+    wk_ep_req lost[256];
+    int stale_cpl;
+
     function new(int port_number);
       port = port_number;
       bar0_mask = 32'hFFFF_0000;
@@ -174,6 +181,8 @@ package wk_lp_pkg;
       bus = 8'h00;
       next_tag = 0;
       foreach (outstanding[i]) outstanding[i] = null;
+      foreach (lost[i]) lost[i] = null;
+      stale_cpl = 0;
       issue_q.delete();
       late_q.delete();
       late_cycle.delete();
@@ -213,7 +222,7 @@ package wk_lp_pkg;
     function int alloc_tag();
       for (int i = 0; i < 256; i++) begin
         int tag = (next_tag + i) % 256;
-        if (outstanding[tag] == null) begin
+        if (outstanding[tag] == null && lost[tag] == null) begin
           next_tag = (tag + 1) % 256;
           return tag;
         end
@@ -272,6 +281,7 @@ package wk_lp_pkg;
         outstanding[i].failed = 1'b1;
         outstanding[i].status = 3'b111;
         outstanding[i].t_done = cycle;
+        lost[i] = outstanding[i];
         outstanding[i] = null;
         requests_lost++;
       end

@@ -38,6 +38,11 @@ module wk_ref_model
                            tx_eop[p], tx_type[p] == PKT_TLP, tx_data[p][15:0], tx_nullify[p],
                            rx_valid[p] && rx_sop[p] && rx_eop[p] && rx_type[p] == PKT_DLLP,
                            int'(rx_nbytes[p]), rx_data[p][47:0]);
+      for (int p = 0; p < NUM_ROOT_PORTS; p++)
+      ref_model.watch_return(p, link_up[p], rx_valid[p], rx_sop[p], rx_eop[p],
+                             rx_type[p] == PKT_TLP, int'(rx_nbytes[p]), rx_data[p],
+                             tx_valid[p] && tx_ready[p], tx_sop[p], tx_type[p] == PKT_TLP,
+                             tx_data[p][7:0]);
       ref_model.step();
     end
   end

@@ -31,7 +31,8 @@ function void take_message(int port, wk_tlp tlp);
   else raise(port, ERR_UNSUPPORTED);
 endfunction
 
-// a completion from port p toward a peer must answer a request the peer sent to p
+// A completion from port p goes to the peer that claims its requester's bus. Whether it matches a
+// request the peer sent to p decides only whether it frees a table entry.
 function void peer_completion(int port, wk_tlp tlp);
   int target = bus_port(tlp.cpl_req_id() [15:8]);
   wk_forwarded request = null;
@@ -44,13 +45,12 @@ function void peer_completion(int port, wk_tlp tlp);
   if (forwarded[port][i].req_id == tlp.cpl_req_id() && forwarded[port][i].tag == tlp.cpl_tag() &&
           forwarded[port][i].requester_port == target && !forwarded[port][i].final_taken)
     request = forwarded[port][i];
-  if (request == null) begin
-    note($sformatf("port %0d: unexpected peer %s", port, tlp.sprint()));
-    raise(port, ERR_UNEXPECTED_CPL);
-    return;
-  end
   if (tlp.ep()) raise(port, ERR_POISONED);
   entry = new_entry(tlp, port, target, STREAM_LINK);
+  if (request == null) begin
+    note($sformatf("port %0d: peer %s matches no table entry", port, tlp.sprint()));
+    return;
+  end
   entry.forward = request;
   entry.final_piece = tlp.status() != CPL_SC ||
       entry.data_end - entry.next_byte >= longint'(tlp.byte_count());
@@ -366,6 +366,19 @@ function bit stranded_answer(int port, wk_tlp tlp);
       answered_ur++;
       return 1'b1;
     end
+
+    // the requester's port was reset after it sent the request, so the entry goes unanswered
+    foreach (silenced[target][i]) begin
+      wk_forwarded request = silenced[target][i];
+      if (request.requester_port != port || request.req_id != tlp.cpl_req_id() ||
+          request.tag != tlp.cpl_tag())
+        continue;
+      error($sformatf(
+            "port %0d: %s answers a request sent before port %0d was reset", port, tlp.sprint(), port
+            ));
+      silenced[target].delete(i);
+      return 1'b1;
+    end
   end
   return 1'b0;
 endfunction
@@ -395,6 +408,16 @@ function void egress(int port, wk_tlp tlp);
     return;
   end
   check_order(found, tlp.seen);
+  if (found.decided_blocked)
+    error($sformatf(
+          "port %0d: %s reached the port, its input took it while the port was blocked",
+          port,
+          tlp.sprint()
+          ));
+
+  // a late completion for a request sent before the requester's port was reset
+  if (found.kind == KIND_CPL && found.forward != null && found.forward.requester_reset)
+    stale_completions[port]++;
   case (found.kind)
     KIND_MWR: begin
       void'(write_piece(found, tlp, port, 1'b1));
@@ -439,6 +462,7 @@ function void egress(int port, wk_tlp tlp);
             tlp.request_bytes() == 0 ? 1 : tlp.request_bytes();
         entry.next_byte = tlp.kind() != KIND_MRD ? 0 : tlp.address() + 64'(tlp.first_byte_offset());
         entry.request = found;
+        entry.requester_reset = closure_from(found.src, found.t_in) != NEVER;
         forwarded[port].push_back(entry);
       end
     end
@@ -504,11 +528,48 @@ function void egress_cut(int port, wk_tlp cut);
   note($sformatf("port %0d: link down cut off %s, which nothing expects", port, cut.sprint()));
 endfunction
 
+// The entries of every table whose requester came in through a port that is reset or contained
+// are marked. The answer step of a table frees its marked entries without a completion and counts
+// each, unless a final completion still on its way frees one first. A table whose port is blocked
+// already may have answered the entry with a ur before the mark, and that ur is then discarded
+// toward the requester's blocked port.
+function void silence_requests(int port);
+  for (int target = 0; target < NUM_ROOT_PORTS; target++)
+  for (int i = forwarded[target].size() - 1; i >= 0; i--) begin
+    wk_forwarded request = forwarded[target][i];
+    bit pending = 1'b0;
+    if (request.requester_port == port) request.requester_reset = 1'b1;
+    if (!request.requester_reset || (target != port && !port_blocked[target])) continue;
+    foreach (request.completions[k])
+    if (!request.completions[k].done && !request.completions[k].dropped) pending = 1'b1;
+    if (pending) silent_maybe[target]++;
+    else table_answers[target]++;
+    if (target != port) answer_maybe_dropped[port]++;
+    silenced[target].push_back(request);
+    forwarded[target].delete(i);
+  end
+endfunction
+
 // link down, hot reset, link disable or containment of a root port
 function void port_down(int port);
   if (!port_blocked[port]) begin
     blocked_since[port] = cycle;
     closures[port].push_back(cycle);
+    silence_requests(port);
+
+    // what peers send toward the port from now on is decided against its return
+    foreach (deciding[port][k]) undecided[port].push_back(deciding[port][k]);
+    deciding[port].delete();
+    returning[port] = 1'b1;
+    return_link_seen_down[port] = 1'b0;
+    return_low[port] = NEVER;
+    return_high[port] = NEVER;
+    return_fc_sent[port] = NEVER;
+    for (int src = 0; src < NUM_ROOT_PORTS; src++)
+    if (src != port)
+      foreach (pairs[src][port][k])
+      if (!pairs[src][port][k].done && !pairs[src][port][k].dropped)
+        decide_on_return(pairs[src][port][k], port);
   end
   port_blocked[port] = 1'b1;
   port_blocked_ever[port] = 1'b1;
@@ -548,7 +609,7 @@ function void flushed_toward(int port);
   for (int src = 0; src < NUM_PORTS; src++)
   foreach (pairs[src][port][k]) begin
     wk_exp entry = pairs[src][port][k];
-    if (!entry.may_drop || entry.done) continue;
+    if (!entry.may_drop || entry.done || entry.deciding_port == port) continue;
     if (src < NUM_ROOT_PORTS && entry.cls == CLS_NP) continue;
     entry.dropped = 1'b1;
   end

@@ -58,6 +58,31 @@ package wk_ref_model_pkg;
     bit link_active[NUM_ROOT_PORTS];
     int replay_maybe[NUM_ROOT_PORTS];
 
+    // A tlp from a root port is decided at its input DECIDE_FIRST to DECIDE_LAST cycles after its
+    // last receive beat. A port leaves the blocked state after the first packet that can move it
+    // to DL_Active has been received, and no later than ACTIVE_CYCLES after the last beat of such
+    // a packet received once the port has sent an InitFC2 or UpdateFC DLLP or a TLP. Both limits
+    // are the interface specification's.
+    localparam int DECIDE_FIRST = 2;
+    localparam int DECIDE_LAST = 16;
+    localparam int ACTIVE_CYCLES = 8;
+    bit returning[NUM_ROOT_PORTS];
+    bit return_link_seen_down[NUM_ROOT_PORTS];
+    longint unsigned return_low[NUM_ROOT_PORTS];
+    longint unsigned return_high[NUM_ROOT_PORTS];
+    longint unsigned return_fc_sent[NUM_ROOT_PORTS];
+    bytes_t rx_bytes[NUM_ROOT_PORTS];
+    wk_exp deciding[NUM_ROOT_PORTS][$];
+    wk_exp undecided[NUM_ROOT_PORTS][$];
+
+    // completions delivered for requests whose requester's port was reset after sending them,
+    // table entries of such requests that an answer step freed, and those of them whose final
+    // completion may have freed them first
+    int stale_completions[NUM_ROOT_PORTS];
+    wk_forwarded silenced[NUM_ROOT_PORTS][$];
+    int silent_maybe[NUM_ROOT_PORTS];
+    int answer_maybe_dropped[NUM_ROOT_PORTS];
+
     // results
     int delivered;
     int dropped_certain[NUM_ROOT_PORTS][DISCARD_CLASSES];
@@ -230,12 +255,104 @@ package wk_ref_model_pkg;
         end
       end
       if (dst < NUM_ROOT_PORTS) entry.split_mps = port_mps(dst);
-      if (dst < NUM_ROOT_PORTS && unsettled(dst))
+      if (dst < NUM_ROOT_PORTS && src < NUM_ROOT_PORTS && src != dst) begin
+        if (returning[dst]) decide_on_return(entry, dst);
+        else if (unsettled(src)) blocked_by(entry, src, cycle + 64'(SETTLE_CYCLES));
+      end else if (dst < NUM_ROOT_PORTS && unsettled(dst))
         blocked_by(entry, dst, cycle + 64'(SETTLE_CYCLES));
       else if (src < NUM_ROOT_PORTS && unsettled(src))
         blocked_by(entry, src, cycle + 64'(SETTLE_CYCLES));
       pairs[src][dst].push_back(entry);
       return entry;
+    endfunction
+
+    // a tlp from a peer toward a port that is blocked or coming back, whose input decides it
+    function void decide_on_return(wk_exp entry, int port);
+      if (entry.deciding_port == port) return;
+      entry.risk_before = entry.may_drop;
+      entry.deciding_port = port;
+      blocked_by(entry, port, cycle + 64'(SETTLE_CYCLES));
+      deciding[port].push_back(entry);
+    endfunction
+
+    // The input decides a tlp against the blocked state of its destination in that cycle. One
+    // decided while the port is blocked is discarded, or answered with ur if it is a peer
+    // request. One decided after the port is back is forwarded, and between the two bounds
+    // either may happen.
+    function void decide_returns();
+      for (int port = 0; port < NUM_ROOT_PORTS; port++) begin
+        if (returning[port] && return_high[port] != NEVER && cycle > return_high[port])
+          returning[port] = 1'b0;
+        for (int k = deciding[port].size() - 1; k >= 0; k--) begin
+          wk_exp entry = deciding[port][k];
+          longint unsigned first;
+          longint unsigned last;
+          if (entry.done || entry.dropped || entry.ambiguous || entry.tlp == null) begin
+            deciding[port].delete(k);
+            continue;
+          end
+          if (entry.tlp.rx_done == 0) continue;
+          first = entry.tlp.rx_done + 64'(DECIDE_FIRST);
+          last  = entry.tlp.rx_done + 64'(DECIDE_LAST);
+          if (return_low[port] == NEVER ? cycle > last : last < return_low[port]) begin
+            if (entry.cls == CLS_NP) entry.decided_blocked = 1'b1;
+            else entry.dropped = 1'b1;
+            deciding[port].delete(k);
+          end else if (return_high[port] != NEVER && first > return_high[port]) begin
+            if (!entry.risk_before && closure_from(entry.src, entry.t_in) == NEVER) begin
+              entry.may_drop = 1'b0;
+              entry.block_port = -1;
+              entry.t_settle = NEVER;
+            end
+            deciding[port].delete(k);
+          end else if (return_high[port] != NEVER) begin
+            note($sformatf("port %0d: decided %0d to %0d cycles after its return began: %s", port,
+                           longint'(first) - longint'(return_low[port]),
+                           longint'(last) - longint'(return_low[port]), entry.sprint()));
+            undecided[port].push_back(entry);
+            deciding[port].delete(k);
+          end
+        end
+      end
+    endfunction
+
+    // A packet that can move a port in DL_Init to DL_Active: an InitFC2 or UpdateFC DLLP, or a
+    // TLP with a good LCRC.
+    function bit activates(const ref bytes_t bytes, input bit tlp);
+      int size = bytes.size();
+      if (tlp) begin
+        if (size < 18) return 1'b0;
+        return crc32(bytes, 0, size - 4) == get_le32(bytes, size - 4);
+      end
+      if (size != 6 || {bytes[5], bytes[4]} != crc16(bytes, 4)) return 1'b0;
+      return bytes[0][7:6] == 2'b11 || bytes[0][7:6] == 2'b10;
+    endfunction
+
+    // the return of a blocked port, bracketed from its link boundary
+    function void watch_return(int port, bit up, bit rx_beat, bit rx_sop, bit rx_eop, bit rx_tlp,
+                               int rx_nbytes, logic [BEAT_W-1:0] rx_data, bit tx_taken,
+                               bit tx_sop, bit tx_tlp, logic [7:0] tx_kind);
+      if (!returning[port]) return;
+      if (!up) begin
+        return_link_seen_down[port] = 1'b1;
+        rx_bytes[port].delete();
+        return;
+      end
+      if (!return_link_seen_down[port]) return;
+      if (tx_taken && tx_sop && return_fc_sent[port] == NEVER &&
+          (tx_tlp || tx_kind[7:6] == 2'b11 || tx_kind[7:6] == 2'b10))
+        return_fc_sent[port] = cycle;
+      if (!rx_beat) return;
+      if (rx_sop) rx_bytes[port].delete();
+      for (int k = 0; k < (rx_eop ? rx_nbytes : BEAT_BYTES); k++)
+        rx_bytes[port].push_back(rx_data[8*k+:8]);
+      if (!rx_eop || !activates(rx_bytes[port], rx_tlp)) return;
+      if (return_low[port] == NEVER) return_low[port] = cycle;
+      if (return_fc_sent[port] != NEVER && return_high[port] == NEVER) begin
+        return_high[port] = cycle + 64'(ACTIVE_CYCLES);
+        note($sformatf("port %0d: leaves the blocked state between %0d and %0d", port,
+                       return_low[port], return_high[port]));
+      end
     endfunction
 
     // ur completion the block forms for a rejected or stranded request
@@ -354,6 +471,18 @@ package wk_ref_model_pkg;
         intx_wires[p] = 4'h0;
         msg_dropped[p] = 0;
         table_answers[p] = 0;
+        returning[p] = 1'b0;
+        return_link_seen_down[p] = 1'b0;
+        return_low[p] = NEVER;
+        return_high[p] = NEVER;
+        return_fc_sent[p] = NEVER;
+        rx_bytes[p].delete();
+        deciding[p].delete();
+        undecided[p].delete();
+        stale_completions[p] = 0;
+        silenced[p].delete();
+        silent_maybe[p] = 0;
+        answer_maybe_dropped[p] = 0;
         stale_reads[p] = 0;
         stale_beats[p] = 0;
         closures[p].delete();
@@ -388,6 +517,7 @@ package wk_ref_model_pkg;
       take_mem_reads();
       check_host_responses();
       take_mem_writes();
+      decide_returns();
       for (int p = 0; p < NUM_ROOT_PORTS; p++) begin
         if (link_disable[p] && !link_disable_prev[p]) port_down(p);
       end
@@ -507,7 +637,8 @@ package wk_ref_model_pkg;
                  ", %0d pieces", completion_pieces_left(entry)) : "", entry.sprint());
       end
       if (cls == int'(CLS_NP))
-        $display("  forwarded-request table answers: %0d", table_answers[port]);
+        $display("  forwarded-request table answers: %0d, and %0d freed unanswered or by their completion",
+                 table_answers[port], silent_maybe[port]);
       $display("  certain %0d, maybe %0d, of which the host bridge may hold %0d",
                dropped_certain[port][cls], dropped_maybe[port][cls], dropped_bridge[port][cls]);
     endfunction
@@ -572,8 +703,13 @@ package wk_ref_model_pkg;
         if (entry.may_count_twice) dropped_maybe[port][int'(entry.cls)]++;
       end
 
-      // each forwarded-request table entry answered with ur counts as a non-posted discard
-      for (int p = 0; p < NUM_ROOT_PORTS; p++) dropped_certain[p][int'(CLS_NP)] += table_answers[p];
+      // each forwarded-request table entry answered with ur, or freed without an answer, counts
+      // as a non-posted discard
+      for (int p = 0; p < NUM_ROOT_PORTS; p++) begin
+        dropped_certain[p][int'(CLS_NP)] += table_answers[p];
+        dropped_maybe[p][int'(CLS_NP)] += silent_maybe[p];
+        dropped_maybe[p][int'(CLS_CPL)] += answer_maybe_dropped[p];
+      end
     endfunction
 
     // the earliest closure of a port at or after a cycle, or NEVER

@@ -96,6 +96,15 @@ package wk_ref_pkg;
     // not counted
     bit uncounted;
 
+    // a peer request that its input decided while the destination was blocked, which must come
+    // back as a ur completion and never reach the destination
+    bit decided_blocked;
+
+    // the root port whose return from the blocked state decides the tlp, and whether something
+    // else had put it at risk before
+    int deciding_port = -1;
+    bit risk_before;
+
     function string sprint();
       string what;
       if (tlp != null) what = tlp.sprint();
@@ -165,6 +174,10 @@ package wk_ref_pkg;
     wk_exp request;
     wk_exp completions[$];
     bit final_taken;
+
+    // the requester's port was reset or contained after it sent the request, so no table answer
+    // may reach it
+    bit requester_reset;
   endclass
 
   // A link's new tlps and the acks and naks delivered to the block, from which the tlps left

@@ -12,7 +12,7 @@ top_TESTS := reset_first_access smoke enumerate cpu_mem cpu_cfg dma peer reset_m
   contain_two_held contain_link_down_egress dma_read_interleave dma_stale_link_down \
   dma_stale_contain claim_many_inputs ecc_dma_buffer ecc_scrub_host_queue ecc_pool_scrub_one \
   scrub_dbe_once contain_split_held replay_discard_link_down replay_discard_contain init_scrub \
-  reset_block_kept reset_port_kept reset_blocked_write random_faults
+  reset_block_kept reset_port_kept reset_blocked_write random_faults peer_requester_reset
 # ci runs every top test that has passed
 top_CI_TESTS := reset_first_access smoke enumerate cpu_cfg peer intx_msg link_faults \
   continuation_credits ordering mps_split_credits cpu_mem timeout_race packed_relaxation \
@@ -33,7 +33,7 @@ top_TIMEOUT := 900
 top_LONG_TESTS := nak_scrub_replay upset_tmr ecc_single ecc_double scrub_pass scrub_dbe_once
 top_LONG_TIMEOUT := 10800
 # failing tests, each listed in the README known issues
-top_KNOWN_FAIL := ecc_double ecc_pool_scrub_one
+top_KNOWN_FAIL := ecc_double ecc_pool_scrub_one peer_requester_reset
 # these waivers cover the whole bench build, while make lint still checks the rtl without them:
 # the bench packages hold several classes each, which verilator takes for a file naming fault,
 # verilator does not follow class members through handles, so it calls them unused or undriven,

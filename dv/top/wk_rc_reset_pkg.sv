@@ -416,6 +416,122 @@ package wk_rc_reset_pkg;
       end
     endtask
 
+    // Peer reads from port 1 wait unanswered in port 2's forwarded-request table while port 1's
+    // link goes down and comes back. Containment of port 2 then frees those entries without a
+    // completion to port 1's new link and counts each in DISCARD_NONPOSTED of port 2, and after
+    // the release the whole table takes new peer reads.
+    static task test_peer_requester_reset();
+      localparam int DELAY = 3000;
+      int requester = 1;
+      int completer = 2;
+      int sizes[] = '{4, 16, 64, 200};
+      int sources[] = '{0, 3, 4, 5};
+      int taken;
+      int received;
+      int ur_before;
+      logic [31:0] status;
+      logic [31:0] discards_before;
+      logic [31:0] discards_after;
+      longint unsigned start;
+      wk_ep_req first_read;
+      wk_ep_req held[$];
+      wk_ep_req reads[$];
+      setup(0);
+
+      // the completer's device takes the reads and never answers them
+      ep[completer].drop_requests = 1'b1;
+      taken = ep[completer].peer_reads_taken;
+      foreach (sizes[i]) held.push_back(ep[requester].mem_read(bar0(completer, 'h100 * (i + 1)),
+                                                               sizes[i]));
+      start = cycle;
+      while (ep[completer].peer_reads_taken - taken < sizes.size() && cycle - start < 2000) @(tick);
+      if (ep[completer].peer_reads_taken - taken != sizes.size())
+        error($sformatf(
+              "%0d of %0d peer reads reached port %0d",
+              ep[completer].peer_reads_taken - taken,
+              sizes.size(),
+              completer
+              ));
+
+      // link down of the requester's port, and accesses in the first cycle it is back
+      lp[requester].train = 1'b0;
+      while (lp[requester].phy_up) @(tick);
+      repeat (20) @(tick);
+      do cpu.port_read(requester, 'h11C, status); while (status[1]);
+      foreach (held[i])
+        if (!held[i].done || held[i].status != 3'b111)
+          error($sformatf("peer read %0d was not ended by the link down", i));
+      first_read = ep[requester].mem_read(host_addr(requester, 'h7000), 32);
+      ep[requester].mem_write(bar0(3, 'h7000), pattern(32, 5));
+      lp[requester].train = 1'b1;
+      first_cpu_access(requester);
+      wait_links(NUM_ROOT_PORTS'(1) << requester);
+      received = ep[requester].received.size();
+      ur_before = ep[requester].ur_received;
+
+      // containment of the completer answers its table
+      read_port_reg(completer, 'h138, discards_before);
+      cpu.port_write(completer, 'h118, 32'h1);
+      wait_contained(completer, 5'h1F);
+      wait_idle(50000);
+      read_port_reg(completer, 'h138, discards_after);
+      if (discards_after - discards_before != 32'(sizes.size()))
+        error($sformatf(
+              "DISCARD_NONPOSTED of port %0d went from %0d to %0d, expected %0d more",
+              completer,
+              discards_before,
+              discards_after,
+              sizes.size()
+              ));
+      for (int i = received; i < ep[requester].received.size(); i++)
+        if (ep[requester].received[i].kind() == KIND_CPL &&
+            ep[requester].received[i].cpl_id() == port_id(completer))
+          error($sformatf(
+                "port %0d's new link got %s from the table of port %0d",
+                requester,
+                ep[requester].received[i].sprint(),
+                completer
+                ));
+      if (ep[requester].ur_received != ur_before)
+        error($sformatf("port %0d's endpoint got %0d ur completions after its link came back",
+                        requester, ep[requester].ur_received - ur_before));
+      if (!first_read.done || first_read.failed || first_read.status != CPL_SC)
+        error($sformatf(
+              "read sent in the first cycle port %0d was back: done %0d status %0d",
+              requester,
+              first_read.done,
+              first_read.status
+              ));
+
+      // every entry of the table is free again: all the reads reach the device before the first
+      // of them is answered
+      ep[completer].drop_requests = 1'b0;
+      release_port(completer);
+      ep[completer].cpl_delay = DELAY;
+      taken = ep[completer].peer_reads_taken;
+      foreach (sources[s])
+        for (int i = 0; i < PEER_TABLE_ENTRIES / 4; i++)
+          reads.push_back(ep[sources[s]].mem_read(bar0(completer, 'h2000 + 'h100 * s + 8 * i), 8));
+      start = cycle;
+      while (ep[completer].peer_reads_taken - taken < PEER_TABLE_ENTRIES &&
+             cycle - start < DELAY - 200)
+        @(tick);
+      if (ep[completer].peer_reads_taken - taken != PEER_TABLE_ENTRIES)
+        error($sformatf(
+              "%0d of %0d peer reads reached port %0d before the first answer",
+              ep[completer].peer_reads_taken - taken,
+              PEER_TABLE_ENTRIES,
+              completer
+              ));
+      ep[completer].cpl_delay = 0;
+      wait_idle(50000);
+      foreach (reads[i]) begin
+        check_single_answer(reads[i], $sformatf("table read %0d", i), 1'b0);
+        if (reads[i].status != CPL_SC)
+          error($sformatf("table read %0d ended with status %0d", i, reads[i].status));
+      end
+    endtask
+
     static task port_reset_round(int port, port_reset_e kind, int seed, logic [31:0] log_status);
       int other = (port + 1) % NUM_ROOT_PORTS;
       int writer = (port + 3) % NUM_ROOT_PORTS;

@@ -1735,6 +1735,7 @@ package wk_rc_test_pkg;
         "reset_block_kept": wk_rc_reset::test_reset_block_kept();
         "reset_port_kept": wk_rc_reset::test_reset_port_kept();
         "reset_blocked_write": wk_rc_reset::test_reset_blocked_write();
+        "peer_requester_reset": wk_rc_reset::test_peer_requester_reset();
         "random_faults": wk_rc_stress_pkg::wk_rc_stress::test_random_faults();
         default: error($sformatf("unknown test %s", name));
       endcase

@@ -382,6 +382,13 @@ package wk_rc_util_pkg;
       for (int p = 0; p < NUM_ROOT_PORTS; p++) begin
         if (ep[p].unexpected_cpl != 0)
           error($sformatf("endpoint %0d got %0d unexpected completions", p, ep[p].unexpected_cpl));
+        if (ep[p].stale_cpl != ref_model.stale_completions[p])
+          error($sformatf(
+                "endpoint %0d took %0d stale completions, the model expects %0d",
+                p,
+                ep[p].stale_cpl,
+                ref_model.stale_completions[p]
+                ));
       end
       if (cpu.accepted_in_reset != 0) error("the axi subordinate was active during reset");
       $display("%0d cycles, %0d tlps delivered, %0d host responses checked", cycle,
