@@ -174,10 +174,13 @@ as well. The last column names them.
        freed exactly once. The reservation count equals the reservations not
        yet arrived plus the arrivals not yet returned. The free count never
        offers an entry that is held or reserved. An arriving request never
-       takes a held entry, and two lanes never take one entry
+       takes a held entry, and two lanes never take one entry. No completion
+       is offered for an orphaned entry, and only held entries are orphaned,
+       with every requester level free
      - Full, abc pdr
      - ``wk_peer_table_chk``: ``a_no_overflow``, ``a_used``, ``a_reserved``,
-       ``a_free_safe``, ``a_slot_free``, ``a_slots_differ``
+       ``a_free_safe``, ``a_slot_free``, ``a_slots_differ``,
+       ``a_orphan_silent``, ``a_orphan_held``
    * - ``sched_grant``
      - ``wk_sched_grant``, 9 ports
      - The grants form a matching. A pair is granted exactly when it passes
@@ -907,6 +910,61 @@ Completion tracker (tracker)
        offered again once input 8 holds no request
      - Exists
 
+Forwarded-request table (peer_table)
+------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 58 20
+
+   * - Test
+     - Checks
+     - Status
+   * - ``fill``
+     - The table fills to 32 through reservations with ``free`` at 0 and
+       never overflows, then final completions free every entry
+     - Exists
+   * - ``age``
+     - Entries past the age limit leave within one sweep and are logged, and
+       a limit of 0 keeps them
+     - Exists
+   * - ``answer``
+     - Every entry answered once with its UR completion and input, with
+       back-pressure
+     - Exists
+   * - ``random``
+     - Random reservations, entries, completions of every kind, ticks and a
+       reservation clear
+     - Exists
+   * - ``reset``
+     - Reset with entries held, then a request in the first cycle after it
+     - Exists
+   * - ``long_cut``
+     - Long final completions cut off by a reinitialization of input p leave
+       their requests to be answered once
+     - Exists
+   * - ``orphan_answer``
+     - Entries of a requester whose port resets while they are held are freed
+       by the answers without a UR completion and counted, and the entries
+       of other requesters still get their UR completion
+     - Exists
+   * - ``orphan_enter``
+     - Requests entered while their requester's level is high are orphaned,
+       those entered after it falls are not, with the fall at random cycles
+       around an arrival
+     - Exists
+   * - ``orphan_complete``
+     - An orphaned entry is freed by its real final completion, short or
+       long, and is not dropped again by the answers
+     - Exists
+   * - ``orphan_age``
+     - An orphaned entry ages out and is logged like any other
+     - Exists
+   * - ``orphan_random``
+     - Random traffic, completions, ageing and answers with requester levels
+       flipping at random cycles, during the answers too
+     - Exists
+
 Configuration (cfg)
 -------------------
 
@@ -1467,11 +1525,9 @@ copy, at the next falling clock edge.
        sequence ended. The TLP of each pool cell is taken from the order of
        the bank 0 writes since the writes were held and from the cell count
        of one write piece
-     - Fails (known, seed 1). Every step passes its own check, and the
-       pool steps of outputs 6 and 7 each find two TLPs and count two. The
-       end-of-test class counter check then fails at ports 0, 1, 2, 6 and 7,
-       because the model counts the held TLPs that went to
-       DISCARD_UNCORRECTABLE or DISCARD_REPLAY as certain class drops
+     - Passes (seed 1, 84,522 cycles). The pool steps of outputs 6 and 7
+       each find two TLPs by the stop and count two, with four upset words
+       scrubbed before any read
    * - ``ecc_pool_scrub_one``
      - Thirty-two 256-byte writes at MPS 512 from port 1 are held toward
        port 6, whose partner takes nothing, so each fills five cells of its
@@ -1483,9 +1539,7 @@ copy, at the next falling clock edge.
        port 6's partner, ECC_UNCORRECTABLE rises by exactly 1 and ECC_LAST
        holds the word with the uncorrectable and scrub bits. After release a
        CPU round trip and mixed traffic pass
-     - Fails (known, seed 1). Its own checks pass (DISCARD_UNCORRECTABLE 1
-       and 31 posted, the 32 the model predicts), and the end-of-test class
-       counter check of port 6 then fails, as for ``ecc_double``
+     - Passes (seed 1, 17,478 cycles)
    * - ``ecc_dma_buffer``
      - Four 4 KB DMA reads of port 2 with its link held, so completion data
        waits in the DMA read-data buffer, and a double-bit error in every
