@@ -385,9 +385,10 @@ ingress checks of the interface specification) and are not counted here.
        a CPU burst that the host bridge decoded for port p while it was
        blocked
      - The same counters of port p, by class
-   * - Unacknowledged in the replay buffer of port p when it enters
-       DL_Inactive. They are counted together, before the port reset or
-       containment sequence of that entry ends
+   * - Holding a sequence number and unacknowledged at port p when it
+       enters DL_Inactive, transmitted whole or not. They are counted
+       together, before the port reset or containment sequence of that entry
+       ends
      - DISCARD_REPLAY of port p
    * - Discarded at reassembly or nullified because of a double-bit error in a
        memory of root port p

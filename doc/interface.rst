@@ -372,8 +372,9 @@ Link states
        received
 
 On entry to DL_Inactive, NEXT_TRANSMIT_SEQ and NEXT_RCV_SEQ become 0 and
-ACKD_SEQ becomes 4095. The replay buffer is emptied, and each TLP in it that
-was still unacknowledged is counted as a replay discard. The replay discards
+ACKD_SEQ becomes 4095. The replay buffer is emptied, and each TLP that held a
+sequence number and was still unacknowledged is counted as a replay discard,
+whether or not it had been transmitted whole. The replay discards
 of one entry are counted together. DISCARD_REPLAY holds its final value from
 the fifth cycle after the first cycle in which ``link_up[p]`` is low, or from
 the fourth cycle after ``link_disable[p]`` rises, whichever comes first, and
@@ -474,10 +475,13 @@ Transmitting TLPs
 ~~~~~~~~~~~~~~~~~
 
 Each new TLP gets NEXT_TRANSMIT_SEQ, which then advances by one modulo 4096,
-and is written into the replay buffer as it is transmitted, LCRC
-included. The replay buffer holds 256 words of 32 bytes, and a TLP packet of S
-bytes takes ceil(S / 32) words. A new TLP waits while the buffer lacks room
-for it or while 2048 TLPs are unacknowledged.
+when the transaction layer has handed its last beat to the data link layer,
+and is written into the replay buffer as it is transmitted, LCRC included. A
+TLP can therefore hold its number before it has been transmitted whole. At
+most two TLPs do so at any time, the one in transmission or waiting for
+``tx_ready`` and one behind it. The replay buffer holds 256 words of 32
+bytes, and a TLP packet of S bytes takes ceil(S / 32) words. A new TLP waits
+while the buffer lacks room for it or while 2048 TLPs are unacknowledged.
 
 An Ack or Nak carrying sequence number s is valid when
 ((NEXT_TRANSMIT_SEQ - 1) - s) mod 4096 <= ((NEXT_TRANSMIT_SEQ - 1) - ACKD_SEQ)
@@ -1966,6 +1970,18 @@ configuration read all ones and a configuration write SLVERR, each within 512
 cycles of its handshake. Posted TLPs and completions are discarded. Each such
 TLP is counted at the blocked port.
 
+A TLP from root port i reaches port j when input i decides its fate, between 2
+and 16 cycles after the last beat of its packet was presented on the receive
+stream of port i. The state of port j in that cycle decides. A TLP decided
+while port j is blocked meets the outcome above. One decided earlier is held,
+and a reset or containment of port j flushes it in steps 2 and 3 of `Errors
+and containment <errors.rst>`_. One decided after port j has left the blocked
+state is forwarded. Port j leaves the blocked state after the last beat of the
+packet that moves it to DL_Active (an InitFC2 or UpdateFC DLLP, or a TLP with a
+good LCRC) has been presented, and no later than 8 cycles after that beat.
+A TLP toward a port that is coming back can therefore meet either outcome, but
+it is either delivered and not counted, or discarded and counted once.
+
 The port reset runs the flush path of containment (steps 2 to 4 in
 `Errors and containment <errors.rst>`_) without setting the contained state.
 
@@ -2082,6 +2098,10 @@ Meetings on one resource
    * - Containment while a TLP is half across the crossbar
      - TLPs from the port are dropped at each output. TLPs toward the port
        are dropped at its output. Each is counted once
+   * - TLP from a root port toward a port that leaves the blocked state
+     - The state of the port in the cycle the TLP's input decides it applies
+       (see `Resets`_). The TLP is either delivered and not counted, or
+       discarded and counted once
    * - Host request and containment of its port
      - The request gets exactly one response, from its completion if that
        committed first and from containment otherwise

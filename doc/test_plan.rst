@@ -1384,7 +1384,7 @@ copy, at the next falling clock edge.
        DISCARD_NONPOSTED of port 2. The host read completes, and after the
        release 32 peer reads reach port 2's endpoint before it answers the
        first, so the table was left empty
-     - Fails (known, seed 1)
+     - Exists
    * - ``smoke``
      - One port set up by hand, a memory write and read and a configuration
        read behind them
@@ -1768,10 +1768,18 @@ copy, at the next falling clock edge.
        sequence ends within the bound for one port alone (`Errors and
        containment <errors.rst>`_) with FORCED and INCOMPLETE clear, and the
        endpoint and the CPU access the port in the first cycle it is back in
-       DL_Active. The RAM upset is
-       written back and counted in ECC_CORRECTED, with ECC_UNCORRECTABLE
-       unchanged, and the TMR upset adds exactly one to UPSET_COUNT with its
-       group and port in UPSET_LAST. No link is disabled by an upset
+       DL_Active. The reference model checks every TLP and host response
+       throughout. A peer TLP toward a port that is coming back is delivered
+       or discarded by the decision rule of the interface specification
+       (Resets), no UR from a forwarded-request table reaches a requester
+       whose port was reset after it sent the request, and each endpoint
+       takes exactly the stale completions that the model expects. At the
+       end every discard counter, DISCARD_REPLAY, ERR_STATUS and HOST_STALE
+       lie within the model's range. The RAM upset is written back and
+       counted in ECC_CORRECTED unless a functional write replaced the word
+       first, with ECC_UNCORRECTABLE unchanged, and the TMR upset adds
+       exactly one to UPSET_COUNT with its group and port in UPSET_LAST. No
+       link is disabled by an upset
      - Exists
 
 Cover points of the top level:

@@ -558,7 +558,7 @@ function void port_down(int port);
     silence_requests(port);
 
     // what peers send toward the port from now on is decided against its return
-    foreach (deciding[port][k]) undecided[port].push_back(deciding[port][k]);
+    foreach (deciding[port][k]) deciding[port][k].deciding_port = -1;
     deciding[port].delete();
     returning[port] = 1'b1;
     return_link_seen_down[port] = 1'b0;
@@ -676,8 +676,8 @@ function void watch_link(int port, bit up, bit disabled, bit tx_taken, bit tx_so
   if (watch.closing && cycle >= watch.entered + wk_replay_watch::SETTLE_CYCLES) begin
     watch.close(cycle);
     replay_maybe[port] += watch.high[$];
-    note($sformatf("port %0d: %0d to %0d replay discards at the entry to DL_Inactive at %0d",
-                   port, watch.low[$], watch.high[$], watch.entry_cycle[$]));
+    note($sformatf("port %0d: %0d to %0d replay discards at the entry to DL_Inactive at %0d (%s)",
+                   port, watch.low[$], watch.high[$], watch.entry_cycle[$], watch.detail));
   end
 endfunction
 

@@ -59,10 +59,10 @@ package wk_ref_model_pkg;
     int replay_maybe[NUM_ROOT_PORTS];
 
     // A tlp from a root port is decided at its input DECIDE_FIRST to DECIDE_LAST cycles after its
-    // last receive beat. A port leaves the blocked state after the first packet that can move it
-    // to DL_Active has been received, and no later than ACTIVE_CYCLES after the last beat of such
-    // a packet received once the port has sent an InitFC2 or UpdateFC DLLP or a TLP. Both limits
-    // are the interface specification's.
+    // last receive beat. A port that comes back leaves the blocked state after the first packet
+    // that can move it to DL_Active, and no later than ACTIVE_CYCLES after the last beat of such
+    // a packet received once the port has sent an InitFC2 or UpdateFC DLLP or a TLP, because it
+    // is past FC_INIT1 then.
     localparam int DECIDE_FIRST = 2;
     localparam int DECIDE_LAST = 16;
     localparam int ACTIVE_CYCLES = 8;
@@ -295,7 +295,10 @@ package wk_ref_model_pkg;
           first = entry.tlp.rx_done + 64'(DECIDE_FIRST);
           last  = entry.tlp.rx_done + 64'(DECIDE_LAST);
           if (return_low[port] == NEVER ? cycle > last : last < return_low[port]) begin
-            if (entry.cls == CLS_NP) entry.decided_blocked = 1'b1;
+            // one queued before the block may still be cut off on the link, and is left for the
+            // flush at the link's return
+            if (first < blocked_since[port]) entry.deciding_port = -1;
+            else if (entry.cls == CLS_NP) entry.decided_blocked = 1'b1;
             else entry.dropped = 1'b1;
             deciding[port].delete(k);
           end else if (return_high[port] != NEVER && first > return_high[port]) begin
@@ -306,9 +309,8 @@ package wk_ref_model_pkg;
             end
             deciding[port].delete(k);
           end else if (return_high[port] != NEVER) begin
-            note($sformatf("port %0d: decided %0d to %0d cycles after its return began: %s", port,
-                           longint'(first) - longint'(return_low[port]),
-                           longint'(last) - longint'(return_low[port]), entry.sprint()));
+            entry.return_low  = return_low[port];
+            entry.return_high = return_high[port];
             undecided[port].push_back(entry);
             deciding[port].delete(k);
           end
@@ -747,6 +749,18 @@ package wk_ref_model_pkg;
 
     // end of test: every entry delivered or dropped by a reset or containment, and counted
     function void final_check();
+      foreach (undecided[port])
+      foreach (undecided[port][k]) begin
+        wk_exp entry = undecided[port][k];
+        note($sformatf(
+             "port %0d: decided either way, last beat at %0d from the return's bounds %0d, %s: %s",
+             port,
+             longint'(entry.tlp.rx_done) - longint'(entry.return_low),
+             longint'(entry.return_high) - longint'(entry.return_low),
+             entry.done ? "delivered" : "not delivered",
+             entry.sprint()
+             ));
+      end
       count_discards();
       for (int s = 0; s < NUM_PORTS; s++)
       for (int d = 0; d < NUM_PORTS; d++)

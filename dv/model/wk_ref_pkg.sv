@@ -104,6 +104,8 @@ package wk_ref_pkg;
     // else had put it at risk before
     int deciding_port = -1;
     bit risk_before;
+    longint unsigned return_low;
+    longint unsigned return_high;
 
     function string sprint();
       string what;
@@ -189,6 +191,7 @@ package wk_ref_pkg;
     // within this many cycles of the entry is taken as either before or after it, which is four
     // times the receive path latency of the data link layer chapter.
     localparam int SETTLE_CYCLES = 8;
+    localparam int NUMBERED_AHEAD = 2;
 
     longint unsigned sent;
     longint unsigned acked;
@@ -210,6 +213,7 @@ package wk_ref_pkg;
     longint unsigned sent_sure;
     longint unsigned acked_sure;
     bit framer_maybe;
+    string detail;
 
     // One row per entry to DL_Inactive, with the most tlps that the partner never accepted and
     // that the block may count there instead of in their class.
@@ -311,15 +315,30 @@ package wk_ref_pkg;
       framer_maybe = traffic_held;
     endfunction
 
-    // The framer holds one tlp at a time, so at most one tlp beyond those seen to end on the
-    // link can hold a number: one cut off or nullified, or one the egress ended in the last
-    // cycles whose first beat never reached the link.
+    // At most NUMBERED_AHEAD tlps beyond those seen to end on the link can hold a number: one
+    // cut off and one behind it, or tlps whose first beat never reached the link while traffic
+    // toward the port was held. A nullified new packet may have used a number as well.
     function void close(longint unsigned now);
       longint unsigned sent_all = sent;
+      int ahead = (open && open_new ? 1 : 0) + (framer_maybe ? NUMBERED_AHEAD : 0);
       longint signed   least;
       longint signed   most;
       if (!closing || now < entered + SETTLE_CYCLES) return;
-      if (number_maybe || (open && open_new) || framer_maybe) sent_all++;
+      detail = $sformatf(
+          "sent %0d/%0d acked %0d/%0d accepted %0d open %0d/%0d framer %0d number %0d nullified %0d",
+          sent_sure,
+          sent,
+          acked_sure,
+          acked,
+          accepted,
+          open,
+          open_new,
+          framer_maybe,
+          number_maybe,
+          nullified.size()
+      );
+      if (ahead > NUMBERED_AHEAD) ahead = NUMBERED_AHEAD;
+      sent_all += longint'(ahead) + (number_maybe ? 1 : 0);
       least = longint'(sent_sure) - longint'(acked);
       most  = longint'(sent_all) - longint'(acked_sure);
 

@@ -25,7 +25,8 @@ top_CI_TESTS := init_scrub scrub_dbe_once reset_first_access smoke enumerate cpu
   dma_stale_contain ecc_single peer_table_full claim_many_inputs link_down_mid link_disable_mid \
   contain_uncorr host_quota contain_half_xbar ecc_scrub_host_queue hot_reset \
   cpu_read_buffer ecc_dma_buffer ecc_double ecc_pool_scrub_one reset_blocked_write \
-  contain_split_held replay_discard_link_down replay_discard_contain reset_block_kept reset_port_kept
+  contain_split_held replay_discard_link_down replay_discard_contain reset_block_kept reset_port_kept \
+  random_faults peer_requester_reset
 top_SEED := 1
 # the block simulates at about a thousand cycles a second, and a main-path test runs for tens of
 # thousands of cycles after its setup
@@ -34,7 +35,7 @@ top_TIMEOUT := 900
 top_LONG_TESTS := nak_scrub_replay upset_tmr ecc_single ecc_double scrub_pass scrub_dbe_once init_scrub
 top_LONG_TIMEOUT := 10800
 # failing tests, each listed in the README known issues
-top_KNOWN_FAIL := random_faults
+top_KNOWN_FAIL :=
 # these waivers cover the whole bench build, while make lint still checks the rtl without them:
 # the bench packages hold several classes each, which verilator takes for a file naming fault,
 # verilator does not follow class members through handles, so it calls them unused or undriven,

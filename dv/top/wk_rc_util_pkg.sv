@@ -282,6 +282,12 @@ package wk_rc_util_pkg;
                    port, c, value[c], replay, stale);
           ref_model.show_discards(port, c);
         end
+        if (wrong) begin
+          logic [31:0] discards;
+          cpu.reg_read('h090, discards);
+          $display("HOST_DISCARDS %0d, the model has %0d to %0d", discards,
+                   ref_model.host_discards_min, ref_model.host_discards_max);
+        end
       end
       bridge_shortfall = bridge_shortfall > elsewhere ? bridge_shortfall - elsewhere : 0;
       bridge_shortfall_seen[port] = bridge_shortfall;
@@ -310,6 +316,7 @@ package wk_rc_util_pkg;
       if (int'(stale) < low || int'(stale) > high)
         error($sformatf("HOST_STALE is %0d, expected %0d to %0d", stale, low, high));
       else if (verbose > 0) $display("HOST_STALE %0d, expected %0d to %0d", stale, low, high);
+
     endtask
 
     // mixed traffic from every source, so that resets and faults find work in flight
