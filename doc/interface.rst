@@ -477,9 +477,10 @@ Transmitting TLPs
 Each new TLP gets NEXT_TRANSMIT_SEQ, which then advances by one modulo 4096,
 when the transaction layer has handed its last beat to the data link layer,
 and is written into the replay buffer as it is transmitted, LCRC included. A
-TLP can therefore hold its number before it has been transmitted whole. At
-most two TLPs do so at any time, the one in transmission or waiting for
-``tx_ready`` and one behind it. The replay buffer holds 256 words of 32
+TLP can therefore hold its number before it has been transmitted whole. No
+TLP takes a number while a numbered TLP has not started on the link, so at
+most two TLPs hold a number without having been transmitted whole, one in
+transmission and one behind it. The replay buffer holds 256 words of 32
 bytes, and a TLP packet of S bytes takes ceil(S / 32) words. A new TLP waits
 while the buffer lacks room for it or while 2048 TLPs are unacknowledged.
 
@@ -1981,6 +1982,15 @@ packet that moves it to DL_Active (an InitFC2 or UpdateFC DLLP, or a TLP with a
 good LCRC) has been presented, and no later than 8 cycles after that beat.
 A TLP toward a port that is coming back can therefore meet either outcome, but
 it is either delivered and not counted, or discarded and counted once.
+
+A CPU memory read or configuration request reaches its port when it enters the
+host input. One still in the host bridge when the port is blocked gets the
+error response above and is not counted. A burst that needs a tag takes it as
+its first request is loaded toward the host input, and the next such burst is
+taken only after that request has entered, so only the requests of the last
+burst that took a tag, and the later requests of a FIXED burst, can be in the
+bridge at that moment. CPU memory writes are always counted (see `Memory
+writes`_).
 
 The port reset runs the flush path of containment (steps 2 to 4 in
 `Errors and containment <errors.rst>`_) without setting the contained state.

@@ -68,6 +68,7 @@ function void add_host_request(wk_host_req req, wk_tlp tlp, longint unsigned fir
   );
   entry.t_in = req.txn.t_addr;
   entry.any_tag = 1'b1;
+  if (req.txn.t_addr > last_tagged) last_tagged = req.txn.t_addr;
   entry.host = req;
   req.requests.push_back(entry);
   req.tags.push_back(-1);

@@ -580,11 +580,14 @@ function void port_down(int port);
     blocked_by(pairs[other][port][k], port, cycle + 64'(SETTLE_CYCLES));
   end
 
-  // a host request still in the bridge's output register when its port is blocked is dropped
-  // there without a count, so one that entered just before is counted or not
+  // A host request still in the host bridge when its port is blocked is dropped there without
+  // a count. A burst takes its tag as its first request is loaded toward the host input, so only
+  // the last burst that took a tag, or a fixed burst whose later requests wait for tags, can
+  // still be there.
   foreach (pairs[HOST_PORT][port][k]) begin
     wk_exp entry = pairs[HOST_PORT][port][k];
-    if (entry.any_tag && entry.t_in + 64'(HOST_ENTRY_CYCLES) > cycle) entry.ambiguous = 1'b1;
+    if (!entry.any_tag || entry.host == null) continue;
+    if (entry.t_in >= last_tagged || entry.host.txn.burst == 2'd0) entry.ambiguous = 1'b1;
   end
   foreach (host_reqs[i]) if (host_reqs[i].port == port) host_reqs[i].blocked = 1'b1;
   intx_wires[port] = 4'h0;

@@ -22,8 +22,8 @@ package wk_ref_model_pkg;
     // of its cpu response
     localparam int DEPARTURE_LATENCY = 256;
 
-    // cycles from a cpu handshake until its request has entered the host input
-    localparam int HOST_ENTRY_CYCLES = 16;
+    // handshake of the last cpu burst that took a tag
+    longint unsigned last_tagged;
 
     // configuration shadow: bus 0 device d is space[d], the block registers are blk
     wk_reg_space space[NUM_PORTS];
@@ -460,6 +460,7 @@ package wk_ref_model_pkg;
       absent.present = 1'b0;
       for (int s = 0; s < NUM_PORTS; s++) for (int d = 0; d < NUM_PORTS; d++) pairs[s][d].delete();
       host_reqs.delete();
+      last_tagged = 0;
       foreach (host_tags[i]) host_tags[i] = null;
       for (int p = 0; p < NUM_ROOT_PORTS; p++) begin
         forwarded[p].delete();

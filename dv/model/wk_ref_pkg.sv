@@ -191,7 +191,6 @@ package wk_ref_pkg;
     // within this many cycles of the entry is taken as either before or after it, which is four
     // times the receive path latency of the data link layer chapter.
     localparam int SETTLE_CYCLES = 8;
-    localparam int NUMBERED_AHEAD = 2;
 
     longint unsigned sent;
     longint unsigned acked;
@@ -315,12 +314,12 @@ package wk_ref_pkg;
       framer_maybe = traffic_held;
     endfunction
 
-    // At most NUMBERED_AHEAD tlps beyond those seen to end on the link can hold a number: one
-    // cut off and one behind it, or tlps whose first beat never reached the link while traffic
-    // toward the port was held. A nullified new packet may have used a number as well.
+    // Beyond the tlps seen to end on the link, the one cut off may hold a number, and so may one
+    // more whose first beat never reached the link while traffic toward the port was held. A
+    // nullified new packet may have used a number as well.
     function void close(longint unsigned now);
       longint unsigned sent_all = sent;
-      int ahead = (open && open_new ? 1 : 0) + (framer_maybe ? NUMBERED_AHEAD : 0);
+      int ahead = (open && open_new ? 1 : 0) + (framer_maybe ? 1 : 0);
       longint signed   least;
       longint signed   most;
       if (!closing || now < entered + SETTLE_CYCLES) return;
@@ -337,7 +336,6 @@ package wk_ref_pkg;
           number_maybe,
           nullified.size()
       );
-      if (ahead > NUMBERED_AHEAD) ahead = NUMBERED_AHEAD;
       sent_all += longint'(ahead) + (number_maybe ? 1 : 0);
       least = longint'(sent_sure) - longint'(acked);
       most  = longint'(sent_all) - longint'(acked_sure);

@@ -111,7 +111,9 @@ package wk_rc_host_stress_pkg;
       if (ep[port].outstanding_count() != 0)
         error($sformatf("%s: endpoint still has reads outstanding after its link returned", what));
 
-      // the same tags again, at other addresses
+      // the same tags again, at other addresses, which the device may use at once because the
+      // host never completes a read of the previous link
+      foreach (tags[i]) ep[port].lost[tags[i]] = null;
       ep[port].next_tag = tags[0];
       for (int i = 0; i < 2; i++) begin
         new_reads.push_back(ep[port].mem_read(host_addr(port, 'h3_0000 + 'h1000 * i), 256));

@@ -186,9 +186,9 @@ Each line gives an open problem and its reason.
 - The elab check places the undefined constants that slang leaves on process paths which do not assign a variable (about 77,000), and fails if one reaches anything but a multiplexer data input. That they are never observed at a flop or output is not proven, because a two-copy equivalence check of the flattened block ran out of memory.
 - With the hierarchy kept, as the OpenROAD flow reads the design, slang ties every modport output that a unit leaves unassigned to an undefined constant, and flattening lets that constant replace the real driver in another unit. `syn/canonicalize.tcl` drops those drivers before flattening in both `make synth` and `make elab`, and `syn/shared_outputs.py` leaves one driver per bit of the interface arrays that several units drive in part.
 - A nullified replay whose last beat holds two bytes has only the last two LCRC bytes complemented when only its last word is in error, because the first two have already left. The LCRC is still wrong, as the data link layer chapter states.
-- The reference model predicts DISCARD_REPLAY from the link of each root port. At every entry to DL_Inactive it takes the new TLPs that the block ended on the link without a nullify and that no Ack or Nak with a good CRC covered. An Ack or a packet end within 8 cycles of the entry is taken as falling on either side of it, because the specification gives no cycle count from an Ack to ACKD_SEQ or from the fall of `link_up` or the rise of `link_disable` to DL_Inactive. A TLP takes its number when the egress hands over its last beat, so up to two more TLPs are allowed when a packet was cut off at the entry or traffic toward the port was still held, and one more for a nullified new packet. A replay nullified for a double-bit error is left out unless an Ack freed it first. The model cannot tell which held TLPs the block counted in DISCARD_REPLAY or DISCARD_UNCORRECTABLE, so the class counters of a port may together fall short of its certain drops by the unaccepted TLPs of its entries to DL_Inactive plus its DISCARD_UNCORRECTABLE, and a class drop missing from such a port is not caught up to that number.
+- The reference model predicts DISCARD_REPLAY from the link of each root port. At every entry to DL_Inactive it takes the new TLPs that the block ended on the link without a nullify and that no Ack or Nak with a good CRC covered. An Ack or a packet end within 8 cycles of the entry is taken as falling on either side of it, because the specification gives no cycle count from an Ack to ACKD_SEQ or from the fall of `link_up` or the rise of `link_disable` to DL_Inactive. A TLP takes its number when the egress hands over its last beat, so the packet cut off at the entry, and one more TLP while traffic toward the port was still held, are allowed, and one more for a nullified new packet. A replay nullified for a double-bit error is left out unless an Ack freed it first. The model cannot tell which held TLPs the block counted in DISCARD_REPLAY or DISCARD_UNCORRECTABLE, so the class counters of a port may together fall short of its certain drops by the unaccepted TLPs of its entries to DL_Inactive plus its DISCARD_UNCORRECTABLE, and a class drop missing from such a port is not caught up to that number.
 - HOST_STALE is checked against a range at the end of each top test that has found no error before it. The low end is the AXI responses that the model is sure a closure of their port left outstanding, plus the drops that the port counters leave out. The high end takes every response within 16 cycles of a closure and every read or completion of a closed port that the model could not place in another counter, so it is loose. A TLP cut off by a link down, or a completion of a CPU read that failed on a blocked port, is accepted whether or not its class counter took it, and the model charges a discard to the first port whose reset or containment put the TLP at risk. The input-store steps of ecc_double print how many upset words the scrubber reached before a functional read, but check only that DISCARD_UNCORRECTABLE is above zero and that the discards of the port in all lie within the model's range. The descriptor step checks only that range, because a descriptor is read ahead and its error can contain the port before a flagged cell crosses. A TLP whose flagged cell the scrubber found first and that was then counted by class would not be caught there.
 - An endpoint model keeps the tags of the reads that a link down ended out of use until a final stale completion for one arrives, so a stale completion never meets a new request of the same tag. A device that reuses such a tag at once, while the forwarded-request table still holds the orphaned entry, is not tested.
-- The reference model decides a peer TLP toward a port that is coming back from its last receive beat and the specification's limits (decided 2 to 16 cycles after that beat, unblocked no later than 8 cycles after the packet that moves the port to DL_Active). Between the two bounds it accepts delivery or a discard, and random_faults on seeds 1 to 6 put 18 TLPs there, of which 12 were delivered. A CPU request is still taken as entering the host input within 16 cycles of its handshake, a window chosen for the bench and not a figure of the specification.
+- The reference model decides a peer TLP toward a port that is coming back from its last receive beat and the specification's limits (decided 2 to 16 cycles after that beat, unblocked no later than 8 cycles after the packet that moves the port to DL_Active). Between the two bounds it accepts delivery or a discard, and random_faults on seeds 1 to 6 put 18 TLPs there, of which 12 were delivered. A CPU read or configuration request of the last burst that took a tag before a port was blocked may still have been in the host bridge, so the model accepts its drop counted or not.
 - With 256 replay-buffer words at most 239 TLPs can be unacknowledged, so the 2048-outstanding limit is never reached.
 - The Murphi replay-pipeline model checks safety and deadlock but no progress property, because rumur's liveness proof over its 600,000 states would take over twenty minutes on two cores.
