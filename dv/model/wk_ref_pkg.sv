@@ -96,6 +96,17 @@ package wk_ref_pkg;
     // not counted
     bit uncounted;
 
+    // a peer request that its input decided while the destination was blocked, which must come
+    // back as a ur completion and never reach the destination
+    bit decided_blocked;
+
+    // the root port whose return from the blocked state decides the tlp, and whether something
+    // else had put it at risk before
+    int deciding_port = -1;
+    bit risk_before;
+    longint unsigned return_low;
+    longint unsigned return_high;
+
     function string sprint();
       string what;
       if (tlp != null) what = tlp.sprint();
@@ -165,6 +176,10 @@ package wk_ref_pkg;
     wk_exp request;
     wk_exp completions[$];
     bit final_taken;
+
+    // the requester's port was reset or contained after it sent the request, so no table answer
+    // may reach it
+    bit requester_reset;
   endclass
 
   // A link's new tlps and the acks and naks delivered to the block, from which the tlps left
@@ -197,6 +212,7 @@ package wk_ref_pkg;
     longint unsigned sent_sure;
     longint unsigned acked_sure;
     bit framer_maybe;
+    string detail;
 
     // One row per entry to DL_Inactive, with the most tlps that the partner never accepted and
     // that the block may count there instead of in their class.
@@ -298,15 +314,29 @@ package wk_ref_pkg;
       framer_maybe = traffic_held;
     endfunction
 
-    // The framer holds one tlp at a time, so at most one tlp beyond those seen to end on the
-    // link can hold a number: one cut off or nullified, or one the egress ended in the last
-    // cycles whose first beat never reached the link.
+    // Beyond the tlps seen to end on the link, the one cut off may hold a number, and so may one
+    // more whose first beat never reached the link while traffic toward the port was held. A
+    // nullified new packet may have used a number as well.
     function void close(longint unsigned now);
       longint unsigned sent_all = sent;
+      int ahead = (open && open_new ? 1 : 0) + (framer_maybe ? 1 : 0);
       longint signed   least;
       longint signed   most;
       if (!closing || now < entered + SETTLE_CYCLES) return;
-      if (number_maybe || (open && open_new) || framer_maybe) sent_all++;
+      detail = $sformatf(
+          "sent %0d/%0d acked %0d/%0d accepted %0d open %0d/%0d framer %0d number %0d nullified %0d",
+          sent_sure,
+          sent,
+          acked_sure,
+          acked,
+          accepted,
+          open,
+          open_new,
+          framer_maybe,
+          number_maybe,
+          nullified.size()
+      );
+      sent_all += longint'(ahead) + (number_maybe ? 1 : 0);
       least = longint'(sent_sure) - longint'(acked);
       most  = longint'(sent_all) - longint'(acked_sure);
 
