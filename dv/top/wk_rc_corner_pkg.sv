@@ -1004,6 +1004,35 @@ package wk_rc_corner_pkg;
                         words.size()));
     endtask
 
+    // one copy of a triplicated register upset: counted once in UPSET_COUNT, logged with its
+    // group and port in UPSET_LAST, and outvoted without disabling a link
+    static task tmr_upset_checked(int site, int bit_index, int copy, output logic [31:0] last);
+      string path = upset_site_path[site];
+      int group = tmr_group(path);
+      int port = path_has(path, "u_tracker") ? HOST_PORT : site_port(path);
+      logic [31:0] count;
+      logic [31:0] value;
+      cpu.reg_write('h040, 32'hFF);
+      cpu.reg_write('h048, 32'h8000_0000);
+      cpu.reg_read('h044, count);
+      upset(site, 0, bit_index, copy);
+      repeat (8) @(tick);
+      if (link_disable_seen != '0)
+        error($sformatf("%s: an upset disabled links %b", path, link_disable_seen));
+      cpu.reg_read('h044, value);
+      if (value != count + 1)
+        error($sformatf("%s: UPSET_COUNT went from %0d to %0d", path, count, value));
+      cpu.reg_read('h048, last);
+      if (!last[31]) error($sformatf("%s: UPSET_LAST not valid", path));
+      else begin
+        if (group >= 0 && int'(last[2:0]) != group)
+          error($sformatf("%s: UPSET_LAST %h, expected group %0d", path, last, group));
+        if (int'(last[11:8]) != port)
+          error($sformatf("%s: UPSET_LAST %h, expected port %0d", path, last, port));
+        if (int'(last[11:8]) < NUM_ROOT_PORTS) ref_model.raise(int'(last[11:8]), ERR_CORR_INTERNAL);
+      end
+    endtask
+
     // one copy of every triplicated register upset in turn under traffic: each disagreement
     // counted once, logged with its group and port, and outvoted without disabling a link
     static task test_upset_tmr();
@@ -1022,30 +1051,10 @@ package wk_rc_corner_pkg;
         logic [31:0] value;
         logic [31:0] last;
         string path = upset_site_path[sites[i]];
-        int width = upset_site_width[sites[i]];
         int group = tmr_group(path);
-        int port = path_has(path, "u_tracker") ? HOST_PORT : site_port(path);
         if (group < 0) error($sformatf("%s: tmr register of no known group", path));
-        cpu.reg_write('h040, 32'hFF);
-        cpu.reg_write('h048, 32'h8000_0000);
-        cpu.reg_read('h044, count);
-        upset(sites[i], 0, (i * 5) % width, i % 3);
-        repeat (8) @(tick);
-        if (link_disable_seen != '0)
-          error($sformatf("%s: an upset disabled link %b", path, link_disable_seen));
-        cpu.reg_read('h044, value);
-        if (value != count + 1)
-          error($sformatf("%s: UPSET_COUNT went from %0d to %0d", path, count, value));
-        cpu.reg_read('h048, last);
-        if (!last[31]) error($sformatf("%s: UPSET_LAST not valid", path));
-        else begin
-          if (group >= 0 && int'(last[2:0]) != group)
-            error($sformatf("%s: UPSET_LAST %h, expected group %0d", path, last, group));
-          if (int'(last[11:8]) != port)
-            error($sformatf("%s: UPSET_LAST %h, expected port %0d", path, last, port));
-          if (last[11:8] < NUM_ROOT_PORTS) ref_model.raise(int'(last[11:8]), ERR_CORR_INTERNAL);
-          groups_seen[int'(last[2:0])] = 1'b1;
-        end
+        tmr_upset_checked(sites[i], (i * 5) % upset_site_width[sites[i]], i % 3, last);
+        if (last[31]) groups_seen[int'(last[2:0])] = 1'b1;
         cpu.reg_read('h040, value);
         if (group >= 0 && value[7:0] != 8'(1 << group))
           error($sformatf("%s: UPSET_STATUS %h, expected group %0d alone", path, value, group));

@@ -226,32 +226,8 @@ package wk_rc_stress_pkg;
     endtask
 
     static task fault_tmr_upset(int site);
-      string path = upset_site_path[site];
-      int width = upset_site_width[site];
-      int group = tmr_group(path);
-      int port = path_has(path, "u_tracker") ? HOST_PORT : site_port(path);
-      logic [31:0] count;
-      logic [31:0] value;
       logic [31:0] last;
-      cpu.reg_write('h040, 32'hFF);
-      cpu.reg_write('h048, 32'h8000_0000);
-      cpu.reg_read('h044, count);
-      upset(site, 0, $urandom_range(width - 1), $urandom_range(2));
-      repeat (8) @(tick);
-      if (link_disable_seen != '0)
-        error($sformatf("%s: an upset disabled links %b", path, link_disable_seen));
-      cpu.reg_read('h044, value);
-      if (value != count + 1)
-        error($sformatf("%s: UPSET_COUNT went from %0d to %0d", path, count, value));
-      cpu.reg_read('h048, last);
-      if (!last[31]) error($sformatf("%s: UPSET_LAST not valid", path));
-      else begin
-        if (group >= 0 && int'(last[2:0]) != group)
-          error($sformatf("%s: UPSET_LAST %h, expected group %0d", path, last, group));
-        if (int'(last[11:8]) != port)
-          error($sformatf("%s: UPSET_LAST %h, expected port %0d", path, last, port));
-        if (int'(last[11:8]) < NUM_ROOT_PORTS) ref_model.raise(int'(last[11:8]), ERR_CORR_INTERNAL);
-      end
+      tmr_upset_checked(site, $urandom_range(upset_site_width[site] - 1), $urandom_range(2), last);
     endtask
 
     // Faults one at a time under random peer, dma and cpu traffic, each kind twice in a random

@@ -191,5 +191,7 @@ Each line gives an open problem and its reason.
 - HOST_STALE is checked against a range at the end of each top test that has found no error before it. The low end is the AXI responses that the model is sure a closure of their port left outstanding, plus the drops that the port counters leave out. The high end takes every response within 16 cycles of a closure and every read or completion of a closed port that the model could not place in another counter, so it is loose. A TLP cut off by a link down, or a completion of a CPU read that failed on a blocked port, is accepted whether or not its class counter took it, and the model charges a discard to the first port whose reset or containment put the TLP at risk. The input-store steps of ecc_double print how many upset words the scrubber reached before a functional read, but check only that DISCARD_UNCORRECTABLE is above zero and that the discards of the port in all lie within the model's range. The descriptor step checks only that range, because a descriptor is read ahead and its error can contain the port before a flagged cell crosses. A TLP whose flagged cell the scrubber found first and that was then counted by class would not be caught there.
 - An endpoint model keeps the tags of the reads that a link down ended out of use until a final stale completion for one arrives, so a stale completion never meets a new request of the same tag. A device that reuses such a tag at once, while the forwarded-request table still holds the orphaned entry, is not tested.
 - The reference model decides a peer TLP toward a port that is coming back from its last receive beat and the specification's limits (decided 2 to 16 cycles after that beat, unblocked no later than 8 cycles after the packet that moves the port to DL_Active). Between the two bounds it accepts delivery or a discard, and random_faults on seeds 1 to 6 put 18 TLPs there, of which 12 were delivered. A CPU read or configuration request of the last burst that took a tag before a port was blocked may still have been in the host bridge, so the model accepts its drop counted or not.
+- In random_faults at seed 2, the link down of port 7 at cycle 11,914 passes only because the reference model lets a CPU read stay in the host bridge for at least 54 cycles, which nothing at the ports confirms. If the bridge never holds a request that long, one of the CPU reads accepted at cycles 11,799 and 11,860 was dropped without being counted (DISCARD_NONPOSTED 1, DISCARD_REPLAY 3, HOST_DISCARDS 0). This has not been traced in the RTL.
+- No test sends a peer completion that matches no forwarded-request entry, so its forwarding by bus alone is not exercised.
 - With 256 replay-buffer words at most 239 TLPs can be unacknowledged, so the 2048-outstanding limit is never reached.
 - The Murphi replay-pipeline model checks safety and deadlock but no progress property, because rumur's liveness proof over its 600,000 states would take over twenty minutes on two cores.
