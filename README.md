@@ -154,7 +154,7 @@ cells (uniform, peak 7) and 11.46 cells (diagonal, peak 4). The synthesis
 figures are before placement, with a fifth of the clock period as port delay,
 and `make synth-units` runs the units alone. The Murphi models of the Ack/Nak
 protocol (805,699 states) and of the replay pipeline (615,781 states, 143 s on
-two threads) pass under `make model`. A `.ci/run` on a clean clone with an empty HOME passed in 1,557 s (26 minutes) on this eight-core machine, with the top build taking 443 s and the 56 top CI tests among the benches. Tests of one bench run up to `nproc` at a time, so two cores will take longer, and neither the half-hour aim of the whole run nor the ten-minute aim of lint, tests and elab is shown to hold there.
+two threads) pass under `make model`. A `.ci/run` on a clean clone with an empty HOME passed in 3,229 s (54 minutes) on this eight-core machine, with the top build taking 858 s and the 68 top CI tests among the benches, while eight other simulations shared the machine for its first 20 minutes. The longest top test, init_scrub, took 856 s. Tests of one bench run up to `nproc` at a time, so two cores will take longer, and neither the half-hour aim of the whole run nor the ten-minute aim of lint, tests and elab is shown to hold there.
 
 ## Known issues
 
