@@ -637,18 +637,18 @@ Error events
      - A completion of a CPU read with EP set
      - The completion's
    * - ``ERR_COMPLETER_ABORT``
-     - SLVERR on a manager read (CA sent) or write
-     - The CA completion's, for a read
-   * - ``ERR_UNSUPPORTED``
-     - DECERR on a manager read (UR sent) or write
-     - The UR completion's, for a read
+     - SLVERR on a manager read (CA sent). The block raises it against the
+       requester's root port, not against port 8
+     - The CA completion's
    * - ``ERR_CORR_INTERNAL``, ``ERR_UNCORR_INTERNAL``
      - Single-bit or double-bit error on a functional read of the read buffer
        or of the DMA read-data buffer
      - None
 
-Two errors of one kind that meet in a cycle give pulses in successive
-cycles. The two buffers also report their scrub results and functional errors
+DECERR on a manager read sends a UR completion and raises no error event. A
+B response other than OKAY raises no error event and is counted in
+HOST_WRITE_ERRORS. Two errors of one kind that meet in a cycle give pulses in
+successive cycles. The two buffers also report their scrub results and functional errors
 on ``scrub`` and ``dma_scrub``. The bridge raises no containment done bit,
 because the VOQ, the reassembly and the tracker carry out the flush.
 

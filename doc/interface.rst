@@ -231,7 +231,9 @@ the largest has 512 words, so initialization ends about 515 cycles after
 ``rst_n`` rises. Until it ends
 each ``link_up`` is treated as low. When initialization ends the AXI channels
 work normally, and each root port starts flow-control initialization as soon
-as its ``link_up`` is high. A block
+as its ``link_up`` is high. Each AXI channel opens when the memories behind it
+are initialized, so the channels may open a few cycles apart, all within
+INIT_CYCLES. A block
 reset keeps nothing. An AXI transaction that is outstanding at either AXI port
 when ``rst_n`` falls gets no response, so the CPU model and the AXI memory must
 be reset together with the block. The resets of a single root port are
@@ -340,7 +342,8 @@ signal, a hot reset reaches the link partner as a disabled link, which resets
 the partner's side.
 
 ``link_retrain[p]`` is a one-cycle pulse raised when software writes 1 to
-Retrain Link (Link Control bit 5) and when REPLAY_NUM rolls over. The model
+Retrain Link (Link Control bit 5) while ``link_up[p]`` is high, and when
+REPLAY_NUM rolls over. The model
 then retrains, possibly to another rate or width, and ``link_up[p]`` may stay
 high.
 
@@ -392,7 +395,8 @@ In FC_INIT1 the block sends InitFC1-P, InitFC1-NP and InitFC1-Cpl for VC0, in
 that order and back to back, and repeats the set every 256 cycles. When InitFC1
 or InitFC2 DLLPs of all three types have been received it moves to FC_INIT2,
 where it does the same with InitFC2. The values sent are the advertised credits
-of `Credits advertised by a root port`_.
+of `Credits advertised by a root port`_. A set in transmission is not completed
+when the port moves to its next state.
 
 The partner's limits of a class come from the first InitFC1 or InitFC2 of that
 class. Later InitFC DLLPs are ignored. A header or data value of 0 means
@@ -507,7 +511,9 @@ frees, and the replay continues with the oldest TLP still unacknowledged.
 The replay timer runs while any transmitted TLP is unacknowledged. It starts
 from zero when a TLP is transmitted while the timer is stopped, starts again
 from zero when an Ack or Nak frees at least one TLP and when a replay begins,
-and stops when nothing is left unacknowledged. When it reaches
+and stops when nothing is left unacknowledged. The timer stops only when every
+TLP that holds a sequence number is acknowledged, including one whose
+transmission is held by ``tx_ready``. When it reaches
 ``REPLAY_LIMIT`` = 3 x ``ACK_LIMIT`` + 128 cycles, a replay is requested and
 ERR_REPLAY_TIMEOUT is raised.
 
@@ -617,8 +623,9 @@ Credits of the link partner
 
 A TLP is transmitted only when the partner has granted the credits it needs,
 one header credit and ceil(payload bytes / 16) data credits of its class,
-using the modulo arithmetic of the Base Specification, section 2.6.1. An
-UpdateFC raises the limit of its class. An UpdateFC that would leave more than
+using the modulo arithmetic of the Base Specification, section 2.6.1. A cell of
+packed TLPs is sent only when the partner has granted the credits of all of
+them. An UpdateFC raises the limit of its class. An UpdateFC that would leave more than
 half the field range (128 header or 2048 data credits) granted and unused is a
 flow-control protocol error (ERR_FC_PROTOCOL) and is ignored. An UpdateFC for a
 class that was initialized as infinite is ignored.
@@ -677,8 +684,8 @@ otherwise.
      - ERR_MALFORMED
    * - Unsupported request: I/O request, locked memory read, AtomicOp,
        configuration request (Type 0 or Type 1), memory request while Bus
-       Master Enable of port p is clear, memory request inside port p's own
-       windows, unsupported message (see `Messages and INTx`_)
+       Master Enable of port p is clear, memory request that Routing sends to
+       port p itself, unsupported message (see `Messages and INTx`_)
      - Non-posted: UR completion back to the requester through port p.
        Posted: discarded
      - ERR_UNSUPPORTED
@@ -717,8 +724,8 @@ when Secondary Bus Number <= B <= Subordinate Bus Number and the Secondary Bus
 Number is not 0. Where claims overlap, the lowest-numbered port wins.
 
 A memory request or address-routed message from root port p goes to the port
-that claims its address, provided that port is not p. A request that port p
-itself claims is an unsupported request. A request that no port claims goes to
+that claims its address, provided that port is not p. A memory request or
+address-routed message that port p itself claims is an unsupported request. A request that no port claims goes to
 the host.
 
 A completion from root port p goes by the bus of its requester ID to the port
@@ -743,8 +750,8 @@ Messages and INTx
 
 Messages to the root complex (routing 000b), local messages (100b), gathered
 messages (101b) and the reserved routings 110b and 111b terminate at the
-receiving root port, as do ID-routed and address-routed messages that find no
-peer destination. A broadcast message (011b) from below is an unsupported
+receiving root port, as do ID-routed messages that find no peer destination
+and address-routed messages that no port claims. A broadcast message (011b) from below is an unsupported
 request. Terminated messages are handled by message code.
 
 .. list-table::
@@ -1074,8 +1081,8 @@ Configuration requests
 ~~~~~~~~~~~~~~~~~~~~~~
 
 A configuration request to a secondary bus takes a tag and uses requester ID
-0000h. A configuration read that succeeds returns the completion's DW in the
-lanes of its address, with the other bytes of the beat zero. A configuration
+0000h. A configuration read that succeeds returns the completion's DW in each of the
+four DW lanes of the beat. A configuration
 read that fails for any reason (UR, CA, CRS, poisoned completion, timeout,
 blocked port, unclaimed bus) returns OKAY with all-ones data, so enumeration
 sees an absent function. A configuration write is non-posted, and its B
@@ -1567,7 +1574,7 @@ PCI Express capability
      - Link Status: bits 3:0 Current Link Speed, bits 9:4 Negotiated Link
        Width, bit 11 Link Training, bit 13 Data Link Layer Link Active
      - RO
-     - 0001h
+     - 0801h
      - Speed 1, 2 or 3 and width 1, 2 or 4 from ``link_rate`` and
        ``link_width`` while ``link_up`` is high. Speed 1 and width 0 while it
        is low. Link Training is 1 while ``link_up`` and ``link_disable`` are
@@ -1690,7 +1697,9 @@ layout of the error registers is that of ``wk_err_e`` and is given in
      - HDR_LOG_STATUS
      - RO, RW1C
      - 0
-     - Bits 4:0 FIRST_ERROR, bit 8 HAS_HEADER, bit 31 VALID (RW1C)
+     - Bits 4:0 FIRST_ERROR, bit 8 HAS_HEADER, bit 31 VALID (RW1C).
+       FIRST_ERROR and HAS_HEADER keep their values until the next error is
+       logged
    * - 124h to 130h
      - HDR_LOG0 to HDR_LOG3
      - RO

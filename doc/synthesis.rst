@@ -70,9 +70,9 @@ them, as in ``make elab``, so none of them is a real second driver.
 
 ``make synth SYNTH_TOP=<unit> SYNTH_PARAMS="<name> <value>"`` synthesizes one
 unit alone from the same config and constraints, and ``make synth-units`` does
-so for every distinct unit. A unit alone sees the port delays above on every
-port, so it is timed more strictly than inside the block, and no path between
-units is timed this way. Its mapping also differs from the mapping inside the
+so for every distinct unit. A unit alone times its own paths and the paths to
+and from its ports against a fifth of the period, and paths between units are
+timed only in the whole-block run. Its mapping also differs from the mapping inside the
 block, so the two slacks of one unit can differ.
 
 Results
@@ -259,10 +259,10 @@ linked took 6 minutes, because it reports 1,000 endpoints.
 Units alone
 -----------
 
-The units below were synthesized alone on the current RTL. As a unit alone
-sees the port delays on every port, a path that starts or ends at a port is
-timed more strictly than inside the block, so the worst path between flops is
-given as well. No setup path fails, and the worst hold slack of each unit is
+The units below were synthesized alone on the current RTL. A unit alone times its own paths and the paths to and
+from its ports against a fifth of the period, and paths between units are
+timed only in the whole-block run, so the worst path between flops is given
+as well. No setup path fails, and the worst hold slack of each unit is
 +61.7 ps, on flops that drive output ports.
 
 .. list-table::
