@@ -155,14 +155,18 @@ PNR_NAME = $(subst $(space),_,$(strip $(PNR_TOP) $(PNR_PARAMS)))
 PNR_REPORTS = $(abspath $(BUILD))/pnr/reports/asap7/$(PNR_NAME)/base
 ORFS_PNR = MAKEFLAGS= TMPDIR=/tmp $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
   DESIGN_NAME=$(PNR_TOP) DESIGN_NICKNAME=$(PNR_NAME) VERILOG_TOP_PARAMS="$(PNR_PARAMS)" \
-  WORK_HOME=$(abspath $(BUILD))/pnr NUM_CORES=$(SYNTH_CORES)
+  WORK_HOME=$(abspath $(BUILD))/pnr NUM_CORES=$(SYNTH_CORES) \
+  POST_FINAL_REPORT_TCL=$(CURDIR)/syn/pnr_check.tcl
 
+# fails on negative setup or hold slack in either corner, an unrouted net or a
+# router violation, and on a report that lacks any of them. The final report
+# runs again each time, because it writes the slack and routing check.
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME must name the OpenROAD flow"; exit 1; }
+	rm -f $(PNR_REPORTS)/6_pnr_check.txt $(abspath $(BUILD))/pnr/logs/asap7/$(PNR_NAME)/base/6_report.log
 	$(ORFS_PNR) finish
 	grep -h -A3 -E "report_(tns|wns|worst_slack)" $(PNR_REPORTS)/6_finish.rpt
-	@violations=$$(grep -c "violation type" $(PNR_REPORTS)/5_route_drc.rpt || true); \
-	  echo "router violations: $$violations"; test "$$violations" = 0
+	$(PYTHON) syn/pnr_check.py $(PNR_REPORTS)
 
 # the top bench's build and tests are the longest chain, so make -j starts them first
 TEST_FIRST ?= top

@@ -415,8 +415,9 @@ diagonal      4                 11.46     128,140
 The targets are a peak input occupancy of at most 512 cells, a mean occupancy
 of at most 1.5 times that of the maximum-weight-matching switch, and a weight
 ratio of at least 0.9. Every target is met except the weight ratio under
-uniform traffic. Note that the test reports the miss as a known failure while
-``SCHED_PERF_KNOWN_FAIL`` is set to ``yes``.
+uniform traffic. The test reports that miss as a known failure only while it
+matches ``SCHED_PERF_KNOWN_MISS`` in name and figure, and fails on any other
+miss.
 
 The variants below were replayed by the scheduler model on the first 20,000
 timeslots of the same arrivals, with ``make sched-perf SCHED_PERF_VARIANTS=...

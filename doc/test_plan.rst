@@ -1824,8 +1824,7 @@ for the whole file) and the reason. An exclusion without a reason fails the
 run. The uncovered points are written to ``build/coverage/uncovered.txt``.
 
 The run fails when lines or branches fall below 90% or a cover property is
-never hit, unless ``COVERAGE_KNOWN_MISS=yes`` marks the miss as listed in the
-README known issues.
+never hit.
 
 Cover properties sit in the bound checkers. The table gives those that record
 cover points of this plan.

@@ -3,8 +3,6 @@
 COVER_BUILD = $(BUILD)/coverage
 COVER_FLAGS := --coverage-line --coverage-user
 COVER_TARGET ?= 90
-# set to yes while the rtl misses the target, as the README known issues say
-COVERAGE_KNOWN_MISS ?= yes
 
 .PHONY: coverage
 
@@ -12,4 +10,4 @@ coverage:
 	rm -f $(COVER_BUILD)/*/*.cover.dat $(COVER_BUILD)/merged.dat
 	$(MAKE) BUILD=$(COVER_BUILD) VL_COVER="$(COVER_FLAGS)" $(addprefix test-,$(BENCHES))
 	verilator_coverage --write $(COVER_BUILD)/merged.dat $(COVER_BUILD)/*/*.cover.dat
-	dv/coverage/report.sh $(COVER_BUILD)/merged.dat $(COVER_TARGET) $(COVERAGE_KNOWN_MISS)
+	dv/coverage/report.sh $(COVER_BUILD)/merged.dat $(COVER_TARGET)

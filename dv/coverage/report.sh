@@ -1,15 +1,14 @@
 #!/usr/bin/env bash
 # Prints line and branch coverage of rtl/ and every cover point from one
 # merged coverage database, for example
-#   dv/coverage/report.sh build/coverage/merged.dat 90 no
+#   dv/coverage/report.sh build/coverage/merged.dat 90
 # Fails when lines or branches fall below the target or a cover point is
-# never hit, unless the third argument is yes (a listed known miss).
+# never hit.
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 
 data=$1
 target=${2:-90}
-known_miss=${3:-no}
 exclude=dv/coverage/exclude.tsv
 missed=$(dirname "$data")/uncovered.txt
 
@@ -137,12 +136,8 @@ awk -v exclude="$exclude" -v target="$target" -v missed="$missed" '
 case $status in
   0) echo "coverage: target met" ;;
   2)
-    if [ "$known_miss" = yes ]; then
-      echo "KNOWN MISS coverage (listed in the README known issues)"
-    else
-      echo "FAIL coverage below the target or a cover point never hit"
-      exit 1
-    fi
+    echo "FAIL coverage below the target or a cover point never hit"
+    exit 1
     ;;
   *) exit 1 ;;
 esac

@@ -468,10 +468,13 @@ def main():
     parser.add_argument("--variant-slots", type=int, help="replay only the first timeslots")
     parser.add_argument("--seed", type=int, default=1, help="seed of the variants' permutations")
     parser.add_argument("--jobs", type=int, default=1, help="variants replayed at a time")
+    parser.add_argument("--known-miss", action="append", default=[],
+                        help="a miss listed in the known issues, as printed, which does not fail")
     args = parser.parse_args()
 
     broken = 0
     missed = 0
+    known = []
     print(f"{'scenario':<16}{'peak input':>12}{'occupancy':>11}{'mwm':>9}{'ratio':>8}"
           f"{'weight ratio':>14}  result")
     for path in args.records:
@@ -507,7 +510,8 @@ def main():
         for line in problems + misses:
             print(f"  {line}")
         broken += bool(problems)
-        missed += bool(misses)
+        known += [line for line in misses if line in args.known_miss]
+        missed += sum(line not in args.known_miss for line in misses)
 
         # variants are reported for comparison and do not decide the result
         span = slice(0, args.variant_slots)
@@ -523,6 +527,11 @@ def main():
 
     print(f"targets: peak input <= {INPUT_CELLS} cells, occupancy ratio <= {OCCUPANCY_RATIO}, "
           f"weight ratio >= {WEIGHT_RATIO}")
+    for line in known:
+        print(f"known miss: {line}")
+    for line in set(args.known_miss) - set(known):
+        print(f"listed miss not seen, so the known issues are out of date: {line}")
+        broken += 1
     if broken:
         return 1
     return MISSED if missed else 0

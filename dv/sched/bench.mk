@@ -16,8 +16,9 @@ SCHED_PERF_SLOTS ?= 100000
 SCHED_PERF_VARIANTS ?=
 SCHED_PERF_VARIANT_SLOTS ?=
 SCHED_PERF_JOBS ?= 1
-# set to yes while the missed targets stand in the README known issues
-SCHED_PERF_KNOWN_FAIL ?= yes
+# the one miss that the README known issues list, exactly as the model prints it; any other
+# miss, or this one at another figure, fails
+SCHED_PERF_KNOWN_MISS ?= perf_uniform: matched weight 0.8785 of the maximum
 
 .PHONY: sched-perf
 test: sched-perf
@@ -42,8 +43,9 @@ sched-perf: $(BUILD)/sched/V$(sched_TOP)
 	  $(foreach run,$(SCHED_PERF_RUNS),$(BUILD)/sched/perf_$(run).txt) --slots $(SCHED_PERF_SLOTS) \
 	  $(if $(SCHED_PERF_VARIANT_SLOTS),--variant-slots $(SCHED_PERF_VARIANT_SLOTS)) \
 	  $(if $(SCHED_PERF_VARIANTS),--variants $(SCHED_PERF_VARIANTS) --jobs $(SCHED_PERF_JOBS)) \
+	  $(if $(SCHED_PERF_KNOWN_MISS),--known-miss "$(SCHED_PERF_KNOWN_MISS)") \
 	  | tee $(BUILD)/sched/perf_model.log; status=$${PIPESTATUS[0]}; set -e; \
-	if [ $$status -eq 0 ]; then echo "PASS sched-perf"; \
-	elif [ $$status -eq 3 ] && [ "$(SCHED_PERF_KNOWN_FAIL)" = yes ]; then \
-	  echo "KNOWN FAIL sched-perf (targets missed, listed in the README known issues, log $(BUILD)/sched/perf_model.log)"; \
+	if [ $$status -eq 0 ] && grep -q '^known miss: ' $(BUILD)/sched/perf_model.log; then \
+	  echo "KNOWN FAIL sched-perf (only the miss listed in the README known issues, log $(BUILD)/sched/perf_model.log)"; \
+	elif [ $$status -eq 0 ]; then echo "PASS sched-perf"; \
 	else echo "FAIL sched-perf"; exit 1; fi

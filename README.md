@@ -111,7 +111,8 @@ the linked netlists at 384 MHz at the slow corner with OpenSTA, printing the
 cell count, the area and the worst paths grouped by unit.
 `make synth SYNTH_TOP=wk_sched` synthesizes one unit alone, and
 `SYNTH_PARAMS="INPUT 8"` sets its parameters. `make pnr` lays out one unit
-(`PNR_TOP`, default `wk_sched`). The tools are Verilator 5.052, slang, Yosys
+(`PNR_TOP`, default `wk_sched`) and fails on negative setup or hold slack at
+either corner, an unrouted net or a router violation. The tools are Verilator 5.052, slang, Yosys
 with `read_slang`, SymbiYosys with yices and bitwuzla, Python 3 with NumPy and
 SciPy, and rumur for the models.
 
@@ -160,7 +161,7 @@ two threads) pass under `make model`. A `.ci/run` on a clean clone with an empty
 
 Each line gives an open problem and its reason.
 
-- The scheduler misses the matched-weight target under uniform traffic: 0.8785 of the maximum against 0.9 (`make sched-perf`), after two forms of the weighted draw. Occupancy (1.453 and 1.323 times the model) and the diagonal weight (0.951) are met. The loss is the timeslot of arrivals that stage A cannot see: no model form that fits two timeslots exceeds 0.879, and only forms without the pipeline delay reach 0.940 (`make sched-perf SCHED_PERF_VARIANTS=...`). Two departures from the planned form are stated in the scheduler chapter: iteration 1 takes one cell off M(t-1) rather than off S(t-2) again, and the retention test compares 3-bit weights after the draw instead of bits prepared in A0.
+- The scheduler misses the matched-weight target under uniform traffic: 0.8785 of the maximum against 0.9 (`make sched-perf`), after two forms of the weighted draw. Occupancy (1.453 and 1.323 times the model) and the diagonal weight (0.951) are met. The loss is the timeslot of arrivals that stage A cannot see: no model form that fits two timeslots exceeds 0.879, and only forms without the pipeline delay reach 0.940 (`make sched-perf SCHED_PERF_VARIANTS=...`). `make sched-perf` reports this miss as a known failure only at exactly this figure, and fails on any other miss. Two departures from the planned form are stated in the scheduler chapter: iteration 1 takes one cell off M(t-1) rather than off S(t-2) again, and the retention test compares 3-bit weights after the draw instead of bits prepared in A0.
 - Link utilization misses 95% for 12-byte reads with alternating RO from three ports (44.3% on the worst link, `make link-util`, run `link_util_reads`), after two attempts. Port 3's endpoint answers each read with a 16-byte completion, alternating RO gives each completion a cell of its own, and input 3 moves that deep queue one cell per grant (see the two-cell grant line below), so port 3's forwarded-request table fills with reads whose completions wait in input 3. The run leaves out the cycles in which 32 peer reads are out on the link without their final completion (interface specification, Performance), but that count peaks at 30 and 29, because reads waiting in the output's pool hold entries as well, so every cycle still counts. A monitor bound into an uncommitted build of the top bench measured 51.1% over the cycles in which the output offers a non-posted credit, and found that in 273 of 1,750 timeslots input 3 had weight toward idle outputs and got no grant, which was not traced to the matching or the revalidation. Each 12-byte read returns a 16-byte completion, so port 3's receive link caps the reads at about 85% of its transmit link under this stimulus. A second attempt kept the unit after the successor of each VOQ in a register, so that a deep queue of one-cell TLPs moved three cells per two grants. It raised the run to 67.8%, but host_arbitration (a CPU round trip of 7,164 cycles under DMA read load) and peer_table_full failed with it, so it is not in the design. Every other size and mix meets the target.
 - The top bench runs at 919 to 1,375 cycles per second of CPU time (seed 1, the binary that `make test-top` builds, run directly: smoke 1,375, peer 1,336, random_all 1,317, upset_tmr 930), short of the tenfold aim of about 2,400. In a perf profile of the test peer, about 87% of the time is the block's own generated evaluation code with its interfaces, about 4% the testbench models, and most of the rest assertion sampling and memory allocation. -O2 and -Os measured no faster than -O1, and `--threads 2` about three times slower.
 - Verilator evaluates the block's clocked logic in its active region rather than its NBA region, because the RAM upset hook `wk_ram_1rw_upset` waits with a zero delay. A build whose hook waited for its hooks' count instead moved that logic to the NBA region. It ran at 971 to 1,526 cycles per second (smoke, peer and random_all slower, timeout_race, reset_mid_traffic and upset_tmr 1.5 to 1.6 times faster, 1.22 times over the nine tests together), and all nine tests passed, but random_all, ordering, timeout_race and reset_mid_traffic delivered one to seven TLPs more. The change was not kept, because it alters the stimulus. By reading, the cause is in the link partner models: at each rising edge the process of `wk_lp_dll` pushes packets into the port's `to_block` queue and reads `phy_up`, while the process of `wk_lp_phy` pops that queue and sets `phy_up`, and the order of the two processes at one edge is not defined, so it follows the simulator's scheduling. In the dll bench the same change fails replay_sbe and replay_dbe_tail.
@@ -175,8 +176,8 @@ Each line gives an open problem and its reason.
 - The whole-block `make synth` figures come from an RTL before the latest changes to the host bridge, the reassembly scan, the SECDED wrapper, the containment unit and the forwarded-request table. Each changed unit was synthesized alone since and has no failing path at 384 MHz before placement, and the root port as a whole was not.
 - `make pnr` has not been run, no layout has been run, and the gate-level check from X in Icarus has not been run. `wk_sched` has not been timed after layout.
 - The root port is synthesized flat in `make synth`. With its submodules kept, the modport outputs that its ingress and egress leave unassigned become undriven output ports, which Yosys reports as 43 second drivers. None is a real driver, and `make synth SYNTH_TOP=wk_root_port` with the hierarchical unit configuration still stops at that check.
-- `make coverage` is not part of CI. Its last run (every unit bench and the top bench's CI tests) was on the RTL before the last merges, and the tracker bench's cover properties were bound after it, so their hits come from a coverage build of that bench alone.
-- Most cover points of the test plan have no cover property yet, and `c_peer_pair` counts the 56 peer pairs as one point, because Verilator merges the cover properties of a generate loop.
+- `make coverage` is not part of CI and was not run on the current RTL. Its last run (every unit bench and the top bench's CI tests) was on the RTL before the last merges, and the tracker bench's cover properties were bound after it, so their hits come from a coverage build of that bench alone.
+- The coverage target is missed for the test plan's cover points: most of them have no cover property yet, so `make coverage` measures only those that have one. `make coverage` fails on any miss of what it measures. `c_peer_pair` counts the 56 peer pairs as one point, because Verilator merges the cover properties of a generate loop.
 - Not proved formally: the IDO relaxation of the ordering engine (the proof would need the per-hash posted counts), the scheduler's merge and fill stages (a bounded run over three timeslots did not finish within its time bound), the tracker's bound of timeout plus one sweep (it needs the prescaler's depth), and the bound on a whole containment sequence, which is asserted only in simulation (`a_sequence_bound`). The tracker's exactly-once proof is bounded to 16 cycles and the containment turns proof to 26 cycles. Each proof rests on assumptions stated in the test plan.
 - A grant takes the first cell of the unit behind a head with one cell left only when that unit is eligible, its class stays selected and, for a one-cell unit, at most one more unit follows it, so a deep queue of one-cell TLPs moves one cell per grant until three units are left.
 - The three-entry bank write queues of a VOQ store are checked by an assertion under a random voq test (`two_cell_pack_random`), not proven for the worst case.
