@@ -174,7 +174,7 @@ Each line gives an open problem and its reason.
 - The index of a host request whose header beat takes a double-bit error in input 8 stays out of allocation until input 8 next holds no host request, and the request ends at its timeout, because its tag cannot be read. The reinitialization of input 8 waits for every TLP already crossing, so an output that stops taking cells without being flushed holds up the host input.
 - `make synth` times the block before placement with root-port copies 0 and 1 of each unit linked, because all eight copies take OpenSTA to 11.8 GB, so the nets that fan out to every port miss the pin load of six copies. Linking every copy does not give the true load either, because every copy is port 0's netlist and loads bit 0 of each per-port signal with its own-port logic. The worst path crosses such a net, `contain.blocked[0]`, driven by a single unbuffered gate before placement, and its slack is +382.7 ps with two copies and +51.9 ps with eight. Hold was timed with an ideal clock only.
 - The whole-block `make synth` figures come from an RTL before the latest changes to the host bridge, the reassembly scan, the SECDED wrapper, the containment unit and the forwarded-request table. Each changed unit was synthesized alone since and has no failing path at 384 MHz before placement, and the root port as a whole was not.
-- `make pnr` has not been run on a unit of the block, so no release layout exists. It was run once on the LFSR primitive alone (`make pnr PNR_TOP=wk_lfsr`), which passed its slack, routing and router checks, to show that the target reads them. `wk_sched` alone has about 117,000 cells, which the flow's measured rate and memory on this two-core, 24 GB machine size put beyond one session, and the scheduler has no reduced size. No layout of the block has been run, and the gate-level check from X in Icarus has not been run. `wk_sched` has not been timed after layout.
+- `make pnr` has not been run on a unit of the block, so no release layout exists. It was run once on the LFSR primitive alone (`make pnr PNR_TOP=wk_lfsr`), which passed its slack, routing and router checks, to show that the target reads them. `wk_sched` alone has about 117,000 cells, which at the flow's rate of about 30,000 cells routed an hour and 18 GB for 60,000 cells does not fit the machine's 24 GB and time, and the scheduler has no reduced size. No layout of the block has been run, and the gate-level check from X in Icarus has not been run. `wk_sched` has not been timed after layout.
 - The root port is synthesized flat in `make synth`. With its submodules kept, the modport outputs that its ingress and egress leave unassigned become undriven output ports, which Yosys reports as 43 second drivers. None is a real driver, and `make synth SYNTH_TOP=wk_root_port` with the hierarchical unit configuration still stops at that check.
 - `make coverage` is not part of CI and was not run on the current RTL. Its last run (every unit bench and the top bench's CI tests) was on the RTL before the last merges, and the tracker bench's cover properties were bound after it, so their hits come from a coverage build of that bench alone.
 - The coverage target is missed for the test plan's cover points: most of them have no cover property yet, so `make coverage` measures only those that have one. `make coverage` fails on any miss of what it measures. `c_peer_pair` counts the 56 peer pairs as one point, because Verilator merges the cover properties of a generate loop.
