@@ -231,6 +231,12 @@ move to DL_Active on our first InitFC2, and need not send another. Without
 this rule the link waits in FC_INIT2 until the partner's first TLP or
 UpdateFC.
 
+``link_disable`` is reset high, and a down counter in ``wk_dll`` keeps it high
+for LINK_RESET_CYCLES after reset, which also holds the port in DL_Inactive.
+Nothing else of a block reset reaches the link partner. A partner left in
+DL_Active ignores InitFC DLLPs, and FC_INIT1 has no time-out, so without the
+hold the port would wait there until software disabled the link.
+
 Limits
 ------
 
@@ -358,3 +364,10 @@ DL_Inactive, in its second cycle, with the whole count.
    * - ``reset_mid``
      - Block reset in mid-traffic, and a TLP offered from the first cycle
        after it is not taken before DL_Active
+   * - ``reset_partner_active``
+     - Block reset of ``wk_dll`` alone, starting inside a transmitted TLP,
+       while the partner models stay in DL_Active. ``link_disable`` is high
+       in every reset cycle after the first and for exactly 8192 cycles after
+       reset, ``tx_valid`` is low in reset, the partner's link goes down once
+       with no surprise down error, and the link returns to DL_Active and
+       carries traffic from sequence number 0

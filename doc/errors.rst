@@ -309,6 +309,11 @@ has ended. A link down of a port that is already contained adds nothing, and a
 containment that starts during a port reset flush sets the contained state at
 once and lets the flush in progress finish once before step 5.
 
+A block reset runs no port reset, because it clears every queue and table
+itself. If the ``link_up`` of a port falls only after initialization has
+ended, while ``link_disable`` is still held high after the reset, the port
+reset runs once and finds nothing to discard.
+
 A port reset or containment of port q leaves the peer requests that q's old
 link sent without a requester. The entry of such a request in the
 forwarded-request table of the port p it was sent to stays until its final

@@ -220,8 +220,8 @@ low and until initialization ends:
   ``s_axi_bvalid`` and ``s_axi_rvalid`` are low.
 * All ``m_axi`` valid outputs are low, and ``m_axi_bready`` and
   ``m_axi_rready`` are low.
-* The receive streams are ignored. ``tx_valid``, ``link_disable`` and
-  ``link_retrain`` are low.
+* The receive streams are ignored. ``tx_valid`` and ``link_retrain`` are
+  low, and every ``link_disable`` is high.
 * ``intx`` and ``irq`` are low.
 
 Initialization writes every word of every SRAM once with zero data and valid
@@ -230,12 +230,28 @@ in a word that was never written. All memories are written in parallel, and
 the largest has 512 words, so initialization ends about 515 cycles after
 ``rst_n`` rises. Until it ends
 each ``link_up`` is treated as low. When initialization ends the AXI channels
-work normally, and each root port starts flow-control initialization as soon
-as its ``link_up`` is high. A block
+work normally. A block
 reset keeps nothing. An AXI transaction that is outstanding at either AXI port
 when ``rst_n`` falls gets no response, so the CPU model and the AXI memory must
 be reset together with the block. The resets of a single root port are
 described in `Resets`_.
+
+The link partners are not reset with the block. Instead the block takes every
+link down, which resets the partner's side as a hot reset does. Each
+``link_disable`` rises in the first cycle after a clock edge at which
+``rst_n`` is low and stays high for LINK_RESET_CYCLES = 8192 cycles (21.3 us)
+after the first edge at which ``rst_n`` is high again. The physical layer must
+take ``link_up`` low within that time. The testbench model does so in the next
+cycle, and an LTSSM directed to disable the link normally passes through
+Recovery into Disabled within a few microseconds at any rate. After
+``link_disable`` falls the link trains again, and each root port starts
+flow-control initialization when its ``link_up`` is high. Its first TLP
+carries sequence number 0.
+
+A packet in transmission when ``rst_n`` falls is abandoned. ``tx_valid`` falls
+in the same cycle in which ``link_disable`` rises, so the physical layer drops
+the partial packet under the rule of `Receive and transmit streams`_. The TLP
+is lost with the rest of the replay buffer.
 
 Link boundary
 -------------
@@ -332,12 +348,14 @@ leaves the data link layer state alone.
 
 * root port p is contained,
 * Link Disable (Link Control bit 4) of root port p is set,
-* Secondary Bus Reset (Bridge Control bit 6) of root port p is set.
+* Secondary Bus Reset (Bridge Control bit 6) of root port p is set,
+* the block is in reset or has left it less than LINK_RESET_CYCLES cycles
+  ago (see `Clocking, reset and initialization`_).
 
 The model takes ``link_up[p]`` low while ``link_disable[p]`` is high and may
 train the link again after it falls. Because the boundary has no hot reset
-signal, a hot reset reaches the link partner as a disabled link, which resets
-the partner's side.
+signal, a hot reset or a block reset reaches the link partner as a disabled
+link, which resets the partner's side.
 
 ``link_retrain[p]`` is a one-cycle pulse raised when software writes 1 to
 Retrain Link (Link Control bit 5) and when REPLAY_NUM rolls over. The model
@@ -361,12 +379,11 @@ Link states
    * - State
      - Entered when
    * - DL_Inactive
-     - ``link_up`` is low, the port is contained or in hot reset, or the block
-       is in reset
+     - ``link_up`` is low, ``link_disable`` is high, or the block is in reset
    * - DL_Init
-     - ``link_up`` is high in DL_Inactive, the port is neither contained nor
-       in hot reset, and its port reset flush has ended. It has two phases,
-       FC_INIT1 and FC_INIT2
+     - ``link_up`` is high in DL_Inactive, none of the causes of
+       ``link_disable`` holds, and the port reset flush has ended. It has two
+       phases, FC_INIT1 and FC_INIT2
    * - DL_Active
      - In FC_INIT2, an InitFC2 or UpdateFC DLLP or a TLP with a good LCRC is
        received
@@ -1570,8 +1587,8 @@ PCI Express capability
      - 0001h
      - Speed 1, 2 or 3 and width 1, 2 or 4 from ``link_rate`` and
        ``link_width`` while ``link_up`` is high. Speed 1 and width 0 while it
-       is low. Link Training is 1 while ``link_up`` and ``link_disable`` are
-       both low
+       is low. Link Training is 1 while ``link_up`` is low and the port is
+       neither contained nor has Link Disable or Secondary Bus Reset set
    * - 74h to 7Bh
      - Slot Capabilities, Control and Status
      - RO
@@ -2006,10 +2023,15 @@ The port reset runs the flush path of containment (steps 2 to 4 in
      - First access after
    * - Block reset (``rst_n``)
      - Nothing
-     - Everything, including configuration, registers and counters
-     - None. Outstanding AXI transactions get no response
+     - Everything, including configuration, registers and counters. Every
+       link goes down, so the link partners lose their data link layer state
+     - None. Outstanding AXI transactions get no response, and the packet in
+       transmission on each link is abandoned
      - After INIT_CYCLES, AXI requests are served with reset values. Root
-       port windows are closed, so memory accesses get DECERR
+       port windows are closed, so memory accesses get DECERR. Every
+       ``link_disable`` stays high until LINK_RESET_CYCLES after reset, and
+       each root port is blocked until its link has trained again and reached
+       DL_Active. No surprise down error is raised
    * - Link down (``link_up`` falls)
      - Configuration space, error logs and counters of the port
      - TLPs held for or from the port, its replay buffer, sequence numbers and

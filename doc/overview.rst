@@ -151,7 +151,8 @@ Clocking and reset
 
 The block runs on one clock of 384 MHz (2.604 ns) and has one synchronous,
 active-low reset, ``rst_n``. The reset clears all control state, empties all
-queues and takes all links to DL_Inactive. Queue memories are initialized after
+queues and takes all links to DL_Inactive. It also disables every link until
+LINK_RESET_CYCLES after it, so that the link partners start again too. Queue memories are initialized after
 reset, and no port accepts a transfer until that ends. Each root port also has
 a port reset, caused by a link down or a hot reset, which returns its data link
 layer to DL_Inactive and flushes the TLPs held for or from it through the

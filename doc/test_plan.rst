@@ -424,6 +424,11 @@ Data link layer (dll)
    * - ``reset_mid``
      - Reset in mid-traffic and a TLP in the first cycle after it
      - Exists
+   * - ``reset_partner_active``
+     - Block reset alone with the partner in DL_Active and a TLP packet cut
+       short. ``link_disable`` is high for the stated time, the partner's
+       link goes down and the link returns to DL_Active
+     - Exists
    * - ``traffic``
      - TLPs both ways on a clean link, each delivered once, no replay, Acks and
        UpdateFCs sent, no error
@@ -1357,7 +1362,10 @@ copy, at the next falling clock edge.
        16, and no link partner reaches DL_Active earlier than 512 cycles. The
        window read gets DECERR, and every block register, Type 1 header field,
        error register, contained state, header log and discard counter that
-       is read shows its reset value. Enumeration and traffic follow
+       is read shows its reset value. Every ``link_disable`` is still high
+       when these reads are checked, if that is within 8192 cycles of the
+       reset, and all are low once the links are back. Enumeration and
+       traffic follow
      - Exists
    * - ``reset_port_kept``
      - Link down, hot reset and Link Disable of port 6 in turn, each in

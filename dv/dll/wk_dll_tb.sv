@@ -9,13 +9,19 @@ module wk_dll_tb;
 
   logic   clk;
   logic   rst_n;
+  logic   block_reset;
+  logic   dll_rst_n;
   longint cycle;
 
   initial begin
-    clk   = 1'b0;
-    rst_n = 1'b0;
-    cycle = 0;
+    clk         = 1'b0;
+    rst_n       = 1'b0;
+    block_reset = 1'b0;
+    cycle       = 0;
   end
+
+  // a block reset alone leaves the link partner models running
+  assign dll_rst_n = rst_n && !block_reset;
 
   always #1 clk = ~clk;
 
@@ -108,7 +114,7 @@ module wk_dll_tb;
       .PORT(PORT)
   ) u_dll (
       .clk         (clk),
-      .rst_n       (rst_n),
+      .rst_n       (dll_rst_n),
       .link_up     (link_up),
       .link_rate   (link_rate),
       .link_width  (link_width),

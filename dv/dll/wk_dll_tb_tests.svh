@@ -93,6 +93,7 @@ task automatic test_fc_init();
   wk_lp_pkg::lp[PORT].hold_init = 1'b1;
   fork
     begin
+      @(posedge link_up);
       repeat (INIT_HOLD_CYCLES) @(posedge clk);
       wk_lp_pkg::lp[PORT].hold_init = 1'b0;
     end
@@ -860,6 +861,88 @@ task automatic test_reset_mid();
   wait_idle();
 endtask
 
+// a block reset that cuts a tlp packet short, and link_disable around it, counted in the
+// clock edges after the first edge at which the block's reset is sampled high
+bit     cut_armed = 1'b0;
+bit     tx_open = 1'b0;
+bit     open_at_reset = 1'b0;
+bit     in_block_reset = 1'b0;
+int     low_in_reset = 0;
+int     sent_in_reset = 0;
+longint release_edge = -1;
+longint enable_edge = -1;
+
+always @(posedge clk) begin
+  if (tx_valid && tx_ready && tx_type == PKT_TLP) tx_open = !tx_eop;
+  if (cut_armed && tx_valid && tx_ready && tx_sop && !tx_eop && tx_type == PKT_TLP) begin
+    block_reset <= 1'b1;
+    cut_armed = 1'b0;
+  end
+
+  if (!dll_rst_n) begin
+    if (!in_block_reset) open_at_reset = tx_open;
+    if (in_block_reset && !link_disable) low_in_reset++;
+    if (in_block_reset && tx_valid) sent_in_reset++;
+    tx_open = 1'b0;
+  end else if (in_block_reset) begin
+    release_edge = cycle;
+    enable_edge  = -1;
+  end else if (release_edge >= 0 && enable_edge < 0 && !link_disable) begin
+    enable_edge = cycle;
+  end
+  in_block_reset = !dll_rst_n;
+end
+
+task automatic test_reset_partner_active();
+  int downs;
+  int waited;
+  start();
+  writes(200, 16, 4);
+  for (int i = 0; i < 60; i++) send_partner(random_tlp(i, 16));
+  repeat (400) @(posedge clk);
+  if (!wk_lp_pkg::lp[PORT].dl_active) fail("partner not in DL_Active before the reset");
+  downs = wk_lp_pkg::lp[PORT].link_downs;
+
+  // block reset alone, starting inside a transmitted tlp
+  cut_armed = 1'b1;
+  wait (block_reset);
+  repeat (4) @(posedge clk);
+  block_reset <= 1'b0;
+  repeat (20) @(posedge clk);
+  drop_expectations();
+  reset_advertised();
+
+  waited = 0;
+  while (!(fc.init_done && wk_lp_pkg::lp[PORT].dl_active)) begin
+    @(posedge clk);
+    if (++waited > LINK_HOLD_CYCLES + 5000) break;
+  end
+  if (!open_at_reset) fail("no tlp packet was open when the reset began");
+  if (low_in_reset != 0) fail($sformatf("link_disable low in %0d cycles of reset", low_in_reset));
+  if (sent_in_reset != 0) fail($sformatf("tx_valid high in %0d cycles of reset", sent_in_reset));
+  if (enable_edge < 0) fail("link_disable stayed high");
+  else if (enable_edge - release_edge != longint'(LINK_HOLD_CYCLES) + 1)
+    fail($sformatf(
+         "link_disable high for %0d cycles after reset, expected %0d",
+         enable_edge - release_edge - 1,
+         LINK_HOLD_CYCLES
+         ));
+  if (wk_lp_pkg::lp[PORT].link_downs != downs + 1)
+    fail($sformatf("partner's link went down %0d times", wk_lp_pkg::lp[PORT].link_downs - downs));
+  expect_no(ERR_SURPRISE_DOWN);
+  $display("link_disable high for %0d cycles after reset, DL_Active again %0d cycles after it",
+           enable_edge - release_edge - 1, cycle - release_edge);
+  if (!(fc.init_done && wk_lp_pkg::lp[PORT].dl_active)) begin
+    fail("link did not return to DL_Active after the block reset");
+    return;
+  end
+
+  // traffic both ways on the new link, from sequence number 0
+  traffic(60, 16);
+  wait_idle();
+  if (sent_q.size() == 0 && next_new_seq != 60) fail("sequence numbers did not restart at 0");
+endtask
+
 initial begin
   string test;
   wk_lp_pkg::create_link_models();
@@ -901,6 +984,7 @@ initial begin
     "contain_mid_replay": test_contain_mid_replay();
     "retrain_width": test_retrain_width();
     "reset_mid": test_reset_mid();
+    "reset_partner_active": test_reset_partner_active();
     "tx_latency": test_tx_latency();
     "tx_stream": test_tx_stream();
     "rx_latency": test_rx_latency();

@@ -663,6 +663,9 @@ function automatic void phy_release_down();
   wk_lp_pkg::lp[PORT].train = 1'b1;
 endfunction
 
+// the link stays disabled for this long after reset
+localparam int LINK_HOLD_CYCLES = 8192;
+
 // bring-up and settling
 task automatic start(wk_rate_e rate = RATE_GEN3, wk_width_e width = WIDTH_X4);
   forget_limits();
@@ -670,16 +673,16 @@ task automatic start(wk_rate_e rate = RATE_GEN3, wk_width_e width = WIDTH_X4);
   repeat (4) @(posedge clk);
   rst_n <= 1'b1;
   phy_train(rate, width);
-  wait_active();
+  wait_active(LINK_HOLD_CYCLES + 5000);
 endtask
 
-task automatic wait_active();
+task automatic wait_active(int limit = 5000);
   int waited;
   waited = 0;
   while (!(fc.init_done && wk_lp_pkg::lp[PORT].dl_active)) begin
     @(posedge clk);
     waited++;
-    if (waited > 5000) begin
+    if (waited > limit) begin
       fail("link did not reach DL_Active");
       return;
     end

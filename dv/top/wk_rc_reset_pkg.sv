@@ -12,6 +12,9 @@ package wk_rc_reset_pkg;
   // cycle, so no channel may accept a transfer earlier than this after rst_n rises
   localparam int INIT_LOWER = 512;
 
+  // every link_disable stays high for this long after rst_n rises
+  localparam int LINK_HOLD = 8192;
+
   // steps 2 to 4 of one port's sequence with no other port flushing
   localparam int SEQUENCE_BOUND = 6088;
 
@@ -253,11 +256,14 @@ package wk_rc_reset_pkg;
         check_port_reg(p, 'h120, 32'h0, "HDR_LOG_STATUS");
         for (int c = 0; c < 6; c++) check_port_reg(p, 'h134 + 4 * c, 32'h0, "discard counter");
       end
-      if (link_disable_seen != '0)
-        error($sformatf("links %b disabled after reset", link_disable_seen));
+      if (cycle - released < longint'(LINK_HOLD) && link_disable_seen != '1)
+        error($sformatf(
+              "links %b enabled %0d cycles after reset", ~link_disable_seen, cycle - released));
 
       // enumeration and traffic again
       wait_links();
+      if (link_disable_seen != '0)
+        error($sformatf("links %b disabled after they came back", link_disable_seen));
       cpu.enumerate(0, 1'b1, 1'b0);
       cpu.enable_devices();
       for (int p = 0; p < NUM_ROOT_PORTS; p++) cpu_round_trip(p, 'h500, 48, 20 + p);

@@ -336,7 +336,7 @@ module wk_rc_tb;
     in_reset <= !rst_n;
     if (!rst_n && in_reset) begin
       if (tx_valid != '0) error("tx_valid during reset");
-      if (link_disable != '0) error("link_disable during reset");
+      if (link_disable != '1) error("link_disable low during reset");
       if (link_retrain != '0) error("link_retrain during reset");
       if (intx != '0 || irq) error("interrupt during reset");
       if (s_axi_awready || s_axi_wready || s_axi_arready || s_axi_bvalid || s_axi_rvalid)

@@ -53,6 +53,9 @@ package wk_pkg;
   // queue memory initialization after reset
   localparam int INIT_CYCLES = 1024;
 
+  // links held disabled after a block reset, about 21 us at 384 MHz
+  localparam int LINK_RESET_CYCLES = 8192;
+
   // identification
   localparam logic [15:0] VENDOR_ID = 16'h1234;
   localparam logic [15:0] HOST_DEVICE_ID = 16'h5740;

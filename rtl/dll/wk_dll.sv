@@ -98,6 +98,21 @@ module wk_dll
     end
   end
 
+  // The link partner sees nothing of a block reset and would stay in DL_Active, ignoring InitFC.
+  // link_disable is high in reset and for LINK_RESET_CYCLES after it, so the link goes down and a
+  // packet cut off by the reset is abandoned the way the link boundary allows.
+  localparam int RESET_HOLD_W = $clog2(LINK_RESET_CYCLES + 1);
+
+  logic [RESET_HOLD_W-1:0] reset_hold_q;
+  logic                    reset_hold;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) reset_hold_q <= RESET_HOLD_W'(LINK_RESET_CYCLES);
+    else if (reset_hold) reset_hold_q <= reset_hold_q - 1'b1;
+  end
+
+  assign reset_hold = reset_hold_q != '0;
+
   // link state
   wk_dl_state_e                     state;
   logic                             port_off;
@@ -114,7 +129,7 @@ module wk_dll
   logic         [             31:0] fc_dllp;
   logic                             fc_dllp_taken;
 
-  assign port_off   = contained || cfg.hot_reset || cfg.link_disable;
+  assign port_off   = contained || cfg.hot_reset || cfg.link_disable || reset_hold;
   assign link_reset = state == DL_INACTIVE;
 
   wk_dll_fc u_fc (
@@ -338,7 +353,7 @@ module wk_dll
   // link controls
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      link_disable <= 1'b0;
+      link_disable <= 1'b1;
       link_retrain <= 1'b0;
     end else begin
       link_disable <= port_off;
