@@ -1363,9 +1363,8 @@ copy, at the next falling clock edge.
        window read gets DECERR, and every block register, Type 1 header field,
        error register, contained state, header log and discard counter that
        is read shows its reset value. Every ``link_disable`` is still high
-       when these reads are checked, if that is within 8192 cycles of the
-       reset, and all are low once the links are back. Enumeration and
-       traffic follow
+       when the three first reads have completed, and all are low once the
+       links are back. Enumeration and traffic follow
      - Exists
    * - ``reset_port_kept``
      - Link down, hot reset and Link Disable of port 6 in turn, each in

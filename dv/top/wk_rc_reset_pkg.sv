@@ -205,6 +205,11 @@ package wk_rc_reset_pkg;
               ));
       $display("reset_block_kept: first reads accepted %0d, %0d and %0d cycles after reset",
                first[0].t_addr - released, first[1].t_addr - released, first[2].t_addr - released);
+      if (cycle - released >= longint'(LINK_HOLD))
+        error($sformatf("first reads took %0d cycles after reset", cycle - released));
+      else if (link_disable_seen != '1)
+        error($sformatf(
+              "links %b enabled %0d cycles after reset", ~link_disable_seen, cycle - released));
       if (first[0].resp[0] != 2'b00 || beat_dword(first[0]) != 32'h0000_C350)
         error(
             $sformatf(
@@ -256,9 +261,6 @@ package wk_rc_reset_pkg;
         check_port_reg(p, 'h120, 32'h0, "HDR_LOG_STATUS");
         for (int c = 0; c < 6; c++) check_port_reg(p, 'h134 + 4 * c, 32'h0, "discard counter");
       end
-      if (cycle - released < longint'(LINK_HOLD) && link_disable_seen != '1)
-        error($sformatf(
-              "links %b enabled %0d cycles after reset", ~link_disable_seen, cycle - released));
 
       // enumeration and traffic again
       wait_links();
