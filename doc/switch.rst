@@ -363,12 +363,15 @@ Credit return
 
 A unit returns its credits when its last cell is granted. A packed unit returns
 one header credit per TLP, and a piece of a split TLP returns what its record
-carries (see `Splitting on entry`_). A discarded TLP
-returns its credits when it is discarded, and a converted request returns
-non-posted credits when its completion leaves. Returns collect per class and
-leave one class per cycle, in turn, with the header and data totals of that
-class. Only committed TLPs (``good`` = 1) are returned. At a reinitialization
-nothing is returned, because the ingress resets its own ledger.
+carries (see `Splitting on entry`_). A discarded TLP returns its credits when
+it is discarded, and a converted request returns non-posted credits when its
+completion leaves. At inputs 0 to 7 a completion toward the input's own port
+is the UR completion of a request that the ingress rejected. It returns one
+non-posted header credit when it leaves or is discarded, because the ingress
+holds the request's header for it. Returns collect per class and leave one
+class per cycle, in turn, with the header and data totals of that class. Only
+committed TLPs (``good`` = 1) are returned. At a reinitialization nothing is
+returned, because the ingress resets its own ledger.
 
 Flush and reinitialization
 --------------------------
@@ -789,6 +792,24 @@ to the tracker, and any other TLP is expected on ``discard`` with port 8.
        Every cell keeps its four beats, no cell granted before the
        reinitialization returns to the free list after it, and the discards
        match by port and class
+     - Passes
+   * - ``ur_return``
+     - A UR completion of the ingress for each kind of rejected non-posted
+       request (I/O read and write, configuration read and write, locked read,
+       the three AtomicOps, memory read), with and without IDO, alone and
+       36 held in the store together. Each returns exactly one non-posted
+       header credit and nothing to any other class
+     - Passes
+   * - ``ur_return_discard``
+     - Each kind reaching the store while its own port is blocked after a
+       reinitialization returns exactly one non-posted header credit, and
+       those queued when the input reinitializes return nothing
+     - Passes
+   * - ``ur_return_many``
+     - 192 UR completions, each sent only with one of the 64 advertised
+       non-posted headers free, the first 64 held in the store at once. No
+       completion credit comes back, and 64 memory reads still pass after
+       them
      - Passes
    * - ``dbe_bank0_beats``
      - Two check bits flipped in every bank 0 word of both inputs under

@@ -287,9 +287,14 @@ module wk_voq_harness
 
   task automatic settle(voq_tlp t);
     voq_tlp pieces[$];
+    wk_class_e charge_cls;
     if (!t.good) return;
-    charged_hdr[t.cls] += 1;
-    charged_data[t.cls] += t.charged();
+
+    // A completion toward a root-port input's own port is a ur completion of
+    // the ingress, which holds the request's non-posted header.
+    charge_cls = (t.cls == CLS_CPL && t.dest == INPUT && INPUT != HOST_PORT) ? CLS_NP : t.cls;
+    charged_hdr[charge_cls] += 1;
+    charged_data[charge_cls] += t.charged();
     if (blocked[t.dest]) begin
       expect_discard(t.dest, t.cls);
       if (t.cls == CLS_NP && INPUT != HOST_PORT) begin

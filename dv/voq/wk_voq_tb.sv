@@ -753,6 +753,193 @@ module wk_voq_tb;
     h.check_discards();
   endtask
 
+  // UR completions that the ingress sends back to its own port, one kind of
+  // rejected request each: I/O read and write, configuration read and write,
+  // locked read, the three AtomicOps, and a memory read (Bus Master Enable
+  // clear, inside the port's own windows or poisoned toward the host).
+  localparam int UR_KINDS = 9;
+  localparam int ADVERTISED_HEADERS = 64;
+
+  function automatic voq_tlp ingress_ur(int kind, bit ido);
+    voq_tlp r;
+    voq_tlp u;
+    int s = h.next_serial();
+    case (kind)
+      0: begin
+        r = make_iowr(s);
+        r.bytes[0] = {FMT_3DW_NODATA, TYPE_IO};
+        while (r.bytes.size() > 12) void'(r.bytes.pop_back());
+      end
+      1: r = make_iowr(s);
+      2: r = make_cfg(s, 0, 8'h05);
+      3: r = make_cfg(s, 1, 8'h05);
+      4: begin
+        r = make_mrd(s, addr_of(s) + 8, 3, 4'b1110, 4'b0011);
+        r.bytes[0][4:0] = TYPE_MEM_LOCKED;
+      end
+      5: begin
+        r = make_mwr(s, addr_of(s), 1);
+        r.bytes[0][4:0] = TYPE_FETCH_ADD;
+      end
+      6: begin
+        r = make_mwr(s, addr_of(s), 2);
+        r.bytes[0][4:0] = TYPE_SWAP;
+      end
+      7: begin
+        r = make_mwr(s, addr_of(s), 4);
+        r.bytes[0][4:0] = TYPE_CAS;
+      end
+      default:
+      r = make_mrd(s, addr_of(s) + 4 * ($urandom % 32), 1 + $urandom % 16, 4'($urandom),
+                   4'($urandom));
+    endcase
+    r.bytes[1][2] = ido;
+
+    u = new();
+    u.serial = s;
+    u.kind = KIND_CPL;
+    u.cls = CLS_CPL;
+    u.dest = PORT;
+    ur_bytes(r, PORT, u);
+    u.ido = ido;
+    u.relaxed = kind == 1 || kind == 3;
+    u.order_id = 16'((PORT + 1) << 3);
+    return u;
+  endfunction
+
+  int mark_hdr [NUM_CLASSES];
+  int mark_data[NUM_CLASSES];
+
+  task automatic mark_returns();
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      mark_hdr[c]  = h.returned_hdr[c];
+      mark_data[c] = h.returned_data[c];
+    end
+  endtask
+
+  // exactly the non-posted headers given, and nothing else, since the mark
+  task automatic check_np_returns(int headers, string what);
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      int hdr;
+      int data;
+      hdr  = h.returned_hdr[c] - mark_hdr[c];
+      data = h.returned_data[c] - mark_data[c];
+      if (hdr != ((c == int'(CLS_NP)) ? headers : 0) || data != 0) begin
+        h.fail($sformatf("%s: class %0d got %0d/%0d back", what, c, hdr, data));
+      end
+    end
+  endtask
+
+  // each kind leaves toward its port and gives back one non-posted header
+  task automatic t_ur_return();
+    for (int kind = 0; kind < UR_KINDS; kind++) begin
+      for (int ido = 0; ido < 2; ido++) begin
+        mark_returns();
+        h.send(ingress_ur(kind, 1'(ido)));
+        h.wait_drained();
+        check_np_returns(1, $sformatf("ur completion of kind %0d, ido %0d", kind, ido));
+      end
+    end
+
+    // several held together
+    h.grant_mask[PORT] = 0;
+    mark_returns();
+    for (int n = 0; n < 4 * UR_KINDS; n++) h.send(ingress_ur(n % UR_KINDS, 1'(n / UR_KINDS % 2)));
+    repeat (40) @(posedge clk);
+    check_np_returns(0, "ur completions still queued");
+    h.grant_mask[PORT] = 1;
+    h.wait_drained();
+    check_np_returns(4 * UR_KINDS, "packed ur completions");
+    h.check_returns();
+    h.check_discards();
+  endtask
+
+  // Each kind that reaches the store while its port is blocked is discarded
+  // and gives back one non-posted header. Those queued when the input
+  // reinitializes give nothing back, because the ingress resets its ledger.
+  task automatic t_ur_return_discard();
+    h.flush(PORT, 0);
+    for (int kind = 0; kind < UR_KINDS; kind++) begin
+      mark_returns();
+      h.send(ingress_ur(kind, 1'(kind % 2)));
+      repeat (40) @(posedge clk);
+      check_np_returns(1, $sformatf("discarded ur completion of kind %0d", kind));
+    end
+    h.check_returns();
+    h.check_discards();
+    @(negedge clk);
+    h.blocked[PORT] = 0;
+    repeat (8) @(posedge clk);
+
+    h.grant_mask[PORT] = 0;
+    for (int n = 0; n < 2 * UR_KINDS; n++) h.send(ingress_ur(n % UR_KINDS, 1'(n % 2)));
+    repeat (20) @(posedge clk);
+    h.flush(PORT);
+    h.grant_mask[PORT] = 1;
+    mark_returns();
+    repeat (200) @(posedge clk);
+    check_np_returns(0, "after the reinitialization");
+    h.check_discards();
+  endtask
+
+  // Three advertisements' worth of ur completions, each sent only with a
+  // non-posted header free as the link partner would. The first
+  // advertisement is held in the store at once. The class must keep going,
+  // completion headers must never come back, and a full advertisement of
+  // memory reads must still pass afterwards.
+  task automatic t_ur_return_many();
+    int sent;
+    mark_returns();
+    sent = 0;
+    h.grant_mask[PORT] = 0;
+    for (int n = 0; n < 3 * ADVERTISED_HEADERS; n++) begin
+      int start;
+      start = h.cycle;
+      while (sent - (h.returned_hdr[CLS_NP] - mark_hdr[CLS_NP]) >= ADVERTISED_HEADERS &&
+             h.cycle - start < 4000) begin
+        @(posedge clk);
+      end
+      if (sent - (h.returned_hdr[CLS_NP] - mark_hdr[CLS_NP]) >= ADVERTISED_HEADERS) begin
+        h.fail($sformatf("no non-posted header back after %0d ur completions", sent));
+        break;
+      end
+      if (h.returned_hdr[CLS_CPL] != mark_hdr[CLS_CPL]) begin
+        h.fail($sformatf(
+               "%0d completion headers back beyond the %0d advertised",
+               h.returned_hdr[CLS_CPL] - mark_hdr[CLS_CPL],
+               ADVERTISED_HEADERS
+               ));
+        break;
+      end
+      h.send(ingress_ur(n % UR_KINDS, 1'(n % 2)), $urandom % 3);
+      sent++;
+      if (sent == ADVERTISED_HEADERS) begin
+        repeat (40) @(posedge clk);
+        check_np_returns(0, "a full advertisement of ur completions held");
+        h.grant_mask[PORT] = 1;
+        h.grant_percent = 40;
+      end
+    end
+    h.grant_mask[PORT] = 1;
+    h.grant_percent = 100;
+    h.wait_drained();
+    check_np_returns(sent, "every ur completion gone");
+
+    h.grant_mask[5] = 0;
+    for (int n = 0; n < ADVERTISED_HEADERS; n++) begin
+      voq_tlp t;
+      int s = h.next_serial();
+      t = make_mrd(s, addr_of(s), 1 + $urandom % 32);
+      t.dest = 5;
+      h.send(t);
+    end
+    h.grant_mask[5] = 1;
+    h.wait_drained();
+    check_np_returns(sent + ADVERTISED_HEADERS, "memory reads after the ur completions");
+    h.check_returns();
+    h.check_discards();
+  endtask
+
   // a double-bit error in bank 0 flags the beats read from it
   task automatic t_dbe();
     int sent = 0;
@@ -1427,6 +1614,9 @@ module wk_voq_tb;
         t_reinit();
       end
       "reject_release": t_reject();
+      "ur_return": t_ur_return();
+      "ur_return_discard": t_ur_return_discard();
+      "ur_return_many": t_ur_return_many();
       "flush_stress": t_flush_stress();
       "flush_mid_cell": t_flush_mid_cell();
       "dbe_uerr": t_dbe();

@@ -87,6 +87,7 @@ module wk_voq_tail
   // decision
   logic                                           busy;
   logic                                           convert;
+  logic                                           own_ur;
   logic         [     PORT_W-1:0]                 dest;
   wk_class_e                                      cls;
   logic         [       SQ_W-1:0]                 sq;
@@ -123,6 +124,9 @@ module wk_voq_tail
   always_comb begin
     busy = commit.valid && (commit.act == ACT_COMMIT || commit.act == ACT_CONVERT);
     convert = commit.act == ACT_CONVERT;
+    // A completion toward this input's own port is the ur completion of a
+    // rejected request, which holds that request's non-posted header credit.
+    own_ur = INPUT != HOST_PORT && commit.meta.cls == CLS_CPL && commit.meta.dest == PORT_W'(INPUT);
     dest = convert ? PORT_W'(INPUT) : commit.meta.dest;
     cls = convert ? CLS_CPL : commit.meta.cls;
     sq = sq_index(dest, cls);
@@ -133,7 +137,7 @@ module wk_voq_tail
     relax = !convert && cls == CLS_CPL && (commit.meta.ro || commit.meta.relaxed_cpl);
     ido = !convert && cls != CLS_P && commit.meta.ido;
     hash = id_hash(commit.meta.order_id);
-    ret_cls = convert ? CLS_NP : cls;
+    ret_cls = (convert || own_ur) ? CLS_NP : cls;
     small_data = convert ? '0 : need.data[0];
     if (commit.piece) begin
       for (int m = 0; m < NUM_MPS; m++) need.data[m] = commit.need_data;
@@ -351,7 +355,7 @@ module wk_voq_tail
   assign divert_port = commit.meta.dest;
   assign divert_cls = commit.meta.cls;
   assign drop_valid = (commit.valid && commit.act == ACT_DISCARD) || no_cell;
-  assign drop_cls = commit.meta.cls;
+  assign drop_cls = own_ur ? CLS_NP : commit.meta.cls;
   assign drop_data = commit.piece ? commit.ret_data : need.charged;
 
 endmodule
