@@ -373,6 +373,9 @@ is off, one event at a time and the ledger bounds.
    * - ``messages``
      - INTx assert and deassert, error messages without header, quiet codes,
        reserved routings
+   * - ``err_fatal_codes``
+     - ERR_FATAL as 32h and as 33h on every terminating routing, with and
+       without data, raises ERR_MSG_FATAL without a header
    * - ``poisoned``
      - Poisoned TLPs toward peers and the host in every class
    * - ``lcrc``

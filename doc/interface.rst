@@ -757,7 +757,7 @@ request. Terminated messages are handled by message code.
      - Sets the port's virtual wire for INTA to INTD
    * - 24h to 27h, Deassert_INTA to Deassert_INTD
      - Clears the virtual wire
-   * - 30h ERR_COR, 31h ERR_NONFATAL, 33h ERR_FATAL
+   * - 30h ERR_COR, 31h ERR_NONFATAL, 32h and 33h ERR_FATAL
      - ERR_MSG_COR, ERR_MSG_NONFATAL or ERR_MSG_FATAL against the port, without
        a header
    * - 18h PM_PME, 1Ah and 1Bh PME_TO_Ack, 7Fh Vendor_Defined Type 1
@@ -766,7 +766,8 @@ request. Terminated messages are handled by message code.
      - Dropped, ERR_UNSUPPORTED with the header
 
 PME_TO_Ack is 1Bh in the Base Specification and 1Ah in cocotbext-pcie's
-``MsgType``, so both codes are dropped quietly. ``intx[k]`` is the OR over the
+``MsgType``, so both codes are dropped quietly. ERR_FATAL is 33h in the Base
+Specification and 32h in ``MsgType``, so both codes raise ERR_MSG_FATAL. ``intx[k]`` is the OR over the
 eight root ports of the virtual wire for INTA + k. A root port's four wires
 are cleared when the port enters DL_Inactive. Forwarded INTx messages are not
 swizzled, because each device below a root port is device 0 of its bus.

@@ -412,7 +412,7 @@ package wk_ingress_model_pkg;
             else if (code >= 8'h24 && code <= 8'h27) action = 2;
             else if (code == 8'h30) action = 3;
             else if (code == 8'h31) action = 4;
-            else if (code == 8'h33) action = 5;
+            else if (code == 8'h32 || code == 8'h33) action = 5;
             else if (code == 8'h18 || code == 8'h1a || code == 8'h1b || code == 8'h7f) action = 0;
             else v = V_UR;
           end

@@ -1173,6 +1173,23 @@ module wk_ingress_tb;
     end
   endtask
 
+  // ERR_FATAL under both of its codes, on every terminating route, without and with data
+  task automatic test_err_fatal_codes();
+    bit [7:0] codes [2] = '{8'h32, 8'h33};
+    bit [2:0] routes[5] = '{3'b000, 3'b100, 3'b101, 3'b110, 3'b111};
+    foreach (codes[c]) begin
+      foreach (routes[r]) post(msg(routes[r], codes[c]));
+      post(msg(3'b010, codes[c], 0, cfg.sec_bus[PORT]));
+      post(msg(3'b000, codes[c], 2));
+      drain();
+    end
+    for (int i = 0; i < 20; i++) begin
+      post(msg(3'b000, coin() ? 8'h32 : 8'h33));
+      post(msg(3'b000, 8'h30 + 8'($urandom_range(3))));
+    end
+    drain();
+  endtask
+
   // poisoned tlps
   task automatic test_poisoned();
     for (int i = 0; i < 30; i++) begin
@@ -1601,6 +1618,7 @@ module wk_ingress_tb;
       "malformed": test_malformed();
       "unsupported": test_unsupported();
       "messages": test_messages();
+      "err_fatal_codes": test_err_fatal_codes();
       "poisoned": test_poisoned();
       "lcrc": test_lcrc();
       "overflow": test_overflow();

@@ -32,6 +32,7 @@ module wk_tl_ingress
   localparam logic [7:0] MSG_PM_PME = 8'h18;
   localparam logic [7:0] MSG_PME_TO_ACK = 8'h1B;
   localparam logic [7:0] MSG_PME_TO_ACK_ALT = 8'h1A;
+  localparam logic [7:0] MSG_ERR_FATAL_ALT = 8'h32;
   localparam logic [7:0] MSG_VENDOR_TYPE1 = 8'h7F;
 
   if (STORE_CELLS_P + STORE_CELLS_NP + STORE_CELLS_CPL > VOQ_CELLS) begin : g_bad_pools
@@ -454,7 +455,7 @@ module wk_tl_ingress
           first_action = ACTION_ERR_COR;
         end else if (code == MSG_ERR_NONFATAL) begin
           first_action = ACTION_ERR_NONFATAL;
-        end else if (code == MSG_ERR_FATAL) begin
+        end else if (code == MSG_ERR_FATAL || code == MSG_ERR_FATAL_ALT) begin
           first_action = ACTION_ERR_FATAL;
         end else if (code != MSG_PM_PME && code != MSG_PME_TO_ACK && code != MSG_PME_TO_ACK_ALT &&
                      code != MSG_VENDOR_TYPE1) begin
