@@ -495,6 +495,9 @@ Ingress transaction layer (ingress)
    * - ``messages``
      - INTx wires, ERR messages, quietly dropped codes, unsupported codes
      - Exists
+   * - ``err_fatal_codes``
+     - ERR_FATAL as 32h and as 33h raises ERR_MSG_FATAL without a header
+     - Exists
    * - ``poisoned``
      - Poisoned TLPs forwarded to peers, handled toward the host
      - Exists
@@ -643,6 +646,16 @@ VOQ and ordering engine (voq)
      - A reinitialization requested while a cell crosses, or while a two-cell
        grant is read from the banks, lets those cells cross whole and frees
        none of them into the reinitialized free list
+     - Exists
+   * - ``ur_return``, ``ur_return_discard``
+     - A UR completion of the ingress for each kind of rejected non-posted
+       request returns one non-posted header credit and nothing else, when
+       it leaves and when it is discarded toward its blocked port
+     - Exists
+   * - ``ur_return_many``
+     - Three advertisements of UR completions within the non-posted header
+       credits keep the class going, no completion credit returns, and
+       memory reads still pass afterwards
      - Exists
    * - ``dbe_bank0_beats``, ``dbe_bank1_beats``
      - Every beat read from a bank word with a double-bit error carries
