@@ -267,7 +267,11 @@ ID has finished on R. Beats of different IDs may interleave beat by beat.
 The read buffer is 16 KB, 512 words of 32 bytes, in a SECDED memory. A
 buffered read reserves every 32-byte aligned block that its bytes touch, up
 to 128 words. Space is handed out in a ring and reclaimed in allocation
-order.
+order. The size of each reservation is kept in a second ring with one record
+per read slot. A finished read leaves its record in place until every older
+record has been reclaimed, so that ring can fill while read slots are free.
+While it is full, a buffered read waits for a record as it waits for words,
+both at its AR handshake and at slot allocation.
 
 Completions of one request must end on read completion boundaries of 64
 bytes or more, as the specification requires. The bridge writes whole

@@ -1105,7 +1105,13 @@ interleave beat by beat. The oldest outstanding read of each ARID returns its
 data as completions arrive. A read that is accepted while an older read of the
 same ARID is outstanding reserves (ARLEN + 1) x 16 bytes, rounded up to a
 multiple of 32, in a 16 KB read buffer, and its AR handshake waits until that
-room is free. Because AR is taken in order, this wait also holds later reads
+room is free. Room is given back in the order it was reserved, once the read
+that holds it and every read that reserved room before it have finished. At
+most 64 reservations are held at once, counting those of finished reads whose
+room has not yet been given back. A burst that needs a reservation while 64
+are held waits at its AR handshake as it does for room, and the later beats of
+a FIXED burst, which reserve one each, can also wait for theirs after the
+handshake. Because AR is taken in order, this wait also holds later reads
 of other IDs. Sixty-four 4096-byte reads with different IDs can be outstanding
 at once.
 

@@ -833,6 +833,13 @@ Host bridge (host)
      - Completions that wait in the bridge while their port closes and
        reopens never enter input 8
      - Exists
+   * - ``rd_ring``
+     - Rounds of 22 FIXED, WRAP and INCR reads on ARIDs 0 to 7 (76 requests),
+       each followed by a 4-beat and a 2-beat WRAP read, then 1,500 random
+       buffered reads. The 64 reservations fill, every read is answered with
+       the endpoint's data, and after each part five 4 KB reads of one ID
+       are all taken on AR before any data returns
+     - Exists
 
 Completion tracker (tracker)
 ----------------------------

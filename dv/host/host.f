@@ -28,6 +28,7 @@ rtl/host/wk_host_bridge.sv
 dv/chk/wk_host_bridge_chk.sv
 dv/chk/wk_host_bridge_chk_dma.sv
 dv/chk/wk_host_bridge_chk_np.sv
+dv/chk/wk_host_bridge_chk_rd.sv
 dv/host/wk_host_tb_pkg.sv
 +incdir+dv/chk
 dv/host/wk_host_tb.sv

@@ -2095,6 +2095,107 @@ module wk_host_tb;
       fail($sformatf("%0d read requests, expected %0d", cpu_reads_seen, requests));
   endtask
 
+  // buffered allocations, and the most read buffer reservations held at once
+  int buffered_allocs;
+  int ring_peak;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (dut.u_rdctl.commit && dut.u_rdctl.buffered) buffered_allocs++;
+      if (int'(dut.u_rdctl.ring_count_q) > ring_peak) ring_peak = int'(dut.u_rdctl.ring_count_q);
+    end
+  end
+
+  // Once every read has finished, 4 KB reads of one id behind a held 4 KB read
+  // reserve the whole buffer, so all five are taken on ar before any data returns.
+  int cpu_ar_taken;
+
+  always @(posedge clk) if (rst_n && s_axi_arvalid && s_axi_arready) cpu_ar_taken++;
+
+  task automatic check_buffer_free(input int port);
+    int start;
+    int waited;
+    ep_hold = 1;
+    start   = cpu_ar_taken;
+    for (int k = 0; k < 5; k++)
+      cpu_read(8'd1, mem_addr(port, 32'hA_0000 + 32'h1000 * k), 255, 4, 2'b01, READ_MEM, 2'b00);
+    waited = 0;
+    while (cpu_ar_taken - start < 5 && waited < 2000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (cpu_ar_taken - start < 5)
+      fail($sformatf("%0d of 5 reads taken on ar with the buffer empty", cpu_ar_taken - start));
+    ep_hold = 0;
+    drain();
+  endtask
+
+  // a FIXED, WRAP or INCR burst of full beats inside one 256-byte block
+  task automatic mixed_read(input logic [7:0] id, input int port);
+    logic [63:0] base;
+    logic [ 1:0] burst;
+    int          len;
+    int          beat;
+    base  = mem_addr(port, $urandom_range(32'hFFFF) & ~32'hFF);
+    burst = 2'($urandom_range(2));
+    if (burst == 2'b10) begin
+      len  = (2 << $urandom_range(3)) - 1;
+      beat = $urandom_range(len);
+    end else begin
+      len  = $urandom_range(15);
+      beat = (burst == 2'b00) ? $urandom_range(15) : $urandom_range(15 - len);
+    end
+    cpu_read(id, base + 64'(16 * beat), len, 4, burst, READ_MEM, 2'b00);
+  endtask
+
+  task automatic test_rd_ring();
+    int fixed_beats[8] = '{1, 16, 3, 12, 2, 6, 8, 14};
+    int wrap_beats [4] = '{2, 16, 4, 8};
+    ep_delay = 50;
+
+    // 22 reads on ids 0 to 7, 76 requests, then a 4-beat and a 2-beat wrap
+    for (int round = 0; round < 8; round++) begin
+      for (int k = 0; k < 22; k++) begin
+        logic [63:0] base;
+        logic [ 1:0] burst;
+        int          len;
+        int          beat;
+        base = mem_addr(k % NUM_ROOT_PORTS, 32'h1_0000 * round + 32'h100 * k);
+        if (k % 3 == 0) begin
+          len   = fixed_beats[k/3] - 1;
+          burst = 2'b00;
+          beat  = k % 16;
+        end else if (k % 3 == 1) begin
+          len   = wrap_beats[k%4] - 1;
+          burst = 2'b10;
+          beat  = k % wrap_beats[k%4];
+        end else begin
+          len   = k % 12;
+          burst = 2'b01;
+          beat  = k % 4;
+        end
+        cpu_read(8'(k % 8), base + 64'(16 * beat), len, 4, burst, READ_MEM, 2'b00);
+      end
+      cpu_read(8'd3, mem_addr(round, 32'h8_0040), 3, 4, 2'b10, READ_MEM, 2'b00);
+      cpu_read(8'd6, mem_addr(round, 32'h8_0110), 1, 4, 2'b10, READ_MEM, 2'b00);
+      if (round % 2 == 1) drain();
+    end
+    drain();
+    check_buffer_free(2);
+
+    // a long random mix at changing endpoint latency
+    for (int k = 0; k < 1500; k++) begin
+      if (k % 100 == 0) ep_delay = 2 + $urandom_range(150);
+      mixed_read(8'($urandom_range(7)), $urandom_range(NUM_ROOT_PORTS - 1));
+      if (k % 250 == 249) wait_cycles($urandom_range(400));
+    end
+    drain();
+    check_buffer_free(5);
+    if (buffered_allocs < 20 * TAGS)
+      fail($sformatf("%0d buffered allocations, too few to wrap the ring", buffered_allocs));
+    if (ring_peak < TAGS) fail($sformatf("at most %0d reservations held at once", ring_peak));
+  endtask
+
   task automatic test_decerr();
     logic [127:0] data[$];
     logic [ 15:0] strb[$];
@@ -3211,6 +3312,7 @@ module wk_host_tb;
       "in_stale_wrap": test_in_stale_wrap();
       "in_stale_held": test_in_stale_held();
       "reset": test_reset();
+      "rd_ring": test_rd_ring();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

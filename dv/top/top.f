@@ -14,6 +14,7 @@ dv/chk/wk_fifo_chk.sv
 dv/chk/wk_host_bridge_chk.sv
 dv/chk/wk_host_bridge_chk_dma.sv
 dv/chk/wk_host_bridge_chk_np.sv
+dv/chk/wk_host_bridge_chk_rd.sv
 dv/chk/wk_lcrc_beat_chk.sv
 dv/chk/wk_lfsr_chk.sv
 dv/chk/wk_peer_table_chk.sv

@@ -62,6 +62,7 @@ module wk_host_rdctl
   logic          [RDBUF_ADDR_W-1:0]              base_q;
   logic          [      USED_W-1:0]              used_q;
   logic                                          reclaim;
+  logic                                          ring_full;
 
   // beats are counted a cycle after they enter the r channel
   logic                                          beat_valid_q;
@@ -76,6 +77,7 @@ module wk_host_rdctl
   logic                                          pred_any;
   logic          [      SLOT_W-1:0]              pred;
   logic                                          buffered;
+  logic                                          words_fit;
   logic                                          room;
   logic                                          free_any_q;
   logic          [      SLOT_W-1:0]              free_q;
@@ -118,7 +120,8 @@ module wk_host_rdctl
   assign pred_any    = |pred_live;
   assign pred        = first_set(pred_live);
   assign buffered    = (alloc_force_buffer || pred_any) && alloc_words != '0;
-  assign room        = !buffered || (used_q + USED_W'(alloc_words) <= USED_W'(RDBUF_WORDS));
+  assign words_fit   = used_q + USED_W'(alloc_words) <= USED_W'(RDBUF_WORDS);
+  assign room        = !buffered || (!ring_full && words_fit);
 
   assign alloc_ready = rst_n && look_q && alloc_valid && free_any_q && room;
   assign alloc_slot  = free_q;
@@ -190,7 +193,8 @@ module wk_host_rdctl
   end
 
   // read buffer space
-  assign reclaim = ring_count_q != '0 && ring_freed_q[ring_head_q];
+  assign reclaim   = ring_count_q != '0 && ring_freed_q[ring_head_q];
+  assign ring_full = ring_count_q == (SLOT_W + 1)'(SLOTS);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -252,7 +256,10 @@ module wk_host_rdctl
     end
   end
 
-  assign free_words = USED_W'(RDBUF_WORDS) - used_q;
+  // The record of a finished read stays in the ring until every older one is
+  // reclaimed, so the ring can fill while slots are free. A full ring then
+  // holds back buffered reads on ar and at allocation, as a full buffer does.
+  assign free_words = ring_full ? '0 : USED_W'(RDBUF_WORDS) - used_q;
 
   assign a_info = info_q[a_slot];
   assign b_info = info_q[b_slot];
