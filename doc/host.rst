@@ -349,7 +349,9 @@ when the write channels hold back a posted write, so a stalled AR or R
 channel holds back only its own class. Tag end events and register read data wait
 while more than 7 result entries are in use. Output 8 names the input that sent each TLP in ``meta.src``, and the
 bridge takes the source port from it, never from a requester or completer ID,
-because a device may send before its bus number is programmed.
+because a device may send before its bus number is programmed. Every path
+takes a TLP up to its last beat (``eop``) rather than counting beats from its
+Length, because a digest after the payload can fill a beat of its own.
 
 Posted memory writes become one AXI write burst each, with AWID equal to
 the input, 16-byte aligned AWADDR, 16-byte beats, INCR, and strobes from the

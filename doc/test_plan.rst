@@ -840,6 +840,16 @@ Host bridge (host)
        the endpoint's data, and after each part five 4 KB reads of one ID
        are all taken on AR before any data returns
      - Exists
+   * - ``rd_digest``
+     - Completions with a digest for reads of every dword offset and of 1 to
+       8 beats, streamed and buffered, and for configuration reads and writes,
+       some with the digest in a beat of its own, each followed by further
+       reads
+     - Exists
+   * - ``in_digest``
+     - DMA writes with 3 DW and 4 DW headers, MSI writes of devices and of
+       the block, and DMA reads, all with a digest, among CPU reads
+     - Exists
 
 Completion tracker (tracker)
 ----------------------------

@@ -218,6 +218,9 @@ module wk_host_tb;
   int ep_cpl_blocks = 2;
   int lookup_latency = 2;
   logic [2:0] ep_status = CPL_SC;
+  // percent of endpoint completions and of inbound requests that carry a digest
+  int ep_digest = 0;
+  int in_digest = 0;
   logic ep_poison = 1'b0;
   logic [NUM_ROOT_PORTS-1:0] blocked = '0;
   // memory writes to this port are counted as they reach input 8, not matched
@@ -826,6 +829,17 @@ module wk_host_tb;
     return -1;
   endfunction
 
+  // tlps given a digest, and those whose digest starts a beat of its own
+  int digests;
+  int digests_alone;
+
+  function automatic void maybe_digest(tlp_t tlp, input int rate);
+    if ($urandom_range(99) >= rate) return;
+    add_digest(tlp);
+    digests++;
+    if (tlp.bytes.size() % 16 == 4) digests_alone++;
+  endfunction
+
   function automatic void record_serve(input logic [63:0] addr, input logic [7:0] value);
     logic    [63:0] block;
     served_t        entry;
@@ -880,6 +894,7 @@ module wk_host_tb;
           1'b0,
           none
       );
+      maybe_digest(piece, ep_digest);
       reasm_q.push_back('{tlp: piece, due: due, port: port, group: serial});
       return;
     end
@@ -905,6 +920,7 @@ module wk_host_tb;
           ep_poison,
           data
       );
+      maybe_digest(piece, ep_digest);
       reasm_q.push_back('{tlp: piece, due: due, port: port, group: serial});
       addr = piece_end;
     end
@@ -930,6 +946,7 @@ module wk_host_tb;
     end
     piece =
         make_completion(ep_status, 4, completer, req.requester_id(), req.tag(), 7'd0, 1'b0, data);
+    maybe_digest(piece, ep_digest);
     reasm_q.push_back('{tlp: piece, due: due, port: port, group: serial});
   endtask
 
@@ -1573,8 +1590,9 @@ module wk_host_tb;
   task automatic dma_write(input int src, input logic [63:0] addr, input int dwords,
                            input logic [3:0] first_be, input logic [3:0] last_be,
                            input logic [15:0] rid, input logic ido, input int delay = 0);
-    dma_write_t want;
-    logic [7:0] data[$];
+    dma_write_t       want;
+    logic       [7:0] data [$];
+    tlp_t             tlp;
     for (int k = 0; k < 4 * dwords; k++) data.push_back(8'($urandom));
     want.addr     = addr;
     want.dwords   = dwords;
@@ -1589,8 +1607,9 @@ module wk_host_tb;
       if (be[k%4] && page_resp(addr + 64'(k)) == 2'b00)
         exp_host[{addr[63:2], 2'b00}+64'(k)] = data[k];
     end
-    reasm_send(make_mem_request(1'b1, addr, dwords, first_be, want.last_be, rid, 8'h00, ido, data),
-               src, delay);
+    tlp = make_mem_request(1'b1, addr, dwords, first_be, want.last_be, rid, 8'h00, ido, data);
+    maybe_digest(tlp, in_digest);
+    reasm_send(tlp, src, delay);
   endtask
 
   task automatic dma_read(input int src, input logic [63:0] addr, input int dwords,
@@ -1624,6 +1643,7 @@ module wk_host_tb;
     tlp = make_mem_request(1'b0, addr, dwords, first_be, (dwords == 1) ? 4'h0 : last_be, rid,
                            req_tag, ido, none);
     tlp.bytes[2][5] = ro;
+    maybe_digest(tlp, in_digest);
     reasm_send(tlp, src, delay);
   endtask
 
@@ -2194,6 +2214,81 @@ module wk_host_tb;
     if (buffered_allocs < 20 * TAGS)
       fail($sformatf("%0d buffered allocations, too few to wrap the ring", buffered_allocs));
     if (ring_peak < TAGS) fail($sformatf("at most %0d reservations held at once", ring_peak));
+  endtask
+
+  // completions and inbound requests with a digest
+
+  task automatic test_rd_digest();
+    ep_digest = 100;
+    ep_delay  = 20;
+
+    // a read whose digest may start a beat of its own, and a one-beat read behind it
+    cpu_read(8'd0, mem_addr(3, 32'h0E), 4, 4, 2'b01, READ_MEM, 2'b00);
+    cpu_read(8'd2, mem_addr(3, 32'h200), 0, 4, 2'b01, READ_MEM, 2'b00);
+    drain();
+
+    // every dword offset and length up to 8 beats, streamed and buffered, each with reads behind
+    for (int offset = 0; offset < 16; offset++) begin
+      for (int len = 0; len < 8; len++) begin
+        int          port;
+        logic [63:0] base;
+        port = (offset + len) % NUM_ROOT_PORTS;
+        base = mem_addr(port, 32'h1000 * offset + 32'h100 * len);
+        cpu_read(8'(len), base + 64'(4 * offset), len, 4, 2'b01, READ_MEM, 2'b00);
+        cpu_read(8'(len), base + 64'h80 + 64'(4 * offset), len, 4, 2'b01, READ_MEM, 2'b00);
+        cpu_read(8'(8 + len), base + 64'hC0 + 64'(4 * (offset % 4)), len % 4, 2, 2'b01, READ_MEM,
+                 2'b00);
+        cpu_read(8'(8 + len), base + 64'hE0, 0, 4, 2'b01, READ_MEM, 2'b00);
+      end
+      if (offset % 4 == 3) drain();
+    end
+
+    // configuration writes and reads, each read followed by a memory read
+    for (int k = 0; k < 16; k++) begin
+      single_write(8'(k % 4), ecam_addr(sec_bus_of(k % 8), 0, 0, 12'h100 + 12'(4 * k)),
+                   32'hC0DE_0000 + 32'(k), 4'hF, EXPECT_CFG, 2'b00, k % 8, 0);
+    end
+    drain();
+    for (int k = 0; k < 16; k++) begin
+      cpu_read(8'(k % 4), ecam_addr(sec_bus_of(k % 8), 0, 0, 12'h100 + 12'(4 * k)), 0, 2, 2'b01,
+               READ_REPLICATE, 2'b00, 32'hC0DE_0000 + 32'(k));
+      cpu_read(8'(4 + k % 4), mem_addr(k % 8, 32'h4_0000 + 32'h40 * k), k % 3, 4, 2'b01, READ_MEM,
+               2'b00);
+    end
+    drain();
+    if (digests_alone == 0 || digests == digests_alone)
+      fail($sformatf("%0d digests, %0d of them in a beat of their own", digests, digests_alone));
+  endtask
+
+  task automatic test_in_digest();
+    in_digest   = 100;
+    mem_b_delay = 10;
+    for (int k = 0; k < 160; k++) begin
+      int          src;
+      int          dwords;
+      logic [63:0] addr;
+      src = k % NUM_ROOT_PORTS;
+      dwords = 1 + $urandom_range((k % 4 == 0) ? 127 : 8);
+      addr   = ((k % 2 == 0) ? 64'h0000_0000_2000_0000 : 64'h0000_0001_2000_0000) +
+          64'(k) * 64'h1000 + 64'(4 * $urandom_range(1023));
+      if ((addr & 64'hFFF) + 64'(4 * dwords) > 64'h1000) addr = addr & ~64'hFFF;
+      dma_write(src, addr, dwords, 4'hF << $urandom_range(3), 4'hF >> $urandom_range(3), {
+                sec_bus_of(src), 8'h00}, 1'b0);
+      if (k % 3 == 0) begin
+        dma_read(src, addr ^ 64'h0000_0000_0010_0000, 1 + $urandom_range(31), 4'hF,
+                 4'hF >> $urandom_range(3), {sec_bus_of(src), 8'h00}, 8'(k), 1'b0);
+      end
+      // msi writes of devices, and of the block coming back from output 8
+      if (k % 4 == 0)
+        dma_write(src, 64'h0000_0000_FEE0_0000 + 64'(16 * src), 1, 4'hF, 4'h0, {
+                  sec_bus_of(src), 8'h00}, 1'b0);
+      if (k % 5 == 0)
+        dma_write(HOST_PORT, 64'h0000_0000_FEE0_1000 + 64'(16 * k), 1, 4'hF, 4'h0, 16'h0000, 1'b0);
+      if (k % 6 == 0) random_read(8'($urandom_range(7)), src, 7);
+    end
+    drain();
+    if (digests_alone == 0 || digests == digests_alone)
+      fail($sformatf("%0d digests, %0d of them in a beat of their own", digests, digests_alone));
   endtask
 
   task automatic test_decerr();
@@ -3313,6 +3408,8 @@ module wk_host_tb;
       "in_stale_held": test_in_stale_held();
       "reset": test_reset();
       "rd_ring": test_rd_ring();
+      "rd_digest": test_rd_digest();
+      "in_digest": test_in_digest();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

@@ -190,6 +190,12 @@ package wk_host_tb_pkg;
     return tlp;
   endfunction
 
+  // a tlp digest of four arbitrary bytes after the payload, with TD set
+  function automatic void add_digest(tlp_t tlp);
+    tlp.bytes[2][7] = 1'b1;
+    for (int k = 0; k < 4; k++) tlp.bytes.push_back(8'($urandom));
+  endfunction
+
   // contents of the memory behind a root port before anything is written
   function automatic logic [7:0] backing_byte(input logic [63:0] addr);
     logic [31:0] mix;

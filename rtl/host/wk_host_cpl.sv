@@ -133,6 +133,7 @@ module wk_host_cpl
     ST_FETCH,
     ST_DATA,
     ST_DROP,
+    ST_TAIL,
     ST_DONE
   } state_e;
 
@@ -177,6 +178,8 @@ module wk_host_cpl
   logic          [             5:0] chunk_q;
   logic          [             5:0] chunks_q;
   logic          [             5:0] tlp_beats_q;
+  logic                             ended_q;
+  logic                             ended;
   logic          [             1:0] lane_q;
   logic          [     BEATS_W-1:0] first_q;
   logic          [      BEAT_W-1:0] hdr;
@@ -349,6 +352,7 @@ module wk_host_cpl
   assign rel = BEATS_W'(info_q.half0) + index;
   assign last_chunk = chunk_q + 1'b1 == chunks_q;
   assign beyond = index >= info_q.nbeats;
+  assign ended = has_next ? beat_eop : ended_q;
   assign need_write = info_q.buffered && !beyond && (rel[0] || last_chunk);
 
   always_comb begin
@@ -433,7 +437,7 @@ module wk_host_cpl
       ST_DATA: begin
         beat_pop = advance && has_next;
       end
-      ST_DROP: begin
+      ST_DROP, ST_TAIL: begin
         beat_pop = beat_valid;
       end
       ST_DONE: begin
@@ -462,10 +466,17 @@ module wk_host_cpl
           else state_q <= ST_DATA;
         end
         ST_DATA: begin
-          if (advance && last_chunk) state_q <= cur_final_q ? ST_DONE : ST_IDLE;
+          // a digest after the payload can fill one more beat
+          if (advance && last_chunk) begin
+            if (!ended) state_q <= ST_TAIL;
+            else state_q <= cur_final_q ? ST_DONE : ST_IDLE;
+          end
         end
         ST_DROP: begin
           if (beat_valid && beat_eop) state_q <= ST_IDLE;
+        end
+        ST_TAIL: begin
+          if (beat_valid && beat_eop) state_q <= cur_final_q ? ST_DONE : ST_IDLE;
         end
         ST_DONE: state_q <= ST_IDLE;
         default: state_q <= ST_IDLE;
@@ -484,6 +495,7 @@ module wk_host_cpl
     if (state_q == ST_FETCH) begin
       info_q  <= info;
       chunk_q <= '0;
+      ended_q <= cur_kind_q != ITEM_RESULT || beat_eop;
       if (cur_kind_q == ITEM_RESULT) begin
         hold_q <= beat_data;
         first_q <= info.replicate ? '0 : first_q_next;
@@ -502,7 +514,10 @@ module wk_host_cpl
     end
     if (advance) begin
       chunk_q <= chunk_q + 1'b1;
-      if (has_next) hold_q <= beat_data;
+      if (has_next) begin
+        hold_q  <= beat_data;
+        ended_q <= beat_eop;
+      end
       if (!rel[0]) low_q <= chunk;
     end
   end
