@@ -218,6 +218,9 @@ module wk_host_tb;
   int ep_cpl_blocks = 2;
   int lookup_latency = 2;
   logic [2:0] ep_status = CPL_SC;
+  // percent of endpoint completions and of inbound requests that carry a digest
+  int ep_digest = 0;
+  int in_digest = 0;
   logic ep_poison = 1'b0;
   logic [NUM_ROOT_PORTS-1:0] blocked = '0;
   // memory writes to this port are counted as they reach input 8, not matched
@@ -826,6 +829,17 @@ module wk_host_tb;
     return -1;
   endfunction
 
+  // tlps given a digest, and those whose digest starts a beat of its own
+  int digests;
+  int digests_alone;
+
+  function automatic void maybe_digest(tlp_t tlp, input int rate);
+    if ($urandom_range(99) >= rate) return;
+    add_digest(tlp);
+    digests++;
+    if (tlp.bytes.size() % 16 == 4) digests_alone++;
+  endfunction
+
   function automatic void record_serve(input logic [63:0] addr, input logic [7:0] value);
     logic    [63:0] block;
     served_t        entry;
@@ -880,6 +894,7 @@ module wk_host_tb;
           1'b0,
           none
       );
+      maybe_digest(piece, ep_digest);
       reasm_q.push_back('{tlp: piece, due: due, port: port, group: serial});
       return;
     end
@@ -905,6 +920,7 @@ module wk_host_tb;
           ep_poison,
           data
       );
+      maybe_digest(piece, ep_digest);
       reasm_q.push_back('{tlp: piece, due: due, port: port, group: serial});
       addr = piece_end;
     end
@@ -930,6 +946,7 @@ module wk_host_tb;
     end
     piece =
         make_completion(ep_status, 4, completer, req.requester_id(), req.tag(), 7'd0, 1'b0, data);
+    maybe_digest(piece, ep_digest);
     reasm_q.push_back('{tlp: piece, due: due, port: port, group: serial});
   endtask
 
@@ -1573,8 +1590,9 @@ module wk_host_tb;
   task automatic dma_write(input int src, input logic [63:0] addr, input int dwords,
                            input logic [3:0] first_be, input logic [3:0] last_be,
                            input logic [15:0] rid, input logic ido, input int delay = 0);
-    dma_write_t want;
-    logic [7:0] data[$];
+    dma_write_t       want;
+    logic       [7:0] data [$];
+    tlp_t             tlp;
     for (int k = 0; k < 4 * dwords; k++) data.push_back(8'($urandom));
     want.addr     = addr;
     want.dwords   = dwords;
@@ -1589,8 +1607,9 @@ module wk_host_tb;
       if (be[k%4] && page_resp(addr + 64'(k)) == 2'b00)
         exp_host[{addr[63:2], 2'b00}+64'(k)] = data[k];
     end
-    reasm_send(make_mem_request(1'b1, addr, dwords, first_be, want.last_be, rid, 8'h00, ido, data),
-               src, delay);
+    tlp = make_mem_request(1'b1, addr, dwords, first_be, want.last_be, rid, 8'h00, ido, data);
+    maybe_digest(tlp, in_digest);
+    reasm_send(tlp, src, delay);
   endtask
 
   task automatic dma_read(input int src, input logic [63:0] addr, input int dwords,
@@ -1624,6 +1643,7 @@ module wk_host_tb;
     tlp = make_mem_request(1'b0, addr, dwords, first_be, (dwords == 1) ? 4'h0 : last_be, rid,
                            req_tag, ido, none);
     tlp.bytes[2][5] = ro;
+    maybe_digest(tlp, in_digest);
     reasm_send(tlp, src, delay);
   endtask
 
@@ -2093,6 +2113,182 @@ module wk_host_tb;
     drain();
     if (cpu_reads_seen != requests)
       fail($sformatf("%0d read requests, expected %0d", cpu_reads_seen, requests));
+  endtask
+
+  // buffered allocations, and the most read buffer reservations held at once
+  int buffered_allocs;
+  int ring_peak;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (dut.u_rdctl.commit && dut.u_rdctl.buffered) buffered_allocs++;
+      if (int'(dut.u_rdctl.ring_count_q) > ring_peak) ring_peak = int'(dut.u_rdctl.ring_count_q);
+    end
+  end
+
+  // Once every read has finished, 4 KB reads of one id behind a held 4 KB read
+  // reserve the whole buffer, so all five are taken on ar before any data returns.
+  int cpu_ar_taken;
+
+  always @(posedge clk) if (rst_n && s_axi_arvalid && s_axi_arready) cpu_ar_taken++;
+
+  task automatic check_buffer_free(input int port);
+    int start;
+    int waited;
+    ep_hold = 1;
+    start   = cpu_ar_taken;
+    for (int k = 0; k < 5; k++)
+      cpu_read(8'd1, mem_addr(port, 32'hA_0000 + 32'h1000 * k), 255, 4, 2'b01, READ_MEM, 2'b00);
+    waited = 0;
+    while (cpu_ar_taken - start < 5 && waited < 2000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (cpu_ar_taken - start < 5)
+      fail($sformatf("%0d of 5 reads taken on ar with the buffer empty", cpu_ar_taken - start));
+    ep_hold = 0;
+    drain();
+  endtask
+
+  // a FIXED, WRAP or INCR burst of full beats inside one 256-byte block
+  task automatic mixed_read(input logic [7:0] id, input int port);
+    logic [63:0] base;
+    logic [ 1:0] burst;
+    int          len;
+    int          beat;
+    base  = mem_addr(port, $urandom_range(32'hFFFF) & ~32'hFF);
+    burst = 2'($urandom_range(2));
+    if (burst == 2'b10) begin
+      len  = (2 << $urandom_range(3)) - 1;
+      beat = $urandom_range(len);
+    end else begin
+      len  = $urandom_range(15);
+      beat = (burst == 2'b00) ? $urandom_range(15) : $urandom_range(15 - len);
+    end
+    cpu_read(id, base + 64'(16 * beat), len, 4, burst, READ_MEM, 2'b00);
+  endtask
+
+  task automatic test_rd_ring();
+    int fixed_beats[8] = '{1, 16, 3, 12, 2, 6, 8, 14};
+    int wrap_beats [4] = '{2, 16, 4, 8};
+    ep_delay = 50;
+
+    // 22 reads on ids 0 to 7, 76 requests, then a 4-beat and a 2-beat wrap
+    for (int round = 0; round < 8; round++) begin
+      for (int k = 0; k < 22; k++) begin
+        logic [63:0] base;
+        logic [ 1:0] burst;
+        int          len;
+        int          beat;
+        base = mem_addr(k % NUM_ROOT_PORTS, 32'h1_0000 * round + 32'h100 * k);
+        if (k % 3 == 0) begin
+          len   = fixed_beats[k/3] - 1;
+          burst = 2'b00;
+          beat  = k % 16;
+        end else if (k % 3 == 1) begin
+          len   = wrap_beats[k%4] - 1;
+          burst = 2'b10;
+          beat  = k % wrap_beats[k%4];
+        end else begin
+          len   = k % 12;
+          burst = 2'b01;
+          beat  = k % 4;
+        end
+        cpu_read(8'(k % 8), base + 64'(16 * beat), len, 4, burst, READ_MEM, 2'b00);
+      end
+      cpu_read(8'd3, mem_addr(round, 32'h8_0040), 3, 4, 2'b10, READ_MEM, 2'b00);
+      cpu_read(8'd6, mem_addr(round, 32'h8_0110), 1, 4, 2'b10, READ_MEM, 2'b00);
+      if (round % 2 == 1) drain();
+    end
+    drain();
+    check_buffer_free(2);
+
+    // a long random mix at changing endpoint latency
+    for (int k = 0; k < 1500; k++) begin
+      if (k % 100 == 0) ep_delay = 2 + $urandom_range(150);
+      mixed_read(8'($urandom_range(7)), $urandom_range(NUM_ROOT_PORTS - 1));
+      if (k % 250 == 249) wait_cycles($urandom_range(400));
+    end
+    drain();
+    check_buffer_free(5);
+    if (buffered_allocs < 20 * TAGS)
+      fail($sformatf("%0d buffered allocations, too few to wrap the ring", buffered_allocs));
+    if (ring_peak < TAGS) fail($sformatf("at most %0d reservations held at once", ring_peak));
+  endtask
+
+  // completions and inbound requests with a digest
+
+  task automatic test_rd_digest();
+    ep_digest = 100;
+    ep_delay  = 20;
+
+    // a read whose digest may start a beat of its own, and a one-beat read behind it
+    cpu_read(8'd0, mem_addr(3, 32'h0E), 4, 4, 2'b01, READ_MEM, 2'b00);
+    cpu_read(8'd2, mem_addr(3, 32'h200), 0, 4, 2'b01, READ_MEM, 2'b00);
+    drain();
+
+    // every dword offset and length up to 8 beats, streamed and buffered, each with reads behind
+    for (int offset = 0; offset < 16; offset++) begin
+      for (int len = 0; len < 8; len++) begin
+        int          port;
+        logic [63:0] base;
+        port = (offset + len) % NUM_ROOT_PORTS;
+        base = mem_addr(port, 32'h1000 * offset + 32'h100 * len);
+        cpu_read(8'(len), base + 64'(4 * offset), len, 4, 2'b01, READ_MEM, 2'b00);
+        cpu_read(8'(len), base + 64'h80 + 64'(4 * offset), len, 4, 2'b01, READ_MEM, 2'b00);
+        cpu_read(8'(8 + len), base + 64'hC0 + 64'(4 * (offset % 4)), len % 4, 2, 2'b01, READ_MEM,
+                 2'b00);
+        cpu_read(8'(8 + len), base + 64'hE0, 0, 4, 2'b01, READ_MEM, 2'b00);
+      end
+      if (offset % 4 == 3) drain();
+    end
+
+    // configuration writes and reads, each read followed by a memory read
+    for (int k = 0; k < 16; k++) begin
+      single_write(8'(k % 4), ecam_addr(sec_bus_of(k % 8), 0, 0, 12'h100 + 12'(4 * k)),
+                   32'hC0DE_0000 + 32'(k), 4'hF, EXPECT_CFG, 2'b00, k % 8, 0);
+    end
+    drain();
+    for (int k = 0; k < 16; k++) begin
+      cpu_read(8'(k % 4), ecam_addr(sec_bus_of(k % 8), 0, 0, 12'h100 + 12'(4 * k)), 0, 2, 2'b01,
+               READ_REPLICATE, 2'b00, 32'hC0DE_0000 + 32'(k));
+      cpu_read(8'(4 + k % 4), mem_addr(k % 8, 32'h4_0000 + 32'h40 * k), k % 3, 4, 2'b01, READ_MEM,
+               2'b00);
+    end
+    drain();
+    if (digests_alone == 0 || digests == digests_alone)
+      fail($sformatf("%0d digests, %0d of them in a beat of their own", digests, digests_alone));
+  endtask
+
+  task automatic test_in_digest();
+    in_digest   = 100;
+    mem_b_delay = 10;
+    for (int k = 0; k < 160; k++) begin
+      int          src;
+      int          dwords;
+      logic [63:0] addr;
+      src = k % NUM_ROOT_PORTS;
+      dwords = 1 + $urandom_range((k % 4 == 0) ? 127 : 8);
+      addr   = ((k % 2 == 0) ? 64'h0000_0000_2000_0000 : 64'h0000_0001_2000_0000) +
+          64'(k) * 64'h1000 + 64'(4 * $urandom_range(1023));
+      if ((addr & 64'hFFF) + 64'(4 * dwords) > 64'h1000) addr = addr & ~64'hFFF;
+      dma_write(src, addr, dwords, 4'hF << $urandom_range(3), 4'hF >> $urandom_range(3), {
+                sec_bus_of(src), 8'h00}, 1'b0);
+      if (k % 3 == 0) begin
+        dma_read(src, addr ^ 64'h0000_0000_0010_0000, 1 + $urandom_range(31), 4'hF,
+                 4'hF >> $urandom_range(3), {sec_bus_of(src), 8'h00}, 8'(k), 1'b0);
+      end
+      // msi writes of devices, and of the block coming back from output 8
+      if (k % 4 == 0)
+        dma_write(src, 64'h0000_0000_FEE0_0000 + 64'(16 * src), 1, 4'hF, 4'h0, {
+                  sec_bus_of(src), 8'h00}, 1'b0);
+      if (k % 5 == 0)
+        dma_write(HOST_PORT, 64'h0000_0000_FEE0_1000 + 64'(16 * k), 1, 4'hF, 4'h0, 16'h0000, 1'b0);
+      if (k % 6 == 0) random_read(8'($urandom_range(7)), src, 7);
+    end
+    drain();
+    if (digests_alone == 0 || digests == digests_alone)
+      fail($sformatf("%0d digests, %0d of them in a beat of their own", digests, digests_alone));
   endtask
 
   task automatic test_decerr();
@@ -3211,6 +3407,9 @@ module wk_host_tb;
       "in_stale_wrap": test_in_stale_wrap();
       "in_stale_held": test_in_stale_held();
       "reset": test_reset();
+      "rd_ring": test_rd_ring();
+      "rd_digest": test_rd_digest();
+      "in_digest": test_in_digest();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();
