@@ -33,7 +33,8 @@ Ports
    * - ``enable``
      - in
      - Every memory of the block is initialized. The subordinate accepts no
-       address or write data before it
+       address or write data before it, and the manager takes no R beat or
+       B response
    * - ``s_axi_*``
      - sub
      - AXI4 subordinate for CPU requests, 8-bit IDs, named as on ``wk_rc``
@@ -57,7 +58,8 @@ Ports
      - MSI write TLPs to be sent into input 8
    * - ``tag``
      - ``wk_tag_if.bridge``
-     - Tag allocation, completion lookup and tag end events
+     - Tag allocation, completion lookup, tag end events and requests
+       dropped toward a blocked port
    * - ``mmio``
      - ``wk_mmio_if.host``
      - Bus 0 configuration and block register accesses to ``wk_cfg``
@@ -86,6 +88,12 @@ Ports
      - out
      - Root port that sent the completion of an ERR_UNEXPECTED_CPL event on
        ``err``, valid with it
+   * - ``dma_err``
+     - ``wk_err_if.src``
+     - ERR_COMPLETER_ABORT of DMA reads, with the header of the CA completion
+   * - ``dma_err_port``
+     - out
+     - Root port of the requester of an event on ``dma_err``, valid with it
    * - ``stale_count``
      - out
      - Stale R beats, stale B responses, stale reads dropped before AR and
@@ -325,8 +333,12 @@ register. The bridge places the tag in byte 6 of the header. If the tag ends,
 or the request's port is blocked, while the request is still in that
 register, the request is dropped there and never enters input 8. A request
 dropped because its tag ended is counted in HOST_DISCARDS. A request
-toward a blocked port is not presented to input 8 at all, and keeps its tag
-until the tracker ends it.
+toward a blocked port is not presented to input 8 at all. The bridge raises
+``drop_valid`` with its tag in the cycle it drops it, and the tracker ends
+the tag (see `Completion tracker <tracker.rst>`_), so the request gets the
+error response of a containment end. This covers a request that takes its tag
+after the tags step of its port, such as a later beat of a FIXED burst
+decoded before the port was blocked.
 
 Output 8 and the manager
 ------------------------
@@ -637,8 +649,12 @@ Error events
      - A completion of a CPU read with EP set
      - The completion's
    * - ``ERR_COMPLETER_ABORT``
-     - SLVERR on a manager read (CA sent) or write
-     - The CA completion's, for a read
+     - SLVERR on a manager read (CA sent), raised on ``dma_err``. The block
+       logs it against the requester's root port named on ``dma_err_port``
+     - The CA completion's
+   * - ``ERR_COMPLETER_ABORT``
+     - SLVERR on a manager write, raised on ``err``
+     - None
    * - ``ERR_UNSUPPORTED``
      - DECERR on a manager read (UR sent) or write
      - The UR completion's, for a read
@@ -647,7 +663,7 @@ Error events
        or of the DMA read-data buffer
      - None
 
-Two errors of one kind that meet in a cycle give pulses in successive
+Two errors of one kind that meet in a cycle on ``err`` give pulses in successive
 cycles. The two buffers also report their scrub results and functional errors
 on ``scrub`` and ``dma_scrub``. The bridge raises no containment done bit,
 because the VOQ, the reassembly and the tracker carry out the flush.
@@ -799,6 +815,16 @@ input 8 and the tag protocol.
    * - ``reset``
      - Reset in mid-traffic, quiet handshakes in reset, accesses presented
        in the first cycle after reset, traffic afterwards
+   * - ``init_ready``
+     - No AXI ready or valid of either port until initialization ends after
+       a reset in mid-traffic
+   * - ``contain_late_tag``
+     - Requests that take their tags after the tags step of their blocked
+       port are dropped, reported on ``drop_valid`` and answered once
+       within 512 cycles
+   * - ``in_error_port``
+     - CA completions of DMA reads from several ports reported on
+       ``dma_err`` with the requester's port and header
 
 The expected data of a CPU read is what the endpoint model served for it,
 because a later CPU write can change endpoint memory before the R beat

@@ -833,6 +833,21 @@ Host bridge (host)
      - Completions that wait in the bridge while their port closes and
        reopens never enter input 8
      - Exists
+   * - ``contain_late_tag``
+     - The later beats of a FIXED read, a one-beat read and a configuration
+       write that take their tags after the tags step of their blocked port
+       are dropped, reported to the tracker and answered once with SLVERR
+       (all ones for a read) within 512 cycles of the step
+     - Exists
+   * - ``in_error_port``
+     - Each CA completion of a DMA read raises ERR_COMPLETER_ABORT on
+       ``dma_err`` with the requester's port and the completion's header.
+       Good reads and a write error raise nothing there
+     - Exists
+   * - ``init_ready``
+     - After a reset in mid-traffic, no AXI ready or valid of either port is
+       raised until initialization ends
+     - Exists
 
 Completion tracker (tracker)
 ----------------------------
@@ -908,6 +923,12 @@ Completion tracker (tracker)
    * - ``empty_frees_queued``
      - The index of a request that left input 8 without a departure check is
        offered again once input 8 holds no request
+     - Exists
+   * - ``drop_after_tags``
+     - Requests to a contained port granted before, during and after its
+       containment pass and then dropped by the bridge each end exactly once,
+       with no timeout, within 68 cycles of the drop when no end is held
+       back. Requests to another port are untouched
      - Exists
 
 Forwarded-request table (peer_table)

@@ -33,7 +33,8 @@ Ports
    * - ``tag``
      - ``wk_tag_if.tracker``
      - Allocation, lookup, result and end event handshakes with the host
-       bridge (see `Host port <host.rst>`_)
+       bridge, and requests it drops toward a blocked port (see
+       `Host port <host.rst>`_)
    * - ``depart``
      - ``wk_depart_if.tracker``
      - Departure check of a host request leaving input 8 (``check``,
@@ -83,7 +84,8 @@ the generation in bits 7:6 and the index in bits 5:0.
    * - Purged
      - 1
      - Triplicated. Set when input 8 reinitializes while the request is
-       queued there, cleared at allocation
+       queued there, or when the bridge drops the request, cleared at
+       allocation
    * - Expiry stamp
      - 25
      - Triplicated. Tick count at which the request times out
@@ -218,6 +220,13 @@ unless it has also expired, and commits like a containment end. Every
 request that was queued ends within 68 cycles of ``purge`` when no end is held
 back. A request that input 8 takes after the purge cycle is not marked.
 
+The bridge raises ``drop_valid`` with ``drop_tag`` in the cycle it drops a
+tagged request toward a blocked port before the request enters input 8. If
+that tag is in use with that generation, it is marked purged, and a pass of 64
+visits starts as for ``purge``. The request ends within 68 cycles of
+``drop_valid`` when no end is held back. A request can take its tag after the
+containment pass of its port has visited the index, and this is how it ends.
+
 Meetings
 ~~~~~~~~
 
@@ -247,6 +256,10 @@ Meetings
        ordinary timeout or containment end
    * - Departure check and final completion of one tag in the same cycle
      - The completion commits and ``live`` is 0
+   * - Drop of a request and a containment or timeout end of its tag in the
+       same cycle, or drop of a tag already ended
+     - One end event. The drop marks the index at most, and the visit finds
+       the tag free or of a later generation
 
 Matching
 --------
@@ -365,8 +378,9 @@ also expired. ``tags_done`` rises once the pass is complete and its last
 candidate has committed, no later than 68 cycles after ``tags_valid`` when no
 end is held back. It stays high while ``tags_valid`` is held and falls with
 it. Every request to the port allocated by the cycle ``tags_valid`` rises is
-ended by then. A request allocated later may or may not be ended, which does
-not arise because the host bridge sends nothing to a blocked port.
+ended by then. A request allocated later may or may not be ended by the pass.
+The host bridge sends no such request into input 8. It drops the request and
+reports it on ``drop_valid``, which ends the tag (see `Requests in input 8`_).
 
 Upset protection
 ----------------

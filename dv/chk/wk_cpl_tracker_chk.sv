@@ -14,6 +14,8 @@ module wk_cpl_tracker_chk
 
     input logic                   enter_valid,
     input logic [TAG_INDEX_W-1:0] enter_index,
+    input logic                   drop_valid,
+    input logic [      TAG_W-1:0] drop_tag,
 
     input logic             lookup_valid,
     input logic             lookup_ready,
@@ -90,8 +92,12 @@ module wk_cpl_tracker_chk
 
   // Requests in input 8, which leave by the departure check, the flush of
   // their port or a reinitialization of input 8. Input 8 holding no request
-  // leaves no index queued.
+  // leaves no index queued. A request dropped before it entered is ended like
+  // one purged from input 8.
   logic [NUM_TAGS-1:0] purged;
+  logic [TAG_INDEX_W-1:0] drop_index;
+
+  assign drop_index = drop_tag[TAG_INDEX_W-1:0];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -103,6 +109,8 @@ module wk_cpl_tracker_chk
         if (depart_purge || depart_empty) queued[index] <= 1'b0;
         if (depart_purge && queued[index] && busy[index]) purged[index] <= 1'b1;
       end
+      if (drop_valid && busy[drop_index] && busy_gen[drop_index] == drop_tag[TAG_W-1:TAG_INDEX_W])
+        purged[drop_index] <= 1'b1;
       if (end_valid) purged[end_index] <= 1'b0;
       if (result_ends) purged[result_index] <= 1'b0;
       if (depart_check) queued[depart_index] <= 1'b0;
@@ -191,11 +199,15 @@ module wk_cpl_tracker_chk
   assert property (@(posedge clk) disable iff (!rst_n) alloc_go |-> !queued[alloc_index])
   else $error("wk_cpl_tracker: tag %0d granted while its last request is in input 8", alloc_index);
 
-  // an end that is no timeout comes from containment or the reinitialization of input 8
+  // an end that is no timeout comes from containment, the reinitialization of input 8 or a drop
   a_end_reason :
   assert property (@(posedge clk) disable iff (!rst_n)
       end_valid && !end_timeout |-> tags_valid || purged[end_index])
   else $error("wk_cpl_tracker: tag %0h ended with no reason", end_tag);
+
+  a_drop_not_queued :
+  assert property (@(posedge clk) disable iff (!rst_n) drop_valid |-> !queued[drop_index])
+  else $error("wk_cpl_tracker: tag %0h dropped after it entered input 8", drop_tag);
 
   a_enter_in_use :
   assert property (@(posedge clk) disable iff (!rst_n) enter_valid |-> busy[enter_index])

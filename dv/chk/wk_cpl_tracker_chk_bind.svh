@@ -7,6 +7,8 @@ bind wk_cpl_tracker wk_cpl_tracker_chk u_chk (
     .alloc_port  (tag.alloc_port),
     .enter_valid (tag.enter_valid),
     .enter_index (tag.enter_index),
+    .drop_valid  (tag.drop_valid),
+    .drop_tag    (tag.drop_tag),
     .lookup_valid(tag.lookup_valid),
     .lookup_ready(tag.lookup_ready),
     .lookup_tag  (tag.lookup_tag),

@@ -108,6 +108,8 @@ module wk_host_tb;
   wk_scrub_if dma_scrub ();
   wk_err_if err ();
   logic [PORT_W-1:0] err_port;
+  wk_err_if dma_err ();
+  logic [PORT_W-1:0] dma_err_port;
   logic [2:0] stale_count;
 
   // the block enables the bridge once all of its memories are initialized, here its two buffers
@@ -187,6 +189,8 @@ module wk_host_tb;
       .dma_scrub    (dma_scrub),
       .err          (err),
       .err_port     (err_port),
+      .dma_err      (dma_err),
+      .dma_err_port (dma_err_port),
       .stale_count  (stale_count)
   );
 
@@ -296,6 +300,26 @@ module wk_host_tb;
       for (int bit_index = 0; bit_index < NUM_ERR; bit_index++) begin
         if (err.event_pulse[bit_index]) err_count[bit_index]++;
       end
+    end
+  end
+
+  // completer aborts of dma reads, each against the requester's port with the completion's header
+  typedef struct {
+    int           port;
+    logic [127:0] hdr;
+  } abort_event_t;
+
+  abort_event_t abort_events[$];
+  abort_event_t abort_sent  [$];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if ((dma_err.event_pulse & ~(NUM_ERR'(1) << ERR_COMPLETER_ABORT)) != '0)
+        fail($sformatf("dma read error events %h", dma_err.event_pulse));
+      if (dma_err.hdr_valid != dma_err.event_pulse[ERR_COMPLETER_ABORT])
+        fail("dma read error header valid without its event");
+      if (dma_err.event_pulse[ERR_COMPLETER_ABORT])
+        abort_events.push_back('{port: int'(dma_err_port), hdr: dma_err.hdr});
     end
   end
 
@@ -476,6 +500,8 @@ module wk_host_tb;
   logic    [     7:0]      tag_ctx         [TAGS];
   lookup_t                 lookup_q        [   $];
   int                      expire_q        [   $];
+  logic    [     7:0]      contain_end_q   [   $];
+  int                      drops_seen;
   int                      unexpected_cpls;
   int                      tags_allocated;
   int                      max_busy;
@@ -1237,6 +1263,7 @@ module wk_host_tb;
       tag.end_valid    <= 1'b0;
       lookup_q.delete();
       expire_q.delete();
+      contain_end_q.delete();
     end else begin
       tag.result_valid <= 1'b0;
       tag.end_valid    <= 1'b0;
@@ -1302,6 +1329,39 @@ module wk_host_tb;
         committed = 1'b1;
       end
 
+      // requests dropped toward a blocked port, ended as by containment
+      if (tag.drop_valid) begin
+        index = int'(tag.drop_tag[5:0]);
+        drops_seen++;
+        if (tag_busy[index] && tag_gen[index] == tag.drop_tag[7:6]) begin
+          if (!blocked[tag_port[index]])
+            fail($sformatf(
+                 "tag %0h dropped toward port %0d, which is not blocked",
+                 tag.drop_tag,
+                 tag_port[index]
+                 ));
+          contain_end_q.push_back(tag.drop_tag);
+        end
+      end
+
+      // tags ended by containment, one per cycle when no result commits
+      if (!committed && expire_q.size() == 0 && contain_end_q.size() != 0 && tag.end_ready) begin
+        logic [7:0] ended;
+        ended = contain_end_q.pop_front();
+        index = int'(ended[5:0]);
+        if (tag_busy[index] && tag_gen[index] == ended[7:6]) begin
+          tag_busy[index] = 1'b0;
+          tag.end_valid   <= 1'b1;
+          tag.end_tag     <= ended;
+          tag.end_timeout <= 1'b0;
+          tag.end_port    <= PORT_W'(tag_port[index]);
+          tag.end_config  <= tag_cfg[index];
+          tag.end_write   <= tag_write[index];
+          tag.end_ctx     <= tag_ctx[index];
+          tag_gen[index] = tag_gen[index] + 1'b1;
+        end
+      end
+
       // tags ended by the test, one per cycle when no result commits
       if (!committed && expire_q.size() != 0 && tag.end_ready) begin
         index = expire_q.pop_front();
@@ -1330,6 +1390,16 @@ module wk_host_tb;
 
   task automatic expire_busy_tags();
     for (int index = 0; index < TAGS; index++) if (tag_busy[index]) expire_q.push_back(index);
+  endtask
+
+  // the tags step of a port's containment, which ends the tags in use toward it
+  task automatic contain_tags(input int port);
+    @(posedge clk);
+    for (int index = 0; index < TAGS; index++) begin
+      if (tag_busy[index] && tag_port[index] == port)
+        contain_end_q.push_back({tag_gen[index], 6'(index)});
+    end
+    while (contain_end_q.size() != 0) @(posedge clk);
   endtask
 
   // host memory behind the axi4 manager, with the inbound expectations
@@ -1675,6 +1745,7 @@ module wk_host_tb;
       end
       if (!bad) fail("error completion for a read of good memory");
       if (tlp.dwords() != 0) fail("error completion with data");
+      if (tlp.status() == CPL_CA) abort_sent.push_back('{port: state.src, hdr: tlp.beat(0)});
       in_cpl[key].done = 1'b1;
       in_reads_open--;
       in_errors++;
@@ -2948,7 +3019,10 @@ module wk_host_tb;
     logic [63:0] base;
     logic [15:0] rid;
     base = 64'h0000_000B_0000_0000;
-    rid = {sec_bus_of(3), 8'h00};
+    rid  = {sec_bus_of(3), 8'h00};
+
+    // the closures must find the write and the reads already taken by the manager
+    while (!init_done) @(posedge clk);
     stale_seen = 0;
     mem_b_rate = 0;
     dma_write(1, base, 16, 4'hF, 4'hF, {sec_bus_of(1), 8'h00}, 1'b0);
@@ -3025,8 +3099,9 @@ module wk_host_tb;
     end
     drain();
     if (in_errors != 1) fail($sformatf("%0d error completions, 1 expected", in_errors));
-    if (err_count[ERR_COMPLETER_ABORT] != 1)
-      fail($sformatf("%0d completer abort events", err_count[ERR_COMPLETER_ABORT]));
+    if (abort_events.size() != 1 || err_count[ERR_COMPLETER_ABORT] != 0)
+      fail($sformatf(
+           "%0d completer abort events", abort_events.size() + err_count[ERR_COMPLETER_ABORT]));
     if (in_reads_open != 0) fail($sformatf("%0d reads never answered", in_reads_open));
   endtask
 
@@ -3046,9 +3121,11 @@ module wk_host_tb;
     dma_write(3, 64'h0000_0003_0000_9400, 8, 4'hF, 4'hF, {sec_bus_of(3), 8'h00}, 1'b0);
     drain();
     if (in_errors != 14) fail($sformatf("%0d error completions", in_errors));
-    if (err_count[ERR_COMPLETER_ABORT] != 8 || err_count[ERR_UNSUPPORTED] != 8)
+    if (abort_events.size() != 7 || err_count[ERR_COMPLETER_ABORT] != 1 ||
+        err_count[ERR_UNSUPPORTED] != 8)
       fail($sformatf(
-           "error events: %0d completer abort, %0d unsupported",
+           "error events: %0d and %0d completer abort, %0d unsupported",
+           abort_events.size(),
            err_count[ERR_COMPLETER_ABORT],
            err_count[ERR_UNSUPPORTED]
            ));
@@ -3075,6 +3152,18 @@ module wk_host_tb;
     mem_ar_rate = 100;
     drain();
   endtask
+
+  // and every axi handshake stays closed until initialization ends
+  logic init_done;
+
+  assign init_done = scrub.init_done && dma_scrub.init_done;
+
+  always @(posedge clk) begin
+    if (!init_done && (s_axi_awready || s_axi_wready || s_axi_arready || s_axi_bvalid ||
+                       s_axi_rvalid || m_axi_awvalid || m_axi_wvalid || m_axi_arvalid ||
+                       m_axi_bready || m_axi_rready))
+      fail($sformatf("axi handshake open before initialization ended (rst_n %0b)", rst_n));
+  end
 
   // every ready of the bridge stays low in reset and in the cycle it ends
   always @(posedge clk) begin
@@ -3166,6 +3255,135 @@ module wk_host_tb;
     drain();
   endtask
 
+  // Reads and configuration writes to a contained port that take their tags
+  // only after its tags step are dropped in the bridge, and each gets exactly
+  // one error response within 512 cycles of the step. The waiting request is
+  // the later half of a fixed burst in the first round and a one-beat read in
+  // the second.
+  task automatic test_contain_late_tag();
+    int tags_end;
+    int sent;
+    for (int round = 0; round < 2; round++) begin
+      ep_drop = 1;
+      sent = cpu_reads_seen;
+      for (int k = 0; k < 60 + 4 * round; k++) begin
+        cpu_read(8'(k % 4), mem_addr(3, 32'h1000 + 32'(64 * k)), 0, 4, 2'b01, READ_ERROR, 2'b10);
+      end
+      while (cpu_reads_seen < sent + 60 + 4 * round) @(posedge clk);
+      if (round == 0) begin
+        cpu_read(8'd5, mem_addr(3, 32'h80_1002), 7, 1, 2'b00, READ_ERROR, 2'b10);
+        while (cpu_reads_seen < sent + 64) @(posedge clk);
+      end else begin
+        cpu_read(8'd6, mem_addr(3, 32'h2000), 0, 4, 2'b01, READ_ERROR, 2'b10);
+      end
+      single_write(8'd8, ecam_addr(sec_bus_of(3), 0, 0, 12'h10), 32'h55, 4'hF, EXPECT_NONE, 2'b10,
+                   3);
+      wait_cycles(100);
+      if (cpu_reads_seen != sent + 64 || tag_busy != '1)
+        fail($sformatf("%0d reads sent before the block", cpu_reads_seen - sent));
+
+      blocked[3] = 1'b1;
+      wait_cycles(80);
+      contain_tags(3);
+      tags_end = cycle;
+      while ((r_outstanding != 0 || b_outstanding != 0) && cycle < tags_end + 512) @(posedge clk);
+      if (r_outstanding != 0 || b_outstanding != 0) begin
+        fail($sformatf(
+             "%0d reads and %0d writes unanswered 512 cycles after the tags step",
+             r_outstanding,
+             b_outstanding
+             ));
+      end
+      drain();
+      if (cpu_reads_seen != sent + 64 || wr_tlps_seen != 0)
+        fail("a request entered the host input while its port was blocked");
+      blocked = '0;
+      ep_drop = 0;
+      dropped_q.delete();
+    end
+    if (drops_seen != 7) fail($sformatf("%0d requests dropped, 7 expected", drops_seen));
+  endtask
+
+  // a completer abort of a dma read is reported against the requester's port
+  // with the header of the completion, and write errors are not
+  task automatic test_in_error_port();
+    mem_slverr_base = 64'h0000_0003_0000_5000;
+    dma_read(2, 64'h0000_0003_0000_5000, 8, 4'hF, 4'hF, {sec_bus_of(2), 8'h00}, 8'd9, 1'b0);
+    drain();
+    for (int k = 0; k < 8; k++) begin
+      automatic int port = (3 * k + 1) % NUM_ROOT_PORTS;
+      dma_read(port, 64'h0000_0003_0000_5000 + 64'(256 * k), 4 + 4 * k, 4'hF, 4'hF, {
+               sec_bus_of(port), 8'(k)}, 8'(20 + k), 1'b0);
+      dma_read(port, 64'h0000_0003_0000_2000 + 64'(256 * k), 16, 4'hF, 4'hF, {
+               sec_bus_of(port), 8'(k)}, 8'(40 + k), 1'b0);
+    end
+    dma_write(3, 64'h0000_0003_0000_5800, 8, 4'hF, 4'hF, {sec_bus_of(3), 8'h00}, 1'b0);
+    drain();
+    if (abort_sent.size() != 9)
+      fail($sformatf("%0d completer abort completions, 9 expected", abort_sent.size()));
+    if (abort_events.size() != abort_sent.size()) begin
+      fail($sformatf(
+           "%0d completer abort events for %0d completions", abort_events.size(), abort_sent.size()
+           ));
+    end
+    for (int k = 0; k < abort_events.size() && k < abort_sent.size(); k++) begin
+      if (abort_events[k].port != abort_sent[k].port)
+        fail($sformatf(
+             "completer abort %0d reported at port %0d, expected %0d",
+             k,
+             abort_events[k].port,
+             abort_sent[k].port
+             ));
+      if (abort_events[k].hdr[95:0] != abort_sent[k].hdr[95:0])
+        fail($sformatf(
+             "completer abort %0d header %h, expected %h",
+             k,
+             abort_events[k].hdr[95:0],
+             abort_sent[k].hdr[95:0]
+             ));
+    end
+    if (err_count[ERR_COMPLETER_ABORT] != 1)
+      fail($sformatf(
+           "%0d write errors reported on the port 8 events", err_count[ERR_COMPLETER_ABORT]));
+  endtask
+
+  // no axi handshake opens while the bridge initializes after a reset in mid-traffic
+  task automatic test_init_ready();
+    int closed;
+    for (int k = 0; k < 20; k++) begin
+      random_write(8'($urandom_range(3)), $urandom_range(7), 1'b0, 15, 0);
+      random_read(8'($urandom_range(3)), $urandom_range(7), 15);
+      dma_write(k % 8, 64'h0000_0004_0000_0000 + 64'(k) * 64'h1000, 64, 4'hF, 4'hF, {
+                sec_bus_of(k % 8), 8'h00}, 1'b0);
+      dma_read(k % 8, 64'h0000_0004_0100_0000 + 64'(k) * 64'h1000, 64, 4'hF, 4'hF, {
+               sec_bus_of(k % 8), 8'h00}, 8'(k), 1'b0);
+    end
+    wait_cycles(300);
+    rst_n <= 1'b0;
+    wait_cycles(1);
+    clear_bench();
+    expire_q.delete();
+    wait_cycles(8);
+    clear_bench();
+    rst_n <= 1'b1;
+    @(posedge clk);
+    closed = 0;
+    while (!init_done) begin
+      @(posedge clk);
+      closed++;
+    end
+    if (closed < 512) fail($sformatf("initialization ended %0d cycles after reset", closed));
+    wait_cycles(2);
+    if (!m_axi_bready || !m_axi_rready) fail("manager responses not taken after initialization");
+    for (int k = 0; k < 8; k++) begin
+      dma_write(k, 64'h0000_0004_0200_0000 + 64'(k) * 64'h1000, 16, 4'hF, 4'hF, {
+                sec_bus_of(k), 8'h00}, 1'b0);
+      dma_read(k, 64'h0000_0004_0300_0000 + 64'(k) * 64'h1000, 16, 4'hF, 4'hF, {sec_bus_of(k), 8'h00
+               }, 8'(k), 1'b0);
+    end
+    drain();
+  endtask
+
   initial begin
     errors = 0;
     serves = 0;
@@ -3211,6 +3429,9 @@ module wk_host_tb;
       "in_stale_wrap": test_in_stale_wrap();
       "in_stale_held": test_in_stale_held();
       "reset": test_reset();
+      "contain_late_tag": test_contain_late_tag();
+      "in_error_port": test_in_error_port();
+      "init_ready": test_init_ready();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

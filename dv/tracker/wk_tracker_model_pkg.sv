@@ -37,6 +37,7 @@ package wk_tracker_model_pkg;
     bit     departed;
     bit     queued;
     bit     purged;
+    bit     dropped;
   } tag_t;
 
   function automatic int byte_count_value(int byte_count);
@@ -57,6 +58,7 @@ package wk_tracker_model_pkg;
     int     departures;
     int     kills;
     int     purged_ends;
+    int     dropped_ends;
 
     function new();
       reset();
@@ -74,6 +76,7 @@ package wk_tracker_model_pkg;
       departures = 0;
       kills = 0;
       purged_ends = 0;
+      dropped_ends = 0;
     endfunction
 
     function int outstanding();
@@ -114,6 +117,18 @@ package wk_tracker_model_pkg;
       tags[index].late_reported = 1'b0;
       tags[index].departed = 1'b0;
       tags[index].purged = 1'b0;
+      tags[index].dropped = 1'b0;
+      return "";
+    endfunction
+
+    // A request dropped toward a blocked port before it entered input 8 is to
+    // be ended. A drop of a tag ending in the same cycle is allowed and changes nothing.
+    function string drop(int tag);
+      int index = tag % NUM_TAGS;
+      int gen = tag / NUM_TAGS;
+      if (!tags[index].busy || tags[index].gen != gen) return "";
+      if (tags[index].queued) return $sformatf("tag %0h dropped after it entered input 8", tag);
+      tags[index].dropped = 1'b1;
       return "";
     endfunction
 
@@ -246,6 +261,8 @@ package wk_tracker_model_pkg;
         timeouts++;
       end else if (entry.purged) begin
         purged_ends++;
+      end else if (entry.dropped) begin
+        dropped_ends++;
       end else begin
         if (!tags_valid || tags_port != entry.port) begin
           return $sformatf("tag %0h ended by containment of port %0d", tag, entry.port);
@@ -254,6 +271,7 @@ package wk_tracker_model_pkg;
       end
       tags[index].busy = 1'b0;
       tags[index].purged = 1'b0;
+      tags[index].dropped = 1'b0;
       tags[index].gen  = (gen + 1) % 4;
       return "";
     endfunction

@@ -92,6 +92,7 @@ module wk_tracker_tb;
   lookup_req_t              lookup_queue      [$];
   depart_req_t              depart_queue      [$];
   depart_req_t              enter_queue       [$];
+  depart_req_t              drop_queue        [$];
   int                       end_ready_percent;
   bit                       purge_request = 1'b0;
   bit                       input8_empty = 1'b0;
@@ -134,6 +135,7 @@ module wk_tracker_tb;
     depart.purge         = 1'b0;
     depart.empty         = input8_empty;
     tag_bus.enter_valid  = 1'b0;
+    tag_bus.drop_valid   = 1'b0;
     if (rst_n && purge_request) begin
       depart.purge  = 1'b1;
       purge_request = 1'b0;
@@ -143,6 +145,12 @@ module wk_tracker_tb;
       request             = enter_queue.pop_front();
       tag_bus.enter_valid = 1'b1;
       tag_bus.enter_index = TAG_INDEX_W'(request.tag);
+    end
+    if (rst_n && drop_queue.size() > 0 && drop_queue[0].at <= cycle) begin
+      depart_req_t request;
+      request            = drop_queue.pop_front();
+      tag_bus.drop_valid = 1'b1;
+      tag_bus.drop_tag   = TAG_W'(request.tag);
     end
     if (rst_n && depart_queue.size() > 0 && depart_queue[0].at <= cycle) begin
       depart_req_t request;
@@ -222,6 +230,10 @@ module wk_tracker_tb;
   longint                                     purge_stalls;
   int                                         purge_due_index  [$];
   longint                                     purge_due_grant  [$];
+  int                                         drop_due_index   [$];
+  longint                                     drop_due_grant   [$];
+  longint                                     drop_due_at      [$];
+  longint                                     drop_due_stalls  [$];
 
   task automatic monitor_reset();
     model.reset();
@@ -280,6 +292,35 @@ module wk_tracker_tb;
       end
 
       if (depart.empty) model.release_queued();
+
+      // a request dropped before it entered input 8 must end within a pass
+      if (tag_bus.drop_valid) begin
+        int index;
+        index = int'(tag_bus.drop_tag) % NUM_TAGS;
+        if (model.tags[index].busy && model.tags[index].gen == int'(tag_bus.drop_tag) / NUM_TAGS)
+        begin
+          drop_due_index.push_back(index);
+          drop_due_grant.push_back(model.tags[index].granted_at);
+          drop_due_at.push_back(cycle);
+          drop_due_stalls.push_back(model.stalls);
+        end
+        message = model.drop(int'(tag_bus.drop_tag));
+        if (message != "") fail(message);
+      end
+      while (drop_due_index.size() != 0 &&
+             cycle - drop_due_at[0] > TAGS_DONE_CYCLES + model.stalls - drop_due_stalls[0]) begin
+        automatic int index = drop_due_index.pop_front();
+        automatic longint granted = drop_due_grant.pop_front();
+        automatic longint dropped = drop_due_at.pop_front();
+        void'(drop_due_stalls.pop_front());
+        if (model.tags[index].busy && model.tags[index].granted_at == granted) begin
+          fail($sformatf(
+               "tag %0d still in use %0d cycles after its request was dropped",
+               index,
+               cycle - dropped
+               ));
+        end
+      end
 
       if (depart.check) begin
         int index;
@@ -611,6 +652,11 @@ module wk_tracker_tb;
     lookup_queue.delete();
     depart_queue.delete();
     enter_queue.delete();
+    drop_queue.delete();
+    drop_due_index.delete();
+    drop_due_grant.delete();
+    drop_due_at.delete();
+    drop_due_stalls.delete();
     tags_valid = 1'b0;
     repeat (cycles) @(negedge clk);
     rst_n = 1'b1;
@@ -627,7 +673,7 @@ module wk_tracker_tb;
 
   task automatic wait_queues();
     while (alloc_queue.size() > 0 || lookup_queue.size() > 0 || depart_queue.size() > 0 ||
-           enter_queue.size() > 0) begin
+           enter_queue.size() > 0 || drop_queue.size() > 0) begin
       @(negedge clk);
     end
   endtask
@@ -1486,6 +1532,50 @@ module wk_tracker_tb;
     if (contain.tags_done) fail("tags_done held after tags_valid fell");
   endtask
 
+  // Requests to a contained port that take their tags before, during or after
+  // its tags step are dropped by the bridge, and each ends exactly once with no timeout.
+  task automatic test_drop_after_tags();
+    int tag;
+    configure(383, 50_000);
+    for (int round = 0; round < 8; round++) begin
+      end_ready_percent = (round % 2 == 0) ? 100 : 50;
+      for (int request = 0; request < 24; request++) begin
+        queue_alloc(cycle, request % 5 == 4, request % 7 == 6, request % 3 == 0 ? 2 : 3, 64, 0,
+                    request);
+      end
+      wait_queues();
+
+      // the first grants of the port go before the step, the rest during and after it
+      fork
+        begin
+          wait_cycles(4);
+          contain_port(3);
+        end
+        for (int k = 0; k < 14; k++) begin
+          automatic int ctx = 100 + 16 * round + k;
+          wait_cycles($urandom_range(0, 3 + round));
+          grant_now(k % 4 == 3, k % 4 == 2, 3, 64, 0, ctx, tag);
+          drop_queue.push_back('{at: cycle + longint'($urandom_range(0, 2)), tag: tag});
+        end
+      join
+      wait_queues();
+      wait_cycles(2 * TAGS_DONE_CYCLES);
+
+      for (int k = 0; k < 14; k++) begin
+        automatic int ctx = 100 + 16 * round + k;
+        if (!end_at_ctx.exists(ctx)) fail($sformatf("dropped request %0h never ended", ctx));
+        else if (end_timeout_ctx[ctx])
+          fail($sformatf("dropped request %0h ended as a timeout", ctx));
+      end
+      if (model.outstanding() != 8) begin
+        fail($sformatf("%0d requests outstanding, expected the 8 of port 2", model.outstanding()));
+      end
+      contain_port(2);
+      if (model.outstanding() != 0) fail("requests of port 2 left after its containment");
+    end
+    if (model.dropped_ends == 0) fail("no end was due to a drop");
+  endtask
+
   // containment ends the tags of its port only, also against timeouts and lookups
   task automatic test_contain_ends_port();
     int ended;
@@ -1895,6 +1985,7 @@ module wk_tracker_tb;
       "queued_wrap": test_queued_wrap();
       "purge_queued": test_purge_queued();
       "empty_frees_queued": test_empty_frees_queued();
+      "drop_after_tags": test_drop_after_tags();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 

@@ -43,6 +43,10 @@ interface wk_tag_if;
   logic                    enter_valid;
   logic [ TAG_INDEX_W-1:0] enter_index;
 
+  // a tagged request dropped toward a blocked port before it entered input 8
+  logic                    drop_valid;
+  logic [       TAG_W-1:0] drop_tag;
+
   // tag ended without a completion
   logic                    end_ready;
   logic                    end_valid;
@@ -66,6 +70,7 @@ interface wk_tag_if;
       input result_valid, result_match, result_final, result_error, result_config, result_write,
       result_ctx,
       output enter_valid, enter_index,
+      output drop_valid, drop_tag,
       input end_valid, end_tag, end_timeout, end_port, end_config, end_write, end_ctx,
       output end_ready
   );
@@ -79,6 +84,7 @@ interface wk_tag_if;
       output result_valid, result_match, result_final, result_error, result_config, result_write,
       result_ctx,
       input enter_valid, enter_index,
+      input drop_valid, drop_tag,
       output end_valid, end_tag, end_timeout, end_port, end_config, end_write, end_ctx,
       input end_ready
   );

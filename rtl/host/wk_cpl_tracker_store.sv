@@ -36,6 +36,11 @@ module wk_cpl_tracker_store
     input logic purge,
     input logic empty,
 
+    // request dropped toward a blocked port before it entered input 8
+    input logic          drop_we,
+    input wk_tag_index_t drop_index,
+    input wk_tag_gen_t   drop_gen,
+
     // voted contents
     output wk_tag_state_t    [NUM_TAGS-1:0]             state,
     output logic             [NUM_TAGS-1:0]             departed,
@@ -60,12 +65,15 @@ module wk_cpl_tracker_store
     logic          state_hit;
     logic          enter_hit;
     logic          leave_hit;
+    logic          drop_hit;
     wk_tag_state_t state_next;
 
     assign alloc_hit = alloc_we && alloc_index == wk_tag_index_t'(tag);
     assign state_hit = state_we && state_index == wk_tag_index_t'(tag);
     assign state_next = alloc_hit ? '{valid: 1'b1, gen: state[tag].gen} : state_d;
     assign enter_hit = enter_we && enter_index == wk_tag_index_t'(tag);
+    assign drop_hit = drop_we && drop_index == wk_tag_index_t'(tag) && state[tag].valid &&
+        state[tag].gen == drop_gen;
     assign leave_hit  = (leave_we && leave_index == wk_tag_index_t'(tag)) || flushed[tag] || purge ||
         empty;
 
@@ -106,14 +114,15 @@ module wk_cpl_tracker_store
         .disagree(queued_mismatch[tag])
     );
 
-    // A request that was queued when input 8 reinitialized is ended by the
-    // sweeper. The mark stays until the index is granted again.
+    // A request that was queued when input 8 reinitialized, or dropped before
+    // it entered, is ended by the sweeper. The mark stays until the index is
+    // granted again.
     wk_tmr_reg #(
         .WIDTH(1)
     ) u_purged (
         .clk     (clk),
         .rst_n   (rst_n),
-        .we      (alloc_hit || (purge && queued[tag] && state[tag].valid)),
+        .we      (alloc_hit || (purge && queued[tag] && state[tag].valid) || drop_hit),
         .d       (!alloc_hit),
         .q       (purged[tag]),
         .disagree(purged_mismatch[tag])

@@ -13,8 +13,9 @@ module wk_cpl_tracker_sweep
     input  logic [PORT_W-1:0] tags_port,
     output logic              tags_done,
 
-    // requests of input 8 ended by its reinitialization
+    // requests of input 8 ended by its reinitialization, or dropped before they entered
     input logic                purge,
+    input logic                drop,
     input logic [NUM_TAGS-1:0] purged,
 
     // voted tag store
@@ -96,8 +97,8 @@ module wk_cpl_tracker_sweep
       ctrl_next.contain_left = ctrl.contain_left - PASS_W'(1);
     end
 
-    // the marks are written at the end of the purge cycle, so its own visit does not count
-    if (purge) ctrl_next.purge_left = PASS_VISITS;
+    // the marks are written at the end of the purge or drop cycle, so its own visit does not count
+    if (purge || drop) ctrl_next.purge_left = PASS_VISITS;
     else if (visit_go && ctrl.purge_left != '0) ctrl_next.purge_left = ctrl.purge_left - PASS_W'(1);
 
     unique case (ctrl.contain_pass)

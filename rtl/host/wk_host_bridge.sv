@@ -91,6 +91,10 @@ module wk_host_bridge
     // root port of an unexpected completion reported on err
     output logic [PORT_W-1:0] err_port,
 
+    // errors of dma reads, against the requester's root port on dma_err_port
+    wk_err_if.src dma_err,
+    output logic [PORT_W-1:0] dma_err_port,
+
     // stale manager responses and reads consumed in this cycle
     output logic [2:0] stale_count
 );
@@ -385,6 +389,7 @@ module wk_host_bridge
   wk_host_mgr u_mgr (
       .clk             (clk),
       .rst_n           (rst_n),
+      .enable          (enable),
       .in_valid        (from_reasm.valid),
       .in_ready        (from_reasm.ready),
       .in_data         (from_reasm.data),
@@ -461,6 +466,7 @@ module wk_host_bridge
   logic                             err_abort;
   logic                             err_unsupported;
   logic         [       BEAT_W-1:0] gen_err_hdr;
+  logic         [       PORT_W-1:0] gen_err_port;
   logic                             dma_sbe;
   logic                             dma_dbe;
   logic                             stale_cpl;
@@ -484,7 +490,7 @@ module wk_host_bridge
       .m_axi_rresp    (m_axi_rresp),
       .m_axi_rvalid   (m_axi_rvalid),
       .m_axi_rready   (m_axi_rready),
-      .buf_ready      (dma_buf_ready),
+      .buf_ready      (dma_buf_ready && enable),
       .wr_valid       (dma_wr_valid),
       .wr_addr        (dma_wr_addr),
       .wr_data        (dma_wr_data),
@@ -527,6 +533,7 @@ module wk_host_bridge
       .err_abort      (err_abort),
       .err_unsupported(err_unsupported),
       .err_hdr        (gen_err_hdr),
+      .err_port       (gen_err_port),
       .err_sbe        (dma_sbe),
       .err_dbe        (dma_dbe),
       .stale_cpl      (stale_cpl)
@@ -708,6 +715,8 @@ module wk_host_bridge
       .end_tag         (tag.end_tag),
       .enter_valid     (tag.enter_valid),
       .enter_index     (tag.enter_index),
+      .drop_valid      (tag.drop_valid),
+      .drop_tag        (tag.drop_tag),
       .blocked         (contain.blocked[NUM_ROOT_PORTS-1:0]),
       .epoch_event     (epoch_event_q),
       .stale_out       (stale_out),
@@ -746,32 +755,27 @@ module wk_host_bridge
   assign discard.kind = DISCARD_POSTED;
 
   // error events
-  logic [1:0] abort_held_q;
   logic [1:0] unsupported_held_q;
-  logic [1:0] abort_waiting;
   logic [1:0] unsupported_waiting;
 
-  // A manager write error that meets a completion error of its kind waits
+  // A manager write error that meets an unsupported request completion waits
   // for a later cycle, so that every error gives its own pulse.
-  assign abort_waiting       = abort_held_q + 2'(err_write_slverr);
   assign unsupported_waiting = unsupported_held_q + 2'(err_write_decerr);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       err.event_pulse    <= '0;
       err.hdr_valid      <= 1'b0;
-      abort_held_q       <= '0;
       unsupported_held_q <= '0;
     end else begin
       err.event_pulse <= '0;
       err.event_pulse[ERR_UNEXPECTED_CPL] <= err_unexpected;
       err.event_pulse[ERR_POISONED] <= err_poisoned;
-      err.event_pulse[ERR_COMPLETER_ABORT] <= err_abort || abort_waiting != '0;
+      err.event_pulse[ERR_COMPLETER_ABORT] <= err_write_slverr;
       err.event_pulse[ERR_UNSUPPORTED] <= err_unsupported || unsupported_waiting != '0;
       err.event_pulse[ERR_CORR_INTERNAL] <= err_sbe || dma_sbe;
       err.event_pulse[ERR_UNCORR_INTERNAL] <= err_dbe || dma_dbe;
-      err.hdr_valid <= err_unexpected || err_poisoned || err_abort || err_unsupported;
-      abort_held_q <= abort_waiting - 2'(!err_abort && abort_waiting != '0);
+      err.hdr_valid <= err_unexpected || err_poisoned || err_unsupported;
       unsupported_held_q <= unsupported_waiting - 2'(!err_unsupported && unsupported_waiting != '0);
     end
   end
@@ -779,6 +783,23 @@ module wk_host_bridge
   always_ff @(posedge clk) begin
     err.hdr  <= (err_unexpected || err_poisoned) ? cpl_err_hdr : gen_err_hdr;
     err_port <= cpl_err_port;
+  end
+
+  // completer aborts of dma reads
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      dma_err.event_pulse <= '0;
+      dma_err.hdr_valid   <= 1'b0;
+    end else begin
+      dma_err.event_pulse <= '0;
+      dma_err.event_pulse[ERR_COMPLETER_ABORT] <= err_abort;
+      dma_err.hdr_valid <= err_abort;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    dma_err.hdr  <= gen_err_hdr;
+    dma_err_port <= gen_err_port;
   end
 
 endmodule

@@ -41,6 +41,7 @@ module wk_host_cplgen
     output logic              err_abort,
     output logic              err_unsupported,
     output logic [BEAT_W-1:0] err_hdr,
+    output logic [PORT_W-1:0] err_port,
     output logic              err_sbe,
     output logic              err_dbe,
 
@@ -379,6 +380,7 @@ module wk_host_cplgen
 
   assign err_abort = fmt_go && !sink && cpl_sop && desc.status == CPL_CA;
   assign err_unsupported = fmt_go && !sink && cpl_sop && desc.status == CPL_UR;
+  assign err_port = desc.port;
 
   assign beat_take = fmt_go && need_chunk;
   assign entry_pop = beat_take && (second_q || !entry.two);

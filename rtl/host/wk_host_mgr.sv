@@ -5,6 +5,9 @@ module wk_host_mgr
     input logic clk,
     input logic rst_n,
 
+    // initialization of the block has ended
+    input logic enable,
+
     // tlps released at output 8
     input  logic                      in_valid,
     output logic                      in_ready,
@@ -214,7 +217,7 @@ module wk_host_mgr
 
   always_ff @(posedge clk) begin
     if (!rst_n) live_q <= 1'b0;
-    else live_q <= 1'b1;
+    else live_q <= enable;
   end
 
   // the fill level of this fifo is not needed

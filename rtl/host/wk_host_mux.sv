@@ -53,6 +53,8 @@ module wk_host_mux
     input  logic [       TAG_W-1:0] end_tag,
     output logic                    enter_valid,
     output logic [ TAG_INDEX_W-1:0] enter_index,
+    output logic                    drop_valid,
+    output logic [       TAG_W-1:0] drop_tag,
 
     // root ports closed by containment or a port reset, and the cycle each input closes
     input logic [NUM_ROOT_PORTS-1:0] blocked,
@@ -181,7 +183,9 @@ module wk_host_mux
   // Output register. A request is dropped here when its tag ends or its port
   // is blocked while it waits. The tracker releases the tags queued toward a
   // port once that port's flush is over, which holds only if nothing enters
-  // input 8 toward a blocked port.
+  // input 8 toward a blocked port. A request dropped for its port is reported
+  // on drop_valid so that the tracker ends its tag, because the tag may have
+  // been taken after containment ended the tags of that port.
   assign port_blocked = out_tagged_q && blocked[out_meta.dest[2:0]];
   assign out_valid = rst_n && out_valid_q && !(out_sop && sop_sent_q) && !port_blocked && !reopened;
   assign transfer = out_valid && out_ready;
@@ -201,6 +205,8 @@ module wk_host_mux
 
   assign enter_valid = transfer && out_sop && out_tagged_q;
   assign enter_index = out_tag_q[TAG_INDEX_W-1:0];
+  assign drop_valid = out_valid_q && port_blocked;
+  assign drop_tag = out_tag_q;
   assign can_load = rst_n && (!out_valid_q || transfer);
   assign load_src = locked_q ? lock_src_q : pick;
   assign load = can_load && !sink_q && (locked_q ? src_valid[lock_src_q] : start);

@@ -177,6 +177,9 @@ module wk_rc
   wk_err_if tracker_err[NUM_ROOT_PORTS] ();
   wk_err_if host_err ();
   logic [PORT_W-1:0] host_err_port;
+  wk_err_if host_dma_err ();
+  logic [PORT_W-1:0] host_dma_err_port;
+  logic [NUM_ROOT_PORTS-1:0] host_abort;
   logic [2:0] host_stale;
   logic [NUM_ROOT_PORTS-1:0] host_unexpected;
   wk_err_if quota_err ();
@@ -322,12 +325,19 @@ module wk_rc
 
     // An unexpected completion is logged with the header that the host bridge
     // reports, against the root port it came from, so the tracker's copy is dropped.
+    // A completer abort of a dma read goes to the requester's port, and its
+    // header wins because its class is the lower.
     assign host_unexpected[p] = host_err.event_pulse[ERR_UNEXPECTED_CPL] &&
         host_err_port == PORT_W'(p);
+    assign host_abort[p] = host_dma_err.event_pulse[ERR_COMPLETER_ABORT] &&
+        host_dma_err_port == PORT_W'(p);
     assign unit_err[p*ERR_SRC+3].event_pulse = (tracker_err[p].event_pulse &
-        ~(NUM_ERR'(1) << ERR_UNEXPECTED_CPL)) | (NUM_ERR'(host_unexpected[p]) << ERR_UNEXPECTED_CPL);
-    assign unit_err[p*ERR_SRC+3].hdr_valid = tracker_err[p].hdr_valid || host_unexpected[p];
-    assign unit_err[p*ERR_SRC+3].hdr = host_unexpected[p] ? host_err.hdr : tracker_err[p].hdr;
+        ~(NUM_ERR'(1) << ERR_UNEXPECTED_CPL)) | (NUM_ERR'(host_unexpected[p]) << ERR_UNEXPECTED_CPL) |
+        (NUM_ERR'(host_abort[p]) << ERR_COMPLETER_ABORT);
+    assign unit_err[p*ERR_SRC+3].hdr_valid = tracker_err[p].hdr_valid || host_unexpected[p] ||
+        host_abort[p];
+    assign unit_err[p*ERR_SRC+3].hdr = host_abort[p] ? host_dma_err.hdr :
+        host_unexpected[p] ? host_err.hdr : tracker_err[p].hdr;
 
     assign credit[p].blocked = contain.blocked[p];
     assign credit[p].held = contain.held[p];
@@ -490,6 +500,8 @@ module wk_rc
       .dma_scrub    (scrub_ram[RAM_DMABUF]),
       .err          (host_err),
       .err_port     (host_err_port),
+      .dma_err      (host_dma_err),
+      .dma_err_port (host_dma_err_port),
       .stale_count  (host_stale)
   );
 
