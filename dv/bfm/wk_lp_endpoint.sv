@@ -15,6 +15,7 @@ module wk_lp_endpoint
   bit was_up;
 
   function automatic void queue_answer(wk_ep dev, wk_tlp tlp);
+    void'(dev.with_digest(tlp));
     if (dev.late_cpl > 0) begin
       dev.late_q.push_back(tlp);
       dev.late_cycle.push_back(cycle + longint'(dev.late_cpl));

@@ -142,6 +142,9 @@ package wk_lp_pkg;
     wk_tlp late_q[$];
     longint unsigned late_cycle[$];
 
+    // every tlp the device sends carries a digest
+    bit digest;
+
     // what the endpoint has received, for the tests
     wk_tlp received[$];
     int writes_received;
@@ -242,7 +245,7 @@ package wk_lp_pkg;
         if (count > mps()) count = mps();
         if (count > room) count = room;
         for (int i = 0; i < count; i++) piece.push_back(payload[done+i]);
-        issue_q.push_back(wk_tb_pkg::mem_write(start, piece, id(), 8'h00, ro, ido));
+        issue_q.push_back(with_digest(wk_tb_pkg::mem_write(start, piece, id(), 8'h00, ro, ido)));
         done += count;
         if (count == 0) break;
       end
@@ -258,12 +261,24 @@ package wk_lp_pkg;
         return null;
       end
       req = new();
-      req.tlp = wk_tb_pkg::mem_read(addr, count, id(), 8'(tag), ro, ido);
+      req.tlp = with_digest(wk_tb_pkg::mem_read(addr, count, id(), 8'(tag), ro, ido));
       req.addr = addr;
       req.bytes_expected = count == 0 ? 1 : count;
       outstanding[tag] = req;
       issue_q.push_back(req.tlp);
       return req;
+    endfunction
+
+    // TD set and an ECRC after the payload, which the block carries without checking
+    function wk_tlp with_digest(wk_tlp tlp);
+      bytes_t bytes;
+      logic [31:0] ecrc;
+      if (!digest) return tlp;
+      tlp.b[2][7] = 1'b1;
+      bytes = tlp.b;
+      ecrc = crc32(bytes, 0, bytes.size());
+      for (int i = 0; i < 4; i++) tlp.b.push_back(ecrc[8*i+:8]);
+      return tlp;
     endfunction
 
     function void send_message(logic [7:0] code, logic [2:0] route, logic [15:0] dest);

@@ -226,6 +226,7 @@ function bit completion_piece(wk_exp entry, wk_tlp tlp, int port, bit report);
         break;
       end
     end
+    if (status == CPL_CA) raise(port, ERR_COMPLETER_ABORT);
   end
   if (tlp.status() != status || tlp.byte_count() != entry.bc_left)
     error($sformatf(

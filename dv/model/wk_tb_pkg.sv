@@ -16,6 +16,11 @@ package wk_tb_pkg;
   logic [3:0] intx_seen;
   logic irq_seen;
 
+  // AXI manager outputs seen active after rst_n rose and before initialization could have ended
+  int init_windows;
+  int init_axi_active;
+  string init_axi_first;
+
   // storage upsets: every ram and tmr register of the block registers itself as a site, and a
   // test flips one stored bit of one site at the next falling clock edge
   typedef enum int {

@@ -38,6 +38,7 @@ dv/model/wk_ref_model_pkg.sv
 dv/top/wk_rc_util_pkg.sv
 dv/top/wk_rc_corner_pkg.sv
 dv/top/wk_rc_host_stress_pkg.sv
+dv/top/wk_rc_host_case_pkg.sv
 dv/top/wk_rc_reset_pkg.sv
 dv/top/wk_rc_stress_pkg.sv
 dv/top/wk_rc_test_pkg.sv

@@ -346,6 +346,32 @@ module wk_rc_tb;
     end
   end
 
+  // Initialization writes each of the 512 words of the largest memory and ends about 515 cycles
+  // after rst_n rises, so the first 512 cycles are watched, or fewer if an AXI subordinate ready
+  // shows that initialization has ended.
+  localparam int INIT_WATCH_CYCLES = 512;
+  int init_watch;
+
+  always @(posedge clk) begin
+    if (!rst_n) init_watch <= INIT_WATCH_CYCLES;
+    else if (init_watch > 0) begin
+      logic [4:0] active;
+      active = {m_axi_awvalid, m_axi_wvalid, m_axi_arvalid, m_axi_bready, m_axi_rready};
+      if (s_axi_awready || s_axi_wready || s_axi_arready) init_watch <= 0;
+      else init_watch <= init_watch - 1;
+      if (s_axi_awready || s_axi_wready || s_axi_arready || init_watch == 1) init_windows++;
+      if (active != '0 && !(s_axi_awready || s_axi_wready || s_axi_arready)) begin
+        if (init_axi_active == 0)
+          init_axi_first = $sformatf(
+              "%0d cycles after rst_n rose, awvalid wvalid arvalid bready rready %b",
+              INIT_WATCH_CYCLES - init_watch,
+              active
+          );
+        init_axi_active++;
+      end
+    end
+  end
+
   `include "wk_chk_binds.svh"
   `include "wk_rc_upset_binds.svh"
 

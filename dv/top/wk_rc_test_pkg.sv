@@ -8,6 +8,7 @@ package wk_rc_test_pkg;
   import wk_rc_util_pkg::*;
   import wk_rc_corner_pkg::*;
   import wk_rc_host_stress_pkg::*;
+  import wk_rc_host_case_pkg::*;
   import wk_rc_reset_pkg::*;
   import wk_scrub_mon_pkg::*;
 
@@ -1652,6 +1653,7 @@ package wk_rc_test_pkg;
         "link_util", "link_util_mixed", "random_all", "link_faults": return 900_000;
         "reset_mid_traffic", "ordering", "dma", "peer", "cpu_read_buffer", "host_arbitration":
         return 600_000;
+        "cpu_read_records", "contain_late_tag": return 900_000;
         default: return 400_000;
       endcase
     endfunction
@@ -1731,6 +1733,11 @@ package wk_rc_test_pkg;
         "dma_read_interleave": wk_rc_host_stress::test_dma_read_interleave();
         "dma_stale_link_down": wk_rc_host_stress::test_dma_stale_link_down();
         "dma_stale_contain": wk_rc_host_stress::test_dma_stale_contain();
+        "cpu_read_records": wk_rc_host_case::test_cpu_read_records();
+        "cpl_digest": wk_rc_host_case::test_cpl_digest();
+        "contain_late_tag": wk_rc_host_case::test_contain_late_tag();
+        "init_axi_quiet": wk_rc_host_case::test_init_axi_quiet();
+        "dma_read_ca_error": wk_rc_host_case::test_dma_read_ca_error();
         "init_scrub": wk_rc_reset::test_init_scrub();
         "reset_block_kept": wk_rc_reset::test_reset_block_kept();
         "reset_port_kept": wk_rc_reset::test_reset_port_kept();
