@@ -1788,6 +1788,51 @@ copy, at the next falling clock edge.
        exactly one to UPSET_COUNT with its group and port in UPSET_LAST. No
        link is disabled by an upset
      - Exists
+   * - ``cpu_read_records``
+     - With every device answering 100 cycles after a request arrives and a
+       completion timeout of 3,000 cycles, 22 CPU reads on IDs 0 to 7 (eight
+       FIXED bursts of 1 to 16 beats among WRAP and INCR bursts, 76 requests
+       for 64 tags) are followed by a four-beat and a two-beat WRAP read and
+       a register read, and then by 30 rounds of 24 random FIXED, WRAP and
+       INCR reads with one device at 1,500 cycles. Every read is answered OKAY
+       with the model's data, every round ends within 20,000 cycles, and at
+       least 256 reads are accepted behind an older read of their ID
+     - Exists
+   * - ``cpl_digest``
+     - CPU reads answered with completions that carry a digest: 21 DW at
+       offset 0Eh followed by a one-beat read of another ID, then every
+       completion length modulo four, each pair followed by a register read,
+       all answered OKAY within the timeout. DMA writes and reads whose
+       requests carry a digest move the written data to host memory and back
+     - Exists
+   * - ``contain_late_tag``
+     - 60 one-beat reads of port 3 wait on a device that answers after 2,000
+       cycles, and a FIXED read of eight 2-byte beats takes the last four
+       tags, with a one-beat read of port 3 and one of port 4 behind it,
+       before TRIGGER contains the port. Every beat to port 3 gets SLVERR
+       with all ones, once, no later than 512 cycles after the sequence is
+       seen to end, and the read of port 4 gets its data. Reads that reach
+       the contained port are answered within 512 cycles of their handshake,
+       and reads of the FIXED read's ID work after the release. Then 32
+       trials issue a one-beat read from 8 cycles before to 23 cycles after a
+       TRIGGER, each answered the same way, with handshakes on both sides of
+       the block
+     - Exists
+   * - ``init_axi_quiet``
+     - No AXI manager valid or ready output is high from the rise of
+       ``rst_n`` until initialization ends (the first 512 cycles, or until a
+       subordinate ready rises), after four resets: with a register read
+       presented at once, of an idle block, and with DMA reads waiting on R
+     - Exists
+   * - ``dma_read_ca_error``
+     - A 32-byte DMA read of port 2 whose first R beat is SLVERR gets one CA
+       completion with Byte Count 32. Port 2 records ERR_COMPLETER_ABORT with
+       that completion's header logged and Non-Fatal Error Detected, without
+       report or containment at the reset enables. With non-fatal reporting
+       enabled in Device Control and Root Control, PORT_ERROR 2 is set in
+       INT_STATUS, and with the class's CONTAIN_ENABLE bit set the port is
+       contained with REASON 13, then released and read again
+     - Exists
 
 Cover points of the top level:
 

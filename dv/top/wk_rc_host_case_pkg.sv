@@ -181,7 +181,7 @@ package wk_rc_host_case_pkg;
     // set and an ECRC after the payload, and is followed by a one-beat read of another ID to the
     // same port. The first pair is 21 DW at offset 0Eh, whose completion header and data fill
     // exactly six beats, so the digest begins a seventh. The other pairs cover every length
-    // modulo four. Then dma writes and reads from devices whose requests carry a digest.
+    // modulo four. The dma writes and reads that come first have a digest on every request.
     static task test_cpl_digest();
       int port = 4;
       int leads[] = '{'h0E, 0, 4, 8, 12, 3, 1};
@@ -195,6 +195,29 @@ package wk_rc_host_case_pkg;
       ref_model.timeout_bound_check = 1'b1;
       foreach (ep[p]) ep[p].digest = 1'b1;
 
+      // dma with a digest on every request and completion from the device
+      for (int p = 0; p < NUM_ROOT_PORTS; p++) begin
+        int sizes[] = '{4, 8, 12, 16, 20, 60, 64, 100, 128};
+        foreach (sizes[i]) begin
+          bytes_t data = pattern(sizes[i], 11 * p + i);
+          ep[p].mem_write(host_addr(p, 'h200 * i + 4 * (i % 4)), data);
+          written.push_back(data);
+          reads.push_back(ep[p].mem_read(host_addr(p, 'h200 * i + 4 * (i % 4)), sizes[i]));
+        end
+      end
+      wk_rc_host_stress::wait_reads(reads, 50000, "cpl_digest");
+      foreach (reads[i]) begin
+        bytes_t seen = reads[i].data;
+        bytes_t want = written[i];
+        if (!reads[i].done || reads[i].failed)
+          error($sformatf("cpl_digest: dma read %0d done %0d failed %0d", i, reads[i].done,
+                          reads[i].failed));
+        else if (bytes_diff(seen, want) != "")
+          error($sformatf("cpl_digest: dma read %0d %s", i, bytes_diff(seen, want)));
+      end
+      wait_idle(50000);
+
+      // cpu reads answered with a digest
       txns.push_back(cpu.start_read(bar0(port, 'h0E), 5, 4, 2'd1, 0));
       txns.push_back(cpu.start_read(bar0(port, 'h100), 0, 4, 2'd1, 2));
       txns.push_back(reg_read_start());
@@ -225,28 +248,6 @@ package wk_rc_host_case_pkg;
         if (!ok) return;
         foreach (txns[i]) check_okay(txns[i], "completions with a digest");
       end
-
-      // dma with a digest on every request and completion from the device
-      for (int p = 0; p < NUM_ROOT_PORTS; p++) begin
-        int sizes[] = '{4, 8, 12, 16, 20, 60, 64, 100, 128};
-        foreach (sizes[i]) begin
-          bytes_t data = pattern(sizes[i], 11 * p + i);
-          ep[p].mem_write(host_addr(p, 'h200 * i + 4 * (i % 4)), data);
-          written.push_back(data);
-          reads.push_back(ep[p].mem_read(host_addr(p, 'h200 * i + 4 * (i % 4)), sizes[i]));
-        end
-      end
-      wk_rc_host_stress::wait_reads(reads, 50000, "cpl_digest");
-      foreach (reads[i]) begin
-        bytes_t seen = reads[i].data;
-        bytes_t want = written[i];
-        if (!reads[i].done || reads[i].failed)
-          error($sformatf("cpl_digest: dma read %0d done %0d failed %0d", i, reads[i].done,
-                          reads[i].failed));
-        else if (bytes_diff(seen, want) != "")
-          error($sformatf("cpl_digest: dma read %0d %s", i, bytes_diff(seen, want)));
-      end
-      wait_idle(50000);
     endtask
 
     // CONTAIN_STATUS polled until the sequence ends, returning the cycle it was seen ended
@@ -265,15 +266,20 @@ package wk_rc_host_case_pkg;
     endtask
 
     // A device that answers after 2000 cycles holds 60 one-beat reads of port 3. A FIXED read of
-    // eight 2-byte beats then takes the last four tags, and its other beats wait for tags when
-    // the port is contained. Each beat not yet returned must get SLVERR with all ones within 512
-    // cycles of the sequence's end, once, and ID 5 must work after the release. Then a one-beat
-    // read is issued at a sweep of moments around a TRIGGER, so that in some trials it is still
-    // in the host bridge when the port is blocked.
+    // eight 2-byte beats then takes the last four tags, and its other beats wait for tags, with a
+    // one-beat read of port 3 and one of port 4 behind it, when the port is contained. Each beat
+    // to port 3 not yet returned must get SLVERR with all ones within 512 cycles of the
+    // sequence's end, once, while the read of port 4 is answered with data. Reads that reach the
+    // contained port are answered within 512 cycles of their handshake, and ID 5 works after the
+    // release. Then a one-beat read is issued at a sweep of moments around a TRIGGER, so that in
+    // some trials it is still in the host bridge when the port is blocked.
     static task test_contain_late_tag();
       int port = 3;
+      int early = 0;
+      int late = 0;
       wk_axi_txn reads[$];
       wk_axi_txn fixed;
+      wk_axi_txn other;
       wk_axi_txn last[$];
       longint unsigned ended;
       bytes_t data = pattern(32, 5);
@@ -289,16 +295,31 @@ package wk_rc_host_case_pkg;
       for (int i = 0; i < 60; i++)
         reads.push_back(cpu.start_read(bar0(port, 'h10 * i), 0, 4, 2'd1, i % 4));
       fixed = cpu.start_read(bar2(port, 'h1002), 7, 1, 2'd0, 5);
+      reads.push_back(fixed);
+      reads.push_back(cpu.start_read(bar0(port, 'h680), 0, 4, 2'd1, 6));
+      other = cpu.start_read(bar0(4, 'h680), 0, 4, 2'd1, 7);
       while (!fixed.addr_done) @(tick);
       repeat (100) @(tick);
       cpu.port_write(port, 'h118, 32'h1);
       contain_ended(port, ended);
-      reads.push_back(fixed);
       foreach (reads[i]) cpu.wait_txn(reads[i]);
       check_answered_by(reads, ended + BLOCKED_ANSWER + 64, "contain_late_tag");
       foreach (reads[i]) check_slverr(reads[i], "contain_late_tag");
       $display("contain_late_tag: sequence seen ended at %0d, FIXED beats at %0d to %0d", ended,
                fixed.beat_cycle[0], fixed.t_resp);
+      cpu.wait_txn(other);
+      check_okay(other, "contain_late_tag, port 4 read behind");
+
+      // reads that reach the contained port
+      last.push_back(cpu.start_read(bar2(port, 'h2002), 3, 1, 2'd0, 5));
+      last.push_back(cpu.start_read(bar0(port, 'h6C0), 0, 4, 2'd1, 6));
+      foreach (last[i]) begin
+        cpu.wait_txn(last[i]);
+        check_slverr(last[i], "contain_late_tag, contained");
+        if (last[i].t_resp > last[i].t_addr + BLOCKED_ANSWER)
+          error($sformatf("contain_late_tag: %s to the contained port answered after %0d cycles",
+                          last[i].sprint(), last[i].t_resp - last[i].t_addr));
+      end
 
       ep[port].cpl_delay = 0;
       release_port(port);
@@ -327,11 +348,16 @@ package wk_rc_host_case_pkg;
         contain_ended(port, ended);
         cpu.wait_txn(trigger);
         cpu.wait_txn(read);
+        if (read.t_addr < ref_model.blocked_since[port]) early++;
+        else late++;
         check_answered_by(last, ended + BLOCKED_ANSWER + 64,
                           $sformatf("contain_late_tag trial %0d", trial));
         check_slverr(read, $sformatf("contain_late_tag trial %0d", trial));
         release_port(port);
       end
+      $display("contain_late_tag: %0d trial reads handshaken before the block, %0d after", early,
+               late);
+      if (early == 0 || late == 0) error("the trials did not straddle the block");
       ep[port].cpl_delay = 0;
       cpu_round_trip(port, 'h900, 16, 6);
     endtask
