@@ -1813,10 +1813,10 @@ copy, at the next falling clock edge.
        with all ones, once, no later than 512 cycles after the sequence is
        seen to end, and the read of port 4 gets its data. Reads that reach
        the contained port are answered within 512 cycles of their handshake,
-       and reads of the FIXED read's ID work after the release. Then 32
-       trials issue a one-beat read from 8 cycles before to 23 cycles after a
-       TRIGGER, each answered the same way, with handshakes on both sides of
-       the block
+       and reads of the FIXED read's ID work after the release. Then 64
+       trials issue a one-beat read from 8 cycles before to 520 cycles after
+       a TRIGGER, each answered the same way, with handshakes on both sides
+       of the block
      - Exists
    * - ``init_axi_quiet``
      - No AXI manager valid or ready output is high from the rise of

@@ -271,8 +271,9 @@ package wk_rc_host_case_pkg;
     // to port 3 not yet returned must get SLVERR with all ones within 512 cycles of the
     // sequence's end, once, while the read of port 4 is answered with data. Reads that reach the
     // contained port are answered within 512 cycles of their handshake, and ID 5 works after the
-    // release. Then a one-beat read is issued at a sweep of moments around a TRIGGER, so that in
-    // some trials it is still in the host bridge when the port is blocked.
+    // release. Then a one-beat read is issued at a sweep of moments from just before a TRIGGER to
+    // past the end of its sequence, so that in some trials it is still in the host bridge when
+    // the port is blocked, and in others it takes its tag while the sequence runs.
     static task test_contain_late_tag();
       int port = 3;
       int early = 0;
@@ -331,17 +332,18 @@ package wk_rc_host_case_pkg;
 
       // one-beat reads around the moment of the block
       ep[port].cpl_delay = 2000;
-      for (int trial = 0; trial < 32; trial++) begin
+      for (int trial = 0; trial < 64; trial++) begin
         wk_axi_txn trigger;
         wk_axi_txn read;
+        int offset = trial < 32 ? trial - 8 : 24 + 16 * (trial - 32);
         last.delete();
-        if (trial < 8) begin
+        if (offset < 0) begin
           read = cpu.start_read(bar0(port, 'h800 + 16 * trial), 0, 4, 2'd1, 6);
-          repeat (8 - trial) @(tick);
+          repeat (-offset) @(tick);
           trigger = start_cfg_write(port_ecam(port, 'h118), 32'h1, REG_ID);
         end else begin
           trigger = start_cfg_write(port_ecam(port, 'h118), 32'h1, REG_ID);
-          repeat (trial - 8) @(tick);
+          repeat (offset) @(tick);
           read = cpu.start_read(bar0(port, 'h800 + 16 * trial), 0, 4, 2'd1, 6);
         end
         last.push_back(read);
