@@ -384,6 +384,13 @@ module wk_lp_dll
       bytes_t bad = tlp_packet(entry.seq, tlp.b, 1'b1, 1'b0);
       if (port_state.corrupt_tx > 0) port_state.corrupt_tx--;
       send_tlp_packet(port_state, bad);
+    end else if (port_state.cut_tx > 0 && entry.packet.size() > 2 * BEAT_BYTES) begin
+      packet_t packet;
+      int beats = (entry.packet.size() - 1) / BEAT_BYTES / 2;
+      for (int i = 0; i < BEAT_BYTES * beats; i++) packet.bytes.push_back(entry.packet[i]);
+      packet.cut = 1'b1;
+      port_state.cut_tx--;
+      port_state.to_block.push_back(packet);
     end else send_tlp_packet(port_state, entry.packet, tlp);
     return 1'b1;
   endfunction
@@ -447,6 +454,13 @@ module wk_lp_dll
         for (int c = 0; c < 3; c++)
         if (!port_state.hold_updates[c] && port_state.adv_hdr[c] != 0) update_due[c] = 1'b1;
       end
+      for (int c = 0; c < 3; c++) begin
+        port_state.block_limit_hdr[c] = limit_hdr[c];
+        port_state.block_limit_data[c] = limit_data[c];
+        port_state.block_used_hdr[c] = used_hdr[c];
+        port_state.block_used_data[c] = used_data[c];
+      end
+
       if (state == DL_ACTIVE && !port_state.dl_active) log_link(EV_LINK_UP, port, null);
       port_state.dl_active = state == DL_ACTIVE;
 

@@ -6,6 +6,7 @@ module wk_lp_phy
     input int   port,
     input logic clk,
     input logic rst_n,
+    input logic block_rst_n,
 
     output logic      link_up,
     output wk_rate_e  link_rate,
@@ -152,14 +153,14 @@ module wk_lp_phy
           rx_valid <= 1'b1;
           rx_data <= beat;
           rx_sop <= rx_offset == 0;
-          rx_eop <= remaining <= BEAT_BYTES;
+          rx_eop <= remaining <= BEAT_BYTES && !rx_packet.cut;
           rx_type <= rx_packet.dllp ? PKT_DLLP : PKT_TLP;
           rx_nbytes <= NBYTES_W'(beat_bytes);
           budget -= cost;
           rx_offset += beat_bytes;
           if (rx_offset >= rx_packet.bytes.size()) begin
             rx_open = 1'b0;
-            if (!rx_packet.dllp) port_state.last_rx_eop_cycle = cycle + 1;
+            if (!rx_packet.dllp && !rx_packet.cut) port_state.last_rx_eop_cycle = cycle + 1;
             if (rx_packet.tlp != null) rx_packet.tlp.rx_done = cycle + 1;
           end
         end
@@ -202,9 +203,10 @@ module wk_lp_phy
           error($sformatf("port %0d transmit beat changed while stalled", port));
       end
 
-      // no gaps inside a packet
+      // A block reset that leaves the partner up ends an open packet with tx_valid and
+      // link_disable low, and the partner drops what it has of it.
       if (tx_open && !tx_valid && !link_disable) begin
-        error($sformatf("port %0d tx_valid fell inside a packet", port));
+        if (block_rst_n) error($sformatf("port %0d tx_valid fell inside a packet", port));
         tx_open = 1'b0;
         tx_bytes.delete();
         port_state.abandoned_received++;

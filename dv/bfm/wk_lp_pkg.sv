@@ -6,6 +6,7 @@ package wk_lp_pkg;
     bytes_t bytes;
     bit     dllp;
     bit     nullified;
+    bit     cut;
     wk_tlp  tlp;
   } packet_t;
 
@@ -55,11 +56,20 @@ package wk_lp_pkg;
     int nullify_tx_pct;
     int bad_dllp_pct;
 
+    // count of tlps whose first copy ends without an end beat, closed by the next packet
+    int cut_tx;
+
     // replay timer of the partner, in cycles
     int replay_timeout;
 
     // InitFC DLLPs withheld while set, so the block's own InitFC resends show
     bit hold_init;
+
+    // the block's credit limits and what the partner has used of them, per class
+    int block_limit_hdr[3];
+    int block_limit_data[3];
+    int block_used_hdr[3];
+    int block_used_data[3];
 
     // tlps between the endpoint and the data link layer
     wk_tlp tx_q[$];

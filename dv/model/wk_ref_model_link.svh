@@ -26,7 +26,7 @@ function void take_message(int port, wk_tlp tlp);
     intx_wires[port][2'(code-MSG_DEASSERT_INTA)] = 1'b0;
   else if (code == MSG_ERR_COR) raise(port, ERR_MSG_COR);
   else if (code == MSG_ERR_NONFATAL) raise(port, ERR_MSG_NONFATAL);
-  else if (code == MSG_ERR_FATAL) raise(port, ERR_MSG_FATAL);
+  else if (code == MSG_ERR_FATAL || code == 8'h32) raise(port, ERR_MSG_FATAL);
   else if (code == 8'h18 || code == 8'h1A || code == 8'h1B || code == 8'h7F) msg_dropped[port]++;
   else raise(port, ERR_UNSUPPORTED);
 endfunction
@@ -313,17 +313,21 @@ function bit request_matches(wk_exp entry, wk_tlp tlp);
   return 1'b1;
 endfunction
 
-// a ur completion for a peer request that the block answered itself
-function void check_answer(int port, wk_tlp tlp, int byte_count, logic [6:0] lower_addr, bit ro);
+// A ur completion for a peer request that the block answered itself. It has IDO only when the
+// request had it and IDO Completion Enable of the port it leaves is set.
+function void check_answer(int port, wk_tlp tlp, int byte_count, logic [6:0] lower_addr, bit ro,
+                           bit ido);
+  bit ido_expected = ido && ido_completion(port);
   if (tlp.byte_count() != byte_count || tlp.lower_addr() != lower_addr || tlp.has_data() ||
-          tlp.ro() != ro || tlp.tc() != 3'd0)
+          tlp.ro() != ro || tlp.tc() != 3'd0 || tlp.ido() != ido_expected)
     error($sformatf(
-          "port %0d: %s, expected byte count %0d lower address %h ro %0d and no data",
+          "port %0d: %s, expected byte count %0d lower address %h ro %0d ido %0d and no data",
           port,
           tlp.sprint(),
           byte_count,
           lower_addr,
-          ro
+          ro,
+          ido_expected
           ));
 endfunction
 
@@ -339,8 +343,9 @@ function bit stranded_answer(int port, wk_tlp tlp);
       if (entry.tlp.req_id() != tlp.cpl_req_id() || entry.tlp.tag() != tlp.cpl_tag()) continue;
       if (entry.kind == KIND_MRD)
         check_answer(port, tlp, entry.tlp.request_bytes() == 0 ? 1 : entry.tlp.request_bytes(),
-                     7'(entry.tlp.address() + 64'(entry.tlp.first_byte_offset())), entry.tlp.ro());
-      else check_answer(port, tlp, 4, 7'h0, entry.tlp.ro());
+                     7'(entry.tlp.address() + 64'(entry.tlp.first_byte_offset())), entry.tlp.ro(),
+                     entry.tlp.ido());
+      else check_answer(port, tlp, 4, 7'h0, entry.tlp.ro(), entry.tlp.ido());
       entry.dropped = 1'b1;
       entry.ur_answered = 1'b1;
       entry.may_count_twice = 1'b1;
@@ -355,7 +360,8 @@ function bit stranded_answer(int port, wk_tlp tlp);
       if (request.requester_port != port || request.req_id != tlp.cpl_req_id() ||
           request.tag != tlp.cpl_tag())
         continue;
-      check_answer(port, tlp, request.bytes_left, 7'(request.next_byte), request.ro);
+      check_answer(port, tlp, request.bytes_left, 7'(request.next_byte), request.ro,
+                   request.request != null && request.request.tlp.ido());
       foreach (request.completions[k])
       if (!request.completions[k].done) begin
         request.completions[k].dropped  = 1'b1;

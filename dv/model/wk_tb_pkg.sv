@@ -12,6 +12,9 @@ package wk_tb_pkg;
 
   // block reset request, and block outputs that tests look at
   bit reset_request;
+
+  // the link partners and endpoints stay out of a block reset while set
+  bit partners_kept;
   logic [NUM_ROOT_PORTS-1:0] link_disable_seen;
   logic [3:0] intx_seen;
   logic irq_seen;

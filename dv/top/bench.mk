@@ -12,7 +12,9 @@ top_TESTS := reset_first_access smoke enumerate cpu_mem cpu_cfg dma peer reset_m
   contain_two_held contain_link_down_egress dma_read_interleave dma_stale_link_down \
   dma_stale_contain claim_many_inputs ecc_dma_buffer ecc_scrub_host_queue ecc_pool_scrub_one \
   scrub_dbe_once contain_split_held replay_discard_link_down replay_discard_contain init_scrub \
-  reset_block_kept reset_port_kept reset_blocked_write random_faults peer_requester_reset
+  reset_block_kept reset_port_kept reset_blocked_write random_faults peer_requester_reset \
+  split_link_rate ur_credit_return peer_cpl_blocked_requester reset_block_links_up \
+  peer_ur_partial ur_ido_enable split_cut_short err_fatal_32h
 # ci runs every top test that has passed, the two longest first
 top_CI_TESTS := init_scrub scrub_dbe_once reset_first_access smoke enumerate cpu_cfg peer intx_msg link_faults \
   continuation_credits ordering mps_split_credits cpu_mem timeout_race packed_relaxation \

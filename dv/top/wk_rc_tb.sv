@@ -8,6 +8,7 @@ module wk_rc_tb;
 
   logic                                         clk;
   logic                                         rst_n;
+  logic                                         partner_rst_n;
   string                                        test_name;
 
   // link boundary
@@ -185,7 +186,8 @@ module wk_rc_tb;
     wk_lp_phy phy (
         .port        (p),
         .clk         (clk),
-        .rst_n       (rst_n),
+        .rst_n       (partner_rst_n),
+        .block_rst_n (rst_n),
         .link_up     (link_up[p]),
         .link_rate   (link_rate[p]),
         .link_width  (link_width[p]),
@@ -210,13 +212,13 @@ module wk_rc_tb;
     wk_lp_dll dll (
         .port (p),
         .clk  (clk),
-        .rst_n(rst_n)
+        .rst_n(partner_rst_n)
     );
 
     wk_lp_endpoint endpoint (
         .port (p),
         .clk  (clk),
-        .rst_n(rst_n)
+        .rst_n(partner_rst_n)
     );
   end
 
@@ -316,6 +318,7 @@ module wk_rc_tb;
   always @(posedge clk) begin
     cycle <= cycle + 1;
     rst_n <= !reset_request;
+    partner_rst_n <= !(reset_request && !partners_kept);
     link_disable_seen <= link_disable;
     intx_seen <= intx;
     irq_seen <= irq;
@@ -352,6 +355,7 @@ module wk_rc_tb;
   initial begin
     cycle = 0;
     rst_n = 1'b0;
+    partner_rst_n = 1'b0;
     // the reset checks start on the second edge, after the block has seen its reset once, and
     // never on the random value this flop starts with
     in_reset = 1'b0;

@@ -9,6 +9,7 @@ package wk_rc_test_pkg;
   import wk_rc_corner_pkg::*;
   import wk_rc_host_stress_pkg::*;
   import wk_rc_reset_pkg::*;
+  import wk_rc_link_case_pkg::*;
   import wk_scrub_mon_pkg::*;
 
   // gen3 x4 link rate in bytes per core cycle
@@ -1652,6 +1653,10 @@ package wk_rc_test_pkg;
         "link_util", "link_util_mixed", "random_all", "link_faults": return 900_000;
         "reset_mid_traffic", "ordering", "dma", "peer", "cpu_read_buffer", "host_arbitration":
         return 600_000;
+        "split_link_rate", "ur_credit_return", "reset_block_links_up": return 300_000;
+        "peer_cpl_blocked_requester", "peer_ur_partial", "ur_ido_enable", "split_cut_short",
+            "err_fatal_32h":
+        return 150_000;
         default: return 400_000;
       endcase
     endfunction
@@ -1737,6 +1742,14 @@ package wk_rc_test_pkg;
         "reset_blocked_write": wk_rc_reset::test_reset_blocked_write();
         "peer_requester_reset": wk_rc_reset::test_peer_requester_reset();
         "random_faults": wk_rc_stress_pkg::wk_rc_stress::test_random_faults();
+        "split_link_rate": wk_rc_link_case::test_split_link_rate();
+        "ur_credit_return": wk_rc_link_case::test_ur_credit_return();
+        "peer_cpl_blocked_requester": wk_rc_link_case::test_peer_cpl_blocked_requester();
+        "reset_block_links_up": wk_rc_link_case::test_reset_block_links_up();
+        "peer_ur_partial": wk_rc_link_case::test_peer_ur_partial();
+        "ur_ido_enable": wk_rc_link_case::test_ur_ido_enable();
+        "split_cut_short": wk_rc_link_case::test_split_cut_short();
+        "err_fatal_32h": wk_rc_link_case::test_err_fatal_32h();
         default: error($sformatf("unknown test %s", name));
       endcase
     endtask
