@@ -6,7 +6,6 @@ module wk_lp_phy
     input int   port,
     input logic clk,
     input logic rst_n,
-    input logic block_rst_n,
 
     output logic      link_up,
     output wk_rate_e  link_rate,
@@ -203,10 +202,9 @@ module wk_lp_phy
           error($sformatf("port %0d transmit beat changed while stalled", port));
       end
 
-      // A block reset that leaves the partner up ends an open packet with tx_valid and
-      // link_disable low, and the partner drops what it has of it.
+      // no gaps inside a packet
       if (tx_open && !tx_valid && !link_disable) begin
-        if (block_rst_n) error($sformatf("port %0d tx_valid fell inside a packet", port));
+        error($sformatf("port %0d tx_valid fell inside a packet", port));
         tx_open = 1'b0;
         tx_bytes.delete();
         port_state.abandoned_received++;

@@ -77,6 +77,17 @@ function void completion_delivered(wk_exp entry);
   end
 endfunction
 
+// a final completion discarded at its blocked requester port still frees its table entry
+function void completion_discarded(wk_exp entry);
+  wk_forwarded request = entry.forward;
+  if (request == null) return;
+  foreach (forwarded[request.target_port][i])
+  if (forwarded[request.target_port][i] == request) begin
+    forwarded[request.target_port].delete(i);
+    break;
+  end
+endfunction
+
 // the ingress checks and routing of a tlp from root port p
 function void ingress(int port, wk_tlp tlp);
   kind_e kind = tlp.kind();

@@ -299,7 +299,10 @@ package wk_ref_model_pkg;
             // flush at the link's return
             if (first < blocked_since[port]) entry.deciding_port = -1;
             else if (entry.cls == CLS_NP) entry.decided_blocked = 1'b1;
-            else entry.dropped = 1'b1;
+            else begin
+              entry.dropped = 1'b1;
+              if (entry.kind == KIND_CPL && entry.final_piece) completion_discarded(entry);
+            end
             deciding[port].delete(k);
           end else if (return_high[port] != NEVER && first > return_high[port]) begin
             if (!entry.risk_before && closure_from(entry.src, entry.t_in) == NEVER) begin

@@ -8,11 +8,11 @@ package wk_rc_link_case_pkg;
   import wk_rc_corner_pkg::*;
 
   // cycles after idle for the last UpdateFC of each class to reach the partner
-  localparam int UPDATE_SETTLE = 4000;
+  localparam longint unsigned UPDATE_SETTLE = 4096 + 256;
 
-  // Cycles from the rise of rst_n, with every link_up kept high, until each partner is back in
-  // DL_Active after its link went down once.
-  localparam int LINK_RETURN_BOUND = 16384;
+  // Every link_disable stays high for 8192 cycles after rst_n rises, and the partner then
+  // trains in 40 cycles and needs a few hundred for flow-control initialization.
+  localparam longint unsigned LINK_RETURN_BOUND = 8192 + 1024;
 
   // receive-side cases of the root ports: splitting at the link rate, rejected requests, the
   // forwarded-request tables and resets that leave the links up
@@ -170,6 +170,7 @@ package wk_rc_link_case_pkg;
       cpu.port_read(2, 'h070, control);
       if (control[3]) error("port 2 RCB is not 64 bytes after enumeration");
       wait_idle(20000);
+      ref_model.settle_mps();
       check_credits_back(7, "enumeration");
 
       // the example of the splitting rule, with a four-dword header, and one piece less
@@ -443,8 +444,6 @@ package wk_rc_link_case_pkg;
       cpu.wait_txn(first);
       if (first.data[0][31:0] != 32'h0000_C350)
         error("CPL_TIMEOUT not at its reset value after the block reset");
-      for (int p = 0; p < NUM_ROOT_PORTS; p++)
-        if (!lp[p].phy_up) error($sformatf("port %0d link_up fell with the block reset", p));
 
       // each link goes down once and returns
       foreach (returned[p]) returned[p] = 0;
@@ -465,10 +464,10 @@ package wk_rc_link_case_pkg;
             late = {
               late,
               $sformatf(
-                  " %0d (%0d link downs, partner %s)",
+                  " %0d (%0d link downs, partner in DL_Active %0d)",
                   p,
                   lp[p].link_downs - downs[p],
-                  lp[p].dl_active ? "DL_Active" : "not DL_Active"
+                  lp[p].dl_active
               )
             };
         error($sformatf(
@@ -526,8 +525,7 @@ package wk_rc_link_case_pkg;
       release_port(target);
     endtask
 
-    // The block's UR completions carry IDO only when the request had it and IDO Completion
-    // Enable of the port they leave is set: table answers, flush, verdict and ingress.
+    // the ur completions that reach a port since index mark, all with or all without IDO
     static task check_ido(int port, int mark, bit expected, string what);
       int seen = 0;
       for (int i = mark; i < ep[port].received.size(); i++) begin
@@ -540,6 +538,8 @@ package wk_rc_link_case_pkg;
       if (seen == 0) error($sformatf("%s: no ur completion reached port %0d", what, port));
     endtask
 
+    // UR completions of the block carry IDO only when the request had it and IDO Completion
+    // Enable of the port they leave is set
     static task test_ur_ido_enable();
       int requester = 2;
       int target = 4;
@@ -558,27 +558,37 @@ package wk_rc_link_case_pkg;
       repeat (400) @(tick);
       check_ido(requester, mark, 1'b0, "table answers, IDO Completion Enable clear");
 
-      // verdict at the contained destination, and a read in the requester's own window
+      // answers at the verdict toward the contained destination
       mark = ep[requester].received.size();
       for (int i = 0; i < 4; i++)
         reqs.push_back(ep[requester].mem_read(bar0(target, 'h300 + 32 * i), 32, 1'b0, 1'b1));
-      reqs.push_back(ep[requester].mem_read(bar0(requester, 'h300), 32, 1'b0, 1'b1));
       wait_idle(20000);
-      check_ido(requester, mark, 1'b0, "verdict and ingress answers, IDO Completion Enable clear");
+      check_ido(requester, mark, 1'b0, "verdict answers, IDO Completion Enable clear");
 
       // the same with IDO Completion Enable set, with and without IDO on the request
       cpu.port_write(requester, 'h088, 32'h0000_0200);
       mark = ep[requester].received.size();
       for (int i = 0; i < 4; i++)
         reqs.push_back(ep[requester].mem_read(bar0(target, 'h400 + 32 * i), 32, 1'b0, 1'b1));
-      reqs.push_back(ep[requester].mem_read(bar0(requester, 'h400), 32, 1'b0, 1'b1));
       wait_idle(20000);
-      check_ido(requester, mark, 1'b1, "answers with IDO Completion Enable set");
+      check_ido(requester, mark, 1'b1, "verdict answers with IDO Completion Enable set");
       mark = ep[requester].received.size();
       for (int i = 0; i < 4; i++)
         reqs.push_back(ep[requester].mem_read(bar0(target, 'h500 + 32 * i), 32));
       wait_idle(20000);
-      check_ido(requester, mark, 1'b0, "answers to requests without IDO");
+      check_ido(requester, mark, 1'b0, "verdict answers to requests without IDO");
+
+      // The ingress rejects reads in the requester's own window. They come last because a
+      // credit fault of the ingress's own ur completions would stop the test earlier.
+      mark = ep[requester].received.size();
+      reqs.push_back(ep[requester].mem_read(bar0(requester, 'h400), 32, 1'b0, 1'b1));
+      wait_idle(20000);
+      check_ido(requester, mark, 1'b1, "ingress answer with IDO Completion Enable set");
+      cpu.port_write(requester, 'h088, 32'h0);
+      mark = ep[requester].received.size();
+      reqs.push_back(ep[requester].mem_read(bar0(requester, 'h300), 32, 1'b0, 1'b1));
+      wait_idle(20000);
+      check_ido(requester, mark, 1'b0, "ingress answer, IDO Completion Enable clear");
       foreach (reqs[i])
         if (!reqs[i].done || reqs[i].status != CPL_UR)
           error($sformatf("read %0d: done %0d status %0d, expected ur", i, reqs[i].done,
@@ -594,6 +604,7 @@ package wk_rc_link_case_pkg;
       cpu.port_read(2, 'h068, control);
       cpu.port_write(2, 'h068, control & 32'hFFFF_FF1F);
       wait_idle(20000);
+      ref_model.settle_mps();
       foreach (sizes[i]) begin
         bytes_t data = pattern(sizes[i], 40 + i);
         logic [63:0] addr = bar0(2, 'h1000 + 'h400 * i);

@@ -187,7 +187,6 @@ module wk_rc_tb;
         .port        (p),
         .clk         (clk),
         .rst_n       (partner_rst_n),
-        .block_rst_n (rst_n),
         .link_up     (link_up[p]),
         .link_rate   (link_rate[p]),
         .link_width  (link_width[p]),
