@@ -262,7 +262,7 @@ package wk_tb_pkg;
       logic [4:0] t = typ();
       if (fmt() == FMT_PREFIX) return KIND_OTHER;
       if (t == TYPE_MEM) return has_data() ? KIND_MWR : KIND_MRD;
-      if (t == TYPE_CPL) return KIND_CPL;
+      if (t == TYPE_CPL || t == TYPE_CPL_LOCKED) return KIND_CPL;
       if (t == TYPE_CFG0 || t == TYPE_CFG1) return has_data() ? KIND_CFG_WR : KIND_CFG_RD;
       if (t[4:3] == TYPE_MSG_HI) return KIND_MSG;
       if (t == TYPE_IO) return KIND_IO;
