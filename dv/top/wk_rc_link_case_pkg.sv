@@ -12,7 +12,8 @@ package wk_rc_link_case_pkg;
 
   // Every link_disable stays high for 8192 cycles after rst_n rises, and the partner then
   // trains in 40 cycles and needs a few hundred for flow-control initialization.
-  localparam longint unsigned LINK_RETURN_BOUND = 8192 + 1024;
+  localparam longint unsigned LINK_HOLD_CYCLES = 8192;
+  localparam longint unsigned LINK_RETURN_BOUND = LINK_HOLD_CYCLES + 1024;
 
   // receive-side cases of the root ports: splitting at the link rate, rejected requests, the
   // forwarded-request tables and resets that leave the links up
@@ -474,8 +475,15 @@ package wk_rc_link_case_pkg;
               "ports%s not back %0d cycles after the block reset", late, LINK_RETURN_BOUND));
         return;
       end
-      for (int p = 0; p < NUM_ROOT_PORTS; p++)
+      for (int p = 0; p < NUM_ROOT_PORTS; p++) begin
         note($sformatf("port %0d back %0d cycles after the block reset", p, returned[p] - released));
+        if (returned[p] - released < LINK_HOLD_CYCLES)
+          error($sformatf(
+                "port %0d back %0d cycles after the block reset, with link_disable still high",
+                p,
+                returned[p] - released
+                ));
+      end
 
       // the same traffic again, checked by the model for loss, duplicates and corruption
       cpu.enumerate(0, 1'b1, 1'b0);
