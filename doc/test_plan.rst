@@ -1788,6 +1788,64 @@ copy, at the next falling clock edge.
        exactly one to UPSET_COUNT with its group and port in UPSET_LAST. No
        link is disabled by an upset
      - Exists
+   * - ``split_link_rate``
+     - Port 7 at MPS 512 sends, at the link rate, writes of 512 and 508 bytes
+       starting 4 bytes past a 128-byte boundary toward port 2 at MPS 128,
+       with four-DW and three-DW headers, the completion example of the
+       splitting rule and a 436-byte completion at Lower Address 6Dh. Each
+       arrives in the pieces of the splitting rule in address order with its
+       data, the Byte Count and Lower Address of every completion piece are
+       checked, and port 7's partner gets back exactly the credits it used.
+       Writes of 196 and 184 bytes toward port 1 at MPS 128, each followed at
+       once by a write of 163, 112 or 64 bytes toward another port, arrive
+       whole
+     - Exists
+   * - ``ur_credit_return``
+     - Port 5's device sends I/O reads, memory reads in its own window,
+       locked reads, AtomicOps, configuration reads and poisoned reads toward
+       the host, then 72 more reads in its own window. Each gets a UR
+       completion, the partner's credits of every class return to the
+       advertised values, and a peer read and a host read then complete
+     - Exists
+   * - ``peer_cpl_blocked_requester``
+     - With PEER_AGE_LIMIT 0, port 2's link goes down with eight of its reads
+       in port 5's table, and their completions are discarded at port 2
+       (DISCARD_COMPLETION 8). All 32 reads that port 6 then sends reach port
+       5's device, and the link down of port 5 answers each once with UR
+       (DISCARD_NONPOSTED 32)
+     - Exists
+   * - ``reset_block_links_up``
+     - Block reset in mid-traffic while the link partners stay out of reset
+       and in DL_Active, with a register read in the first cycle after
+       ``rst_n`` rises. No packet in transmission is cut without
+       ``link_disable``, every link goes down and is back in DL_Active
+       between 8,192 and 9,216 cycles after ``rst_n`` rises, and enumeration,
+       CPU round trips and traffic then pass the model
+     - Exists
+   * - ``peer_ur_partial``
+     - Port 6's device answers a 400-byte read at offset 17h from port 5
+       with its first 233 bytes, and port 6 is then contained. The table's
+       UR answer carries Byte Count 167 and Lower Address 00h
+     - Exists
+   * - ``ur_ido_enable``
+     - Reads with IDO from port 2 get UR completions from port 4's table at
+       its containment, at the verdict toward the contained port and at the
+       ingress for port 2's own window. IDO is set on them only while IDO
+       Completion Enable of port 2 is set, and never for a request without
+       IDO
+     - Exists
+   * - ``split_cut_short``
+     - Writes of 129, 136 and 140 bytes at a 128-byte boundary from port 7
+       toward port 2 at MPS 128, each cut short on the link by the next
+       packet and replayed after the Nak. Each arrives once in two pieces
+       with its data, and port 7's partner gets back exactly its credits
+     - Exists
+   * - ``err_fatal_32h``
+     - A message with code 32h from port 3's device, with CONTAIN_ENABLE 0,
+       sets ERR_MSG_FATAL alone in ERR_STATUS without a logged header, and
+       the same message from port 6 with CONTAIN_ENABLE at its reset value
+       contains the port
+     - Exists
 
 Cover points of the top level:
 
