@@ -152,14 +152,14 @@ module wk_lp_phy
           rx_valid <= 1'b1;
           rx_data <= beat;
           rx_sop <= rx_offset == 0;
-          rx_eop <= remaining <= BEAT_BYTES;
+          rx_eop <= remaining <= BEAT_BYTES && !rx_packet.cut;
           rx_type <= rx_packet.dllp ? PKT_DLLP : PKT_TLP;
           rx_nbytes <= NBYTES_W'(beat_bytes);
           budget -= cost;
           rx_offset += beat_bytes;
           if (rx_offset >= rx_packet.bytes.size()) begin
             rx_open = 1'b0;
-            if (!rx_packet.dllp) port_state.last_rx_eop_cycle = cycle + 1;
+            if (!rx_packet.dllp && !rx_packet.cut) port_state.last_rx_eop_cycle = cycle + 1;
             if (rx_packet.tlp != null) rx_packet.tlp.rx_done = cycle + 1;
           end
         end

@@ -12,6 +12,9 @@ package wk_tb_pkg;
 
   // block reset request, and block outputs that tests look at
   bit reset_request;
+
+  // the link partners and endpoints stay out of a block reset while set
+  bit partners_kept;
   logic [NUM_ROOT_PORTS-1:0] link_disable_seen;
   logic [3:0] intx_seen;
   logic irq_seen;
@@ -264,7 +267,7 @@ package wk_tb_pkg;
       logic [4:0] t = typ();
       if (fmt() == FMT_PREFIX) return KIND_OTHER;
       if (t == TYPE_MEM) return has_data() ? KIND_MWR : KIND_MRD;
-      if (t == TYPE_CPL) return KIND_CPL;
+      if (t == TYPE_CPL || t == TYPE_CPL_LOCKED) return KIND_CPL;
       if (t == TYPE_CFG0 || t == TYPE_CFG1) return has_data() ? KIND_CFG_WR : KIND_CFG_RD;
       if (t[4:3] == TYPE_MSG_HI) return KIND_MSG;
       if (t == TYPE_IO) return KIND_IO;
