@@ -61,8 +61,9 @@ package wk_peer_table_model_pkg;
 
   // the unsupported request completion of the PCI Express Base Specification, section 2.3.1,
   // with byte count and lower address as section 2.3.1.1 gives them for a request that
-  // is answered in one completion
-  function automatic logic [BEAT_W-1:0] ur_beat(request_t r, int port);
+  // is answered in one completion, and IDO only where IDO Completion Enable of the
+  // requester's port allows it
+  function automatic logic [BEAT_W-1:0] ur_beat(request_t r, int port, bit ido_enable);
     logic [BEAT_W-1:0] beat = '0;
     int count;
     int lower;
@@ -86,7 +87,7 @@ package wk_peer_table_model_pkg;
     end
     lower = r.mem_read ? ((int'(r.address) & 'h7C) | first_gap(r.first_be)) : 0;
     beat[7:0] = {FMT_3DW_NODATA, TYPE_CPL};
-    beat[15:8] = {1'b0, 3'(r.tc), 1'b0, 1'(r.attr >> 2), 2'b00};
+    beat[15:8] = {1'b0, 3'(r.tc), 1'b0, 1'(r.attr >> 2) & ido_enable, 2'b00};
     beat[23:16] = {2'b00, 2'(r.attr), 4'b0000};
     beat[39:32] = 8'h00;
     beat[47:40] = 8'((port + 1) << 3);
@@ -123,6 +124,8 @@ package wk_peer_table_model_pkg;
     longint   due;
     bit       closing;
     longint   orphan_at;
+    int       count_left;
+    int       lower_left;
   } entry_t;
 
   class peer_model;
@@ -134,6 +137,9 @@ package wk_peer_table_model_pkg;
     int     dropped;
     int     orphan_finals;
     int     orphan_aged;
+    int     updates;
+    int     drops;
+    int     ido_answers;
 
     function new();
       entries.delete();
@@ -144,6 +150,9 @@ package wk_peer_table_model_pkg;
       dropped       = 0;
       orphan_finals = 0;
       orphan_aged   = 0;
+      updates       = 0;
+      drops         = 0;
+      ido_answers   = 0;
     endfunction
 
     function int used();

@@ -37,6 +37,9 @@ module wk_peer_table_tb;
   logic   [              15:0]             aged_requester;
   logic   [               7:0]             aged_tag;
   logic   [NUM_ROOT_PORTS-1:0]             requester_reset;
+  logic   [NUM_ROOT_PORTS-1:0]             ido_cpl_en;
+  logic                                    drop_valid;
+  logic   [        BEAT_W-1:0]             drop_hdr;
   logic                                    answer;
   logic                                    answer_done;
   logic                                    answer_dropped;
@@ -55,6 +58,8 @@ module wk_peer_table_tb;
       .enter_src      (enter_src),
       .leave_valid    (leave_valid),
       .leave_hdr      (leave_hdr),
+      .drop_valid     (drop_valid),
+      .drop_hdr       (drop_hdr),
       .leave_start    (leave_start),
       .leave_dest     (leave_dest),
       .leave_cell     (leave_cell),
@@ -71,6 +76,7 @@ module wk_peer_table_tb;
       .aged_requester (aged_requester),
       .aged_tag       (aged_tag),
       .requester_reset(requester_reset),
+      .ido_cpl_en     (ido_cpl_en),
       .answer         (answer),
       .answer_done    (answer_done),
       .cpl_out        (cpl_out),
@@ -124,6 +130,10 @@ module wk_peer_table_tb;
   logic expect_bad;
   int expect_requester;
   int expect_tag;
+  logic [BEAT_W-1:0] expect_hdr;
+
+  // final completions that input p drops at their verdict, one a cycle
+  logic [BEAT_W-1:0] drop_queue[$];
   int rsv_queue[$];
   int ret_queue[$];
   int tick_every;
@@ -152,6 +162,12 @@ module wk_peer_table_tb;
       end
     end
     drive_grant();
+    drop_valid = 1'b0;
+    drop_hdr   = '0;
+    if (rst_n && drop_queue.size() > 0) begin
+      drop_valid = 1'b1;
+      drop_hdr   = drop_queue.pop_front();
+    end
     if (rst_n && rsv_queue.size() > 0) begin
       rsv_valid = 1'b1;
       rsv_count = COUNT_W'(rsv_queue.pop_front());
@@ -204,6 +220,7 @@ module wk_peer_table_tb;
         expect_bad = grant_cells[lane].bad;
         expect_requester = grant_cells[lane].requester;
         expect_tag = grant_cells[lane].tag;
+        expect_hdr = grant_cells[lane].hdr;
       end
     end
     grant_beat = (grant_beat == 3) ? -1 : grant_beat + 1;
@@ -211,6 +228,7 @@ module wk_peer_table_tb;
 
   function automatic bit leaving_idle();
     for (int d = 0; d < NUM_PORTS; d++) if (cell_queue[d].size() > 0) return 0;
+    if (drop_queue.size() > 0) return 0;
     return grant_beat < 0;
   endfunction
 
@@ -224,9 +242,10 @@ module wk_peer_table_tb;
 
   // model, updated at the edge in the order the specification gives
   typedef struct {
-    longint at;
-    int     requester;
-    int     tag;
+    longint            at;
+    int                requester;
+    int                tag;
+    logic [BEAT_W-1:0] hdr;
   } pending_leave_t;
 
   pending_leave_t leaving[$];
@@ -246,6 +265,20 @@ module wk_peer_table_tb;
     return 4 * dwords - lower % 4 >= count;
   endfunction
 
+  // Byte Count and Lower Address of what a completion leaves to come, from
+  // the completion rules of the Base Specification
+  function automatic void rest_of(logic [BEAT_W-1:0] beat, output int count, output int lower);
+    int dwords = int'({beat[17:16], beat[31:24]});
+    int bytes;
+    count = int'({beat[51:48], beat[63:56]});
+    lower = int'(beat[94:88]);
+    if (count == 0) count = 4096;
+    if (dwords == 0) dwords = 1024;
+    bytes = 4 * dwords - lower % 4;
+    count -= bytes;
+    lower = (lower + bytes) % 128;
+  endfunction
+
   always @(posedge clk) begin
     if (!rst_n) begin
       model = new();
@@ -262,15 +295,26 @@ module wk_peer_table_tb;
         automatic pending_leave_t done = leaving.pop_front();
         index = model.find(done.requester, done.tag);
         if (index >= 0 && !model.entries[index].closing) begin
-          if (model.orphaned(index, cycle)) model.orphan_finals++;
-          model.entries.delete(index);
-          model.finals++;
+          if (!final_completion(done.hdr)) begin
+            rest_of(done.hdr, model.entries[index].count_left, model.entries[index].lower_left);
+            model.updates++;
+          end else begin
+            if (model.orphaned(index, cycle)) model.orphan_finals++;
+            model.entries.delete(index);
+            model.finals++;
+          end
         end
       end
 
       // a long completion takes its entry at the last beat of the grant with its last cell,
       // unless one of its beats was flagged
-      if (expect_finish) begin
+      if (expect_finish && !final_completion(expect_hdr)) begin
+        automatic int index = model.find(expect_requester, expect_tag);
+        if (index >= 0 && !expect_bad) begin
+          rest_of(expect_hdr, model.entries[index].count_left, model.entries[index].lower_left);
+          model.updates++;
+        end
+      end else if (expect_finish) begin
         automatic int index = model.find(expect_requester, expect_tag);
         if (index >= 0 && model.entries[index].closing) begin
           if (expect_bad) begin
@@ -351,7 +395,13 @@ module wk_peer_table_tb;
         if (index < 0) begin
           fail($sformatf("answer for %h/%h, which has no entry", beat[79:64], beat[87:80]));
         end else begin
-          automatic logic [BEAT_W-1:0] want = ur_beat(model.entries[index].request, PORT);
+          automatic request_t request = model.entries[index].request;
+          automatic logic [BEAT_W-1:0] want = ur_beat(request, PORT, ido_cpl_en[request.src]);
+          if (model.entries[index].count_left >= 0) begin
+            {want[51:48], want[63:56]} = 12'(model.entries[index].count_left);
+            want[94:88] = 7'(model.entries[index].lower_left);
+          end
+          if (beat[10]) model.ido_answers++;
           if (beat[95:0] !== want[95:0]) begin
             fail($sformatf("answer %h, expected %h", beat[95:0], want[95:0]));
           end
@@ -386,13 +436,22 @@ module wk_peer_table_tb;
       end
 
       for (int lane = 0; lane < 2; lane++) begin
-        if (leave_valid[lane] && final_completion(leave_hdr[lane])) begin
+        if (leave_valid[lane]) begin
           automatic int requester = int'({leave_hdr[lane][71:64], leave_hdr[lane][79:72]});
           automatic int tag = int'(leave_hdr[lane][87:80]);
           automatic int index = model.find(requester, tag);
-          if (cells_of(leave_hdr[lane]) == 1) leaving.push_back('{cycle, requester, tag});
-          else if (index >= 0 && !answer) model.entries[index].closing = 1;
+          if (cells_of(leave_hdr[lane]) == 1) begin
+            leaving.push_back('{cycle, requester, tag, leave_hdr[lane]});
+          end else if (index >= 0 && !answer && final_completion(leave_hdr[lane])) begin
+            model.entries[index].closing = 1;
+          end
         end
+      end
+      // a final completion dropped at its verdict frees its entry as one that leaves
+      if (drop_valid && final_completion(drop_hdr) && !answer) begin
+        leaving.push_back('{cycle, int'({drop_hdr[71:64], drop_hdr[79:72]}), int'(drop_hdr[87:80]),
+                          drop_hdr});
+        model.drops++;
       end
       // The level of each requester is registered once, and the mark once
       // more, except for an entry written while the registered level is high.
@@ -409,7 +468,8 @@ module wk_peer_table_tb;
           else if (requester_reset[src]) orphan_at = cycle + 2;
           if (model.used() >= ENTRIES) fail("bench entered more requests than entries");
           model.entries.push_back('{request: enter_request[lane], stamp: ticks, entered: cycle,
-                                  due: 0, closing: 0, orphan_at: orphan_at});
+                                  due: 0, closing: 0, orphan_at: orphan_at, count_left: -1,
+                                  lower_left: -1});
         end
       end
       reset_prev = requester_reset;
@@ -491,6 +551,12 @@ module wk_peer_table_tb;
         return 1;
       end
     end
+    foreach (drop_queue[k]) begin
+      if ({drop_queue[k][71:64], drop_queue[k][79:72]} == 16'(requester) &&
+          drop_queue[k][87:80] == 8'(tag)) begin
+        return 1;
+      end
+    end
     return 0;
   endfunction
 
@@ -509,16 +575,54 @@ module wk_peer_table_tb;
   // a final completion of two to nine cells, with a flagged beat after its header when bad
   function automatic void queue_long(int dest, int requester, int tag, bit bad);
     logic [BEAT_W-1:0] hdr;
-    int cells;
     int dwords;
-    int flagged;
     do begin
       dwords = $urandom_range(1, 128);
       hdr = cpl_beat(requester, tag, int'(CPL_SC), dwords, 4 * dwords, 0);
       hdr[23] = 1'($urandom_range(1));
-      cells = cells_of(hdr);
-    end while (cells < 2);
-    flagged = $urandom_range(1, 4 * cells - 1);
+    end while (cells_of(
+        hdr
+    ) < 2);
+    queue_cells(dest, hdr, bad);
+  endfunction
+
+  // Byte Count and Lower Address that the entry's answer should carry now
+  function automatic void expected_rest(int index, output int count, output int lower);
+    logic [BEAT_W-1:0] want = ur_beat(model.entries[index].request, PORT, 1'b0);
+    count = int'({want[51:48], want[63:56]});
+    lower = int'(want[94:88]);
+    if (count == 0) count = 4096;
+    if (model.entries[index].count_left >= 0) begin
+      count = model.entries[index].count_left;
+      lower = model.entries[index].lower_left;
+    end
+  endfunction
+
+  // A successful completion that leaves bytes of the request to come, in
+  // one cell or several. Returns 0 when the request has too few bytes left.
+  function automatic bit queue_part(int index, bit bad);
+    request_t r = model.entries[index].request;
+    logic [BEAT_W-1:0] hdr;
+    int count;
+    int lower;
+    int most;
+    int dwords;
+    expected_rest(index, count, lower);
+    if (count <= 4) return 0;
+    most = (count + lower % 4 - 1) / 4;
+    if (most > 128) most = 128;
+    dwords = $urandom_range(1, most);
+    hdr = cpl_beat(r.requester, r.tag, int'(CPL_SC), dwords, count, lower);
+    if (cells_of(hdr) == 1) queue_short(r.src, hdr);
+    else queue_cells(r.src, hdr, bad);
+    return 1;
+  endfunction
+
+  function automatic void queue_cells(int dest, logic [BEAT_W-1:0] hdr, bit bad);
+    int cells = cells_of(hdr);
+    int requester = int'({hdr[71:64], hdr[79:72]});
+    int tag = int'(hdr[87:80]);
+    int flagged = $urandom_range(1, 4 * cells - 1);
     for (int k = 0; k < cells; k++) begin
       cell_t piece;
       piece.sop_beat = (k == 0) ? 0 : -1;
@@ -539,16 +643,22 @@ module wk_peer_table_tb;
       if (model.entries[k].closing || key_in_flight(r.requester, r.tag)) continue;
       if ($urandom_range(99) < percent) begin
         case ($urandom_range(
-            5
+            6
         ))
           0: queue_short(r.src, cpl_beat(r.requester, r.tag, int'(CPL_UR), 0, 4, 0));
           1: queue_short(r.src, cpl_beat(r.requester, r.tag, int'(CPL_SC), 0, 4, 0));
           // the last bytes of a read
           2: queue_short(r.src, cpl_beat(r.requester, r.tag, int'(CPL_SC), 4, 16, 0));
-          // a completion that leaves bytes to come frees nothing
-          3: queue_short(r.src, cpl_beat(r.requester, r.tag, int'(CPL_SC), 2, 64, 0));
+          // a completion that leaves bytes to come updates its entry and frees nothing
+          3: begin
+            if (!queue_part(k, $urandom_range(3) == 0)) begin
+              queue_short(r.src, cpl_beat(r.requester, r.tag, int'(CPL_SC), 0, 4, 0));
+            end
+          end
           // the last bytes of a read in several cells, interleaved with grants to other outputs
           4: queue_long(r.src, r.requester, r.tag, 0);
+          // a final completion that input p drops at its verdict
+          5: drop_queue.push_back(cpl_beat(r.requester, r.tag, int'(CPL_UR), 0, 4, 0));
           default: queue_long(r.src, r.requester, r.tag, $urandom_range(3) == 0);
         endcase
       end
@@ -644,6 +754,7 @@ module wk_peer_table_tb;
       send_unit($urandom_range(1, 4));
       if ($urandom_range(3) == 0) complete_some(40);
       if ($urandom_range(20) == 0) begin
+        while (int'(free) < 2) @(negedge clk);
         rsv_queue.push_back(2);
         repeat (3) @(negedge clk);
         rsv_clear = 1'b1;
@@ -861,6 +972,182 @@ module wk_peer_table_tb;
     end
   endtask
 
+  // one request entered alone from the given port, for the directed tests
+  task automatic send_one(request_t r);
+    while (int'(free) < 1) @(negedge clk);
+    rsv_queue.push_back(1);
+    @(negedge clk);
+    queued.push_back(r);
+    enter_queue.push_back(r);
+    while (enter_queue.size() > 0) @(negedge clk);
+    @(negedge clk);
+    queued.delete();
+    ret_queue.push_back(1);
+    @(negedge clk);
+  endtask
+
+  // The requester's port of eight requests goes down and stays down, and
+  // input p drops their final completions at the verdict. Each frees its
+  // entry, a completion with bytes to come frees nothing, all 32 requests
+  // of another port then enter, and every request is counted once.
+  task automatic test_drop_free();
+    request_t r;
+    int held;
+    age_limit = '0;
+    for (int k = 0; k < 2; k++) send_unit(4, 2);
+    repeat (5) @(negedge clk);
+    requester_reset[2] = 1'b1;
+    repeat (20) @(negedge clk);
+    r = random_request(3);
+    r.mem_read = 1;
+    r.write = 0;
+    r.length = 16;
+    r.first_be = 4'hF;
+    r.last_be = 4'hF;
+    send_one(r);
+    drop_queue.push_back(cpl_beat(r.requester, r.tag, int'(CPL_SC), 4, 64, 0));
+    foreach (model.entries[k]) begin
+      request_t e = model.entries[k].request;
+      if (e.src != 2) continue;
+      case (k % 3)
+        0: drop_queue.push_back(cpl_beat(e.requester, e.tag, int'(CPL_UR), 0, 4, 0));
+        1: drop_queue.push_back(cpl_beat(e.requester, e.tag, int'(CPL_SC), 0, 4, 0));
+        default: drop_queue.push_back(cpl_beat(e.requester, e.tag, int'(CPL_SC), 3, 12, 0));
+      endcase
+    end
+    wait_leaving();
+    repeat (4) @(negedge clk);
+    if (model.drops != 8) fail($sformatf("%0d final completions dropped, 8 sent", model.drops));
+    if (int'(free) != ENTRIES - 1) begin
+      fail($sformatf("%0d entries free after the drops, expected %0d", free, ENTRIES - 1));
+    end
+    queue_cells(3, cpl_beat(r.requester, r.tag, int'(CPL_SC), 16, 64, 0), 0);
+    wait_leaving();
+    for (int k = 0; k < 8; k++) begin
+      int waited = 0;
+      while (int'(free) < 4 && waited < 1000) begin
+        @(negedge clk);
+        waited++;
+      end
+      if (int'(free) < 4) begin
+        fail($sformatf("request unit %0d of port 6 finds %0d free entries", k, free));
+        break;
+      end
+      send_unit(4, 6);
+    end
+    held = model.used();
+    if (held != ENTRIES) fail($sformatf("%0d of port 6's 32 requests entered", held));
+    requester_reset[2] = 1'b0;
+    begin
+      int answered_before = model.answered;
+      int dropped_before = model.dropped;
+      drain_answers();
+      if (model.answered - answered_before != held || model.dropped != dropped_before) begin
+        fail($sformatf(
+             "%0d answered and %0d dropped for %0d requests of port 6",
+             model.answered - answered_before,
+             model.dropped - dropped_before,
+             held
+             ));
+      end
+    end
+  endtask
+
+  // The answer of a partly completed read carries what is still expected.
+  // A read of 400 bytes at offset 17h gets 41 bytes in one cell and 192 in
+  // four, so 167 bytes from offset 100h are left (Lower Address 00h). When a
+  // beat of the second completion is flagged, 359 bytes from 40h are left.
+  logic [15:0] watch_requester;
+  logic [ 7:0] watch_tag;
+  int          watch_count;
+  int          watch_lower;
+
+  always @(posedge clk) begin
+    if (cpl_out.valid && cpl_out.ready && cpl_out.data[79:64] == {
+            watch_requester[7:0], watch_requester[15:8]
+        } && cpl_out.data[87:80] == watch_tag) begin
+      watch_count = int'({cpl_out.data[51:48], cpl_out.data[63:56]});
+      watch_lower = int'(cpl_out.data[94:88]);
+    end
+  end
+
+  task automatic test_partial_read();
+    request_t r;
+    int want_count[2] = '{167, 359};
+    int want_lower[2] = '{'h00, 'h40};
+    ready_percent = 100;
+    for (int round = 0; round < 2; round++) begin
+      for (int k = 0; k < 3; k++) send_unit($urandom_range(1, 4));
+      r = random_request(2);
+      r.mem_read = 1;
+      r.write = 0;
+      r.four_dw = 0;
+      r.address = 64'h8000_0014;
+      r.length = 101;
+      r.first_be = 4'b1000;
+      r.last_be = 4'b0111;
+      send_one(r);
+      watch_requester = 16'(r.requester);
+      watch_tag = 8'(r.tag);
+      watch_count = -1;
+      watch_lower = -1;
+      queue_short(2, cpl_beat(r.requester, r.tag, int'(CPL_SC), 11, 400, 'h17));
+      queue_cells(2, cpl_beat(r.requester, r.tag, int'(CPL_SC), 48, 359, 'h40), round == 1);
+      complete_some(30);
+      wait_leaving();
+      drain_answers();
+      if (watch_count != want_count[round] || watch_lower != want_lower[round]) begin
+        fail($sformatf(
+             "partly completed read answered with Byte Count %0d and Lower Address %h, expected %0d and %h",
+             watch_count,
+             watch_lower,
+             want_count[round],
+             want_lower[round]
+             ));
+      end
+    end
+  endtask
+
+  // Requests with IDO from every port, IDO Completion Enable set on ports 0 to 3
+  // only. The answers to ports 4 to 7 carry no IDO.
+  int ido_set_count;
+  int ido_clear_count;
+
+  always @(posedge clk) begin
+    if (cpl_out.valid && cpl_out.ready && answer) begin
+      if (cpl_out.meta.dest < PORT_W'(4)) begin
+        if (cpl_out.data[10]) ido_set_count++;
+      end else if (!cpl_out.data[10]) begin
+        ido_clear_count++;
+      end
+    end
+  end
+
+  task automatic test_answer_ido();
+    request_t r;
+    int sent = 0;
+    ido_cpl_en = 8'h0F;
+    ido_set_count = 0;
+    ido_clear_count = 0;
+    for (int port = 0; port < NUM_ROOT_PORTS; port++) begin
+      for (int k = 0; k < 3; k++) begin
+        r = random_request(port);
+        r.attr = 4 | (r.attr & 3);
+        send_one(r);
+        sent++;
+      end
+    end
+    drain_answers();
+    if (ido_set_count != sent / 2 || ido_clear_count != sent / 2) begin
+      fail($sformatf(
+           "%0d answers with IDO toward enabled ports and %0d without toward the others, of %0d each",
+           ido_set_count,
+           ido_clear_count,
+           sent / 2
+           ));
+    end
+  endtask
+
   // reset in mid-traffic, then a request in the first cycle after it
   task automatic test_reset();
     for (int k = 0; k < 5; k++) send_unit(3);
@@ -886,6 +1173,8 @@ module wk_peer_table_tb;
     stop_leaving = 0;
     grant_beat = -1;
     model = new();
+    drop_valid = 1'b0;
+    ido_cpl_en = NUM_ROOT_PORTS'($urandom);
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     reset_dut();
     case (test_name)
@@ -900,11 +1189,15 @@ module wk_peer_table_tb;
       "orphan_complete": test_orphan_complete();
       "orphan_age": test_orphan_age();
       "orphan_random": test_orphan_random();
+      "drop_free": test_drop_free();
+      "partial_read": test_partial_read();
+      "answer_ido": test_answer_ido();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     repeat (8) @(negedge clk);
-    $display("%s: %0d finals, %0d aged, %0d answered, %0d dropped", test_name, model.finals,
-             model.aged, model.answered, model.dropped);
+    $display("%s: %0d finals, %0d aged, %0d answered, %0d dropped, %0d updates, %0d verdict drops",
+             test_name, model.finals, model.aged, model.answered, model.dropped, model.updates,
+             model.drops);
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "%s failed with %0d errors", test_name, errors);
     $finish;

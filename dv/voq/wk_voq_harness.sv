@@ -21,25 +21,29 @@ module wk_voq_harness
   wk_discard_if discard ();
   wk_port_cfg_if route[NUM_ROOT_PORTS] ();
   logic [NUM_ROOT_PORTS-1:0] stall_event;
+  logic cpl_drop_valid;
+  logic [BEAT_W-1:0] cpl_drop_hdr;
 
   wk_voq #(
       .INPUT(INPUT)
   ) dut (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .tlp_in     (tlp_in),
-      .sched      (sched),
-      .credit     (credit),
-      .cell_out   (cell_out),
-      .depart     (depart),
-      .credit_ret (credit_ret),
-      .contain    (contain),
-      .discard    (discard),
-      .scrub      (scrub),
-      .err        (err),
-      .blk        (blk),
-      .route      (route),
-      .stall_event(stall_event)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .tlp_in        (tlp_in),
+      .sched         (sched),
+      .credit        (credit),
+      .cell_out      (cell_out),
+      .depart        (depart),
+      .credit_ret    (credit_ret),
+      .contain       (contain),
+      .discard       (discard),
+      .scrub         (scrub),
+      .err           (err),
+      .blk           (blk),
+      .route         (route),
+      .stall_event   (stall_event),
+      .cpl_drop_valid(cpl_drop_valid),
+      .cpl_drop_hdr  (cpl_drop_hdr)
   );
 
   // completion tracker stand-in, the tags whose requests have ended
@@ -175,7 +179,7 @@ module wk_voq_harness
     assign scrub[k].req = scrub_on;
     always @(posedge clk) begin
       if (!rst_n) begin
-        scrub_acks[k]  <= 0;
+        scrub_acks[k] <= 0;
         scrub_fixed[k] <= 0;
         scrub_uncorrectable[k] <= 0;
       end else begin
@@ -381,7 +385,8 @@ module wk_voq_harness
         return;
       end
       if (k == 0) purge_mark = purges;
-      if (k == n - 1 && purges != purge_mark) fail($sformatf("serial %0d cut by a purge", t.serial));
+      if (k == n - 1 && purges != purge_mark)
+        fail($sformatf("serial %0d cut by a purge", t.serial));
       if (k == n - 1) settle(t);
       if (verbose && k == n - 1) begin
         $display("%0t sent serial %0d kind %s to %0d beats %0d", $time, t.serial, t.kind.name(),
@@ -562,7 +567,7 @@ module wk_voq_harness
       if (grant_two_q) pairs_granted++;
       if (grant_two_q && !second.cont) next_pairs_granted++;
       grants.push_back('{out: j, need: need, second: second, two: grant_two_q, at: cycle,
-                        peak_hdr: peak_hdr[j][need.cls], peak_data: peak_data[j][need.cls]});
+                       peak_hdr: peak_hdr[j][need.cls], peak_data: peak_data[j][need.cls]});
       if (verbose) $display("%0t grant %0d need %p", $time, j, need);
     end
   end
@@ -584,15 +589,15 @@ module wk_voq_harness
   // cell receiver and reassembly per output
   int           beat_in_cell = 0;
   grant_rec_t   cur_grant;
-  byte unsigned rx_bytes           [NUM_PORTS] [$];
-  bit           rx_busy            [NUM_PORTS];
-  bit           rx_uerr            [NUM_PORTS];
-  voq_tlp       cell_starts        [        $];
+  byte unsigned rx_bytes            [NUM_PORTS]           [$];
+  bit           rx_busy             [NUM_PORTS];
+  bit           rx_uerr             [NUM_PORTS];
+  voq_tlp       cell_starts         [        $];
   int           cell_sop_count = 0;
   bit           expect_uerr = 0;
   // banks whose every word read has an uncorrectable lane, checked beat by beat when set
   bit           bank_uerr_check = 0;
-  bit           bank_uerr       [2] = '{0, 0};
+  bit           bank_uerr           [        2] = '{0, 0};
 
   initial for (int j = 0; j < NUM_PORTS; j++) rx_busy[j] = 0;
 
@@ -809,7 +814,15 @@ module wk_voq_harness
       if (beat_in_cell == 0) begin
         if (grants.size() == 0) begin
           fail("cell without a grant");
-          cur_grant = '{out: 0, need: '0, second: '0, two: 0, at: 0, peak_hdr: 0, peak_data: 0};
+          cur_grant = '{
+              out: 0,
+              need: '0,
+              second: '0,
+              two: 0,
+              at: 0,
+              peak_hdr: 0,
+              peak_data: 0
+          };
         end else begin
           cur_grant = grants.pop_front();
           if (cycle - cur_grant.at != XBAR_SEL_DELAY) begin
@@ -1032,7 +1045,7 @@ module wk_voq_harness
       end
       if (!found) fail("no cell in flight to raise the flush with");
       flush_valid = 1;
-      flush_port = PORT_W'(p);
+      flush_port  = PORT_W'(p);
     end
     blocked[p] = 1;
     quiet = 1;

@@ -9,17 +9,19 @@ module wk_voq
     input  logic                                        rst_n,
            wk_tlp_if.dst                                tlp_in,
            wk_sched_if.voq                              sched,
-           wk_credit_if.input_side                      credit     [     NUM_PORTS],
+           wk_credit_if.input_side                      credit        [     NUM_PORTS],
            wk_cell_if.src                               cell_out,
            wk_depart_if.voq                             depart,
            wk_credit_ret_if.voq                         credit_ret,
            wk_contain_if.unit                           contain,
            wk_discard_if.src                            discard,
-           wk_scrub_if.ram                              scrub      [             5],
+           wk_scrub_if.ram                              scrub         [             5],
            wk_err_if.src                                err,
            wk_blk_cfg_if.unit                           blk,
-           wk_port_cfg_if.route                         route      [NUM_ROOT_PORTS],
-    output logic                   [NUM_ROOT_PORTS-1:0] stall_event
+           wk_port_cfg_if.route                         route         [NUM_ROOT_PORTS],
+    output logic                   [NUM_ROOT_PORTS-1:0] stall_event,
+    output logic                                        cpl_drop_valid,
+    output logic                   [        BEAT_W-1:0] cpl_drop_hdr
 );
 
   localparam int UNITS_W = VOQ_CELL_W + 1;
@@ -55,6 +57,7 @@ module wk_voq
   wk_commit_t                                                     commit;
 
   // tail side
+  logic                                                           ido_cpl_en;
   logic                                                           move_valid;
   wk_unit_t                                                       move_unit;
   logic                                                           move_ready;
@@ -287,6 +290,7 @@ module wk_voq
       .arrival_count  (ord.arrival_count),
       .initial_credit (ord.initial_credit),
       .flushing       (flushing),
+      .ido_cpl_en     (ido_cpl_en),
       .move_valid     (move_valid),
       .move_unit      (move_unit),
       .move_ready     (move_ready),
@@ -315,7 +319,9 @@ module wk_voq
       .divert_cls     (divert_cls),
       .drop_valid     (drop_valid),
       .drop_cls       (drop_cls),
-      .drop_data      (drop_data)
+      .drop_data      (drop_data),
+      .cpl_drop_valid (cpl_drop_valid),
+      .cpl_drop_hdr   (cpl_drop_hdr)
   );
 
   // head units
@@ -549,6 +555,7 @@ module wk_voq
       .purge       (purge_go),
       .send_idle   (send_idle),
       .phase       (sched.phase),
+      .ido_cpl_en  (ido_cpl_en),
       .head_valid  (head_valid),
       .head_unit   (head_unit),
       .head_cur    (head_cur),
@@ -781,6 +788,13 @@ module wk_voq
     assign rcb_128[j] = route[j].rcb_128;
   end
   assign rcb_128[HOST_PORT] = 1'b1;
+
+  // the completions that this input makes go back through its own port
+  if (INPUT < NUM_ROOT_PORTS) begin : g_ido_port
+    assign ido_cpl_en = route[INPUT%NUM_ROOT_PORTS].ido_cpl_en;
+  end else begin : g_ido_host
+    assign ido_cpl_en = 1'b0;
+  end
 
   for (genvar j = 0; j < NUM_PORTS; j++) begin : g_mps
     assign mps[j] = credit[j].mps;

@@ -12,6 +12,7 @@ module wk_voq_flush
     input logic               purge,
     input logic               send_idle,
     input logic [PHASE_W-1:0] phase,
+    input logic               ido_cpl_en,
 
     // head units
     input logic     [NUM_SQ-1:0]                 head_valid,
@@ -124,7 +125,7 @@ module wk_voq_flush
   // request cell rewritten as unsupported request completions in place
   always_comb begin
     for (int b = 0; b < CELL_BEATS; b++) begin
-      rewritten[b] = unit.beat_sop[b] ? ur_completion(beats_q[b], port_q) : '0;
+      rewritten[b] = unit.beat_sop[b] ? ur_completion(beats_q[b], port_q, ido_cpl_en) : '0;
     end
   end
 

@@ -158,9 +158,10 @@ package wk_voq_pkg;
     return need;
   endfunction
 
-  // unsupported request completion that replaces a request header
-  function automatic logic [BEAT_W-1:0] ur_completion(input logic [BEAT_W-1:0] req,
-                                                      input logic [PORT_W-1:0] port);
+  // unsupported request completion that replaces a request header, with ido
+  // only where ido completion enable of the requester's port allows it
+  function automatic logic [BEAT_W-1:0] ur_completion(
+      input logic [BEAT_W-1:0] req, input logic [PORT_W-1:0] port, input logic ido_enable);
     logic [    BEAT_W-1:0] completion;
     logic [           4:0] kind;
     logic                  mem_read;
@@ -221,7 +222,8 @@ package wk_voq_pkg;
     // root port p is device p + 1 of bus 0
     completion = '0;
     completion[7:0] = {FMT_3DW_NODATA, TYPE_CPL};
-    completion[15:8] = tlp_byte(req, 1) & 8'h74;
+    completion[15:8] = tlp_byte(req, 1) & 8'h70;
+    completion[10] = tlp_ido(req) && ido_enable;
     completion[23:16] = tlp_byte(req, 2) & 8'h30;
     completion[47:40] = {5'(port) + 5'd1, 3'b000};
     completion[55:48] = {CPL_UR, 1'b0, count[11:8]};

@@ -26,6 +26,7 @@ module wk_voq_tail
     input logic       [NUM_PORTS-1:0][    STAMP_W-1:0] arrival_count,
     input wk_credit_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] initial_credit,
     input logic       [NUM_PORTS-1:0]                  flushing,
+    input logic                                        ido_cpl_en,
 
     // converted request moved in by the flush
     input  logic     move_valid,
@@ -67,7 +68,11 @@ module wk_voq_tail
     output wk_class_e                   divert_cls,
     output logic                        drop_valid,
     output wk_class_e                   drop_cls,
-    output logic      [NEED_DATA_W-1:0] drop_data
+    output logic      [NEED_DATA_W-1:0] drop_data,
+
+    // completions that end here without being queued, for the peer table
+    output logic              cpl_drop_valid,
+    output logic [BEAT_W-1:0] cpl_drop_hdr
 );
 
   localparam logic [2:0] FULL = 3'd4;
@@ -128,7 +133,7 @@ module wk_voq_tail
     sq = sq_index(dest, cls);
     need = tlp_need(stage[0]);
     source = stage;
-    if (convert) source[0] = ur_completion(stage[0], commit.meta.dest);
+    if (convert) source[0] = ur_completion(stage[0], commit.meta.dest, ido_cpl_en);
     beats = convert ? 3'd1 : commit.beats;
     relax = !convert && cls == CLS_CPL && (commit.meta.ro || commit.meta.relaxed_cpl);
     ido = !convert && cls != CLS_P && commit.meta.ido;
@@ -353,5 +358,9 @@ module wk_voq_tail
   assign drop_valid = (commit.valid && commit.act == ACT_DISCARD) || no_cell;
   assign drop_cls = commit.meta.cls;
   assign drop_data = commit.piece ? commit.ret_data : need.charged;
+
+  assign cpl_drop_valid = commit.meta.cls == CLS_CPL &&
+      ((commit.valid && commit.act == ACT_DISCARD) || no_cell);
+  assign cpl_drop_hdr = stage[0];
 
 endmodule

@@ -21,6 +21,10 @@ module wk_peer_table
     input logic [LANES-1:0]             leave_valid,
     input logic [LANES-1:0][BEAT_W-1:0] leave_hdr,
 
+    // completions that input p ends at their verdict instead of queueing them
+    input logic              drop_valid,
+    input logic [BEAT_W-1:0] drop_hdr,
+
     // grants of input p: first beat, output and lanes, and each beat's ecc verdict
     input logic              leave_start,
     input logic [PORT_W-1:0] leave_dest,
@@ -46,6 +50,9 @@ module wk_peer_table
 
     // flush of each root port, which orphans the entries of its earlier requests
     input logic [NUM_ROOT_PORTS-1:0] requester_reset,
+
+    // ido completion enable of each requester's port
+    input logic [NUM_ROOT_PORTS-1:0] ido_cpl_en,
 
     // unsupported request completions for every entry, while answer is held
     input  logic         answer,
@@ -104,11 +111,15 @@ module wk_peer_table
 
   assign overflow = |(enter_valid & ~enter_go);
 
-  // completions that end their requests, registered before the match
-  logic [LANES-1:0]              leave_q;
-  logic [LANES-1:0][       23:0] leave_key_q;
-  logic [LANES-1:0][CELLS_W-1:0] leave_cells_q;
-  logic [LANES-1:0]              leave_final;
+  // Completions registered before the match. One that leaves bytes to come
+  // carries the byte count and lower address of the rest of its request.
+  logic [LANES-1:0]                   leave_q;
+  logic [LANES-1:0][            23:0] leave_key_q;
+  logic [LANES-1:0][     CELLS_W-1:0] leave_cells_q;
+  logic [LANES-1:0]                   leave_final_q;
+  logic [LANES-1:0][BYTE_COUNT_W-1:0] leave_count_q;
+  logic [LANES-1:0][             6:0] leave_lower_q;
+  logic [LANES-1:0]                   leave_final;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_leave
     logic [ 2:0] format;
@@ -116,6 +127,8 @@ module wk_peer_table
     logic [12:0] bytes;
     logic [10:0] dwords;
     logic [12:0] size;
+    logic [12:0] rest;
+    logic [ 6:0] lower;
 
     assign count = {cpl_byte_count(leave_hdr[lane]) == '0, cpl_byte_count(leave_hdr[lane])};
     assign dwords = {tlp_length(leave_hdr[lane]) == '0, tlp_length(leave_hdr[lane])};
@@ -130,47 +143,95 @@ module wk_peer_table
         leave_hdr[lane]
     ) ? 13'd4 : 13'd0);
 
+    assign rest = count - bytes;
+    assign lower = cpl_lower_address(leave_hdr[lane]) + 7'(bytes);
+
     always_ff @(posedge clk) begin
       if (!rst_n) leave_q[lane] <= 1'b0;
-      else leave_q[lane] <= leave_valid[lane] && leave_final[lane];
+      else leave_q[lane] <= leave_valid[lane];
       leave_key_q[lane]   <= {cpl_requester_id(leave_hdr[lane]), cpl_tag(leave_hdr[lane])};
       leave_cells_q[lane] <= CELLS_W'((size + 13'(CELL_BYTES - 1)) >> $clog2(CELL_BYTES));
+      leave_final_q[lane] <= leave_final[lane];
+      leave_count_q[lane] <= BYTE_COUNT_W'(rest);
+      leave_lower_q[lane] <= lower;
     end
   end
 
-  logic [ENTRIES-1:0] leave_hit;
-  logic [ENTRIES-1:0] closing_q;
-  logic [ENTRIES-1:0] single_hit;
-  logic               long_hit;
-  logic [INDEX_W-1:0] long_index;
-  logic               long_lane;
+  // final completions dropped at the verdict, registered before the match
+  logic        drop_q;
+  logic [23:0] drop_key_q;
+  logic        drop_final;
+  logic [ 2:0] drop_format;
+  logic [12:0] drop_count;
+  logic [12:0] drop_bytes;
+  logic [10:0] drop_dwords;
+
+  assign drop_count = {cpl_byte_count(drop_hdr) == '0, cpl_byte_count(drop_hdr)};
+  assign drop_dwords = {tlp_length(drop_hdr) == '0, tlp_length(drop_hdr)};
+  assign drop_bytes = {drop_dwords, 2'b00} - 13'(cpl_lower_address(drop_hdr) & 7'h03);
+  assign drop_format = tlp_fmt(drop_hdr);
+  assign drop_final = cpl_status(
+      drop_hdr
+  ) != CPL_SC || drop_format != FMT_3DW_DATA || drop_bytes >= drop_count;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) drop_q <= 1'b0;
+    else drop_q <= drop_valid && drop_final;
+    drop_key_q <= {cpl_requester_id(drop_hdr), cpl_tag(drop_hdr)};
+  end
+
+  logic [ENTRIES-1:0]                   closing_q;
+  logic [ENTRIES-1:0]                   progress_q;
+  logic [ENTRIES-1:0]                   single_hit;
+  logic [ENTRIES-1:0]                   single_final;
+  logic [ENTRIES-1:0][BYTE_COUNT_W-1:0] single_count;
+  logic [ENTRIES-1:0][             6:0] single_lower;
+  logic [ENTRIES-1:0]                   long_match;
+  logic [ENTRIES-1:0]                   drop_hit;
+  logic                                 long_hit;
+  logic [INDEX_W-1:0]                   long_index;
+  logic                                 long_lane;
+  logic                                 long_final;
 
   for (genvar index = 0; index < ENTRIES; index++) begin : g_match
     logic [23:0] key;
 
     assign key = {entry_q[index].cpl[71:64], entry_q[index].cpl[79:72], entry_q[index].cpl[87:80]};
 
-    // an entry whose completion is already crossing takes no second one
+    // An entry whose final completion is already crossing takes no second
+    // one. Of two one-cell completions in a grant, lane 1 carries the later.
     always_comb begin
-      leave_hit[index]  = 1'b0;
-      single_hit[index] = 1'b0;
+      single_hit[index]   = 1'b0;
+      single_final[index] = 1'b0;
+      single_count[index] = '0;
+      single_lower[index] = '0;
+      long_match[index]   = 1'b0;
       for (int lane = 0; lane < LANES; lane++) begin
         if (leave_q[lane] && valid_q[index] && !closing_q[index] && key == leave_key_q[lane]) begin
-          leave_hit[index] = 1'b1;
-          if (leave_cells_q[lane] == CELLS_W'(1)) single_hit[index] = 1'b1;
+          if (leave_cells_q[lane] == CELLS_W'(1)) begin
+            single_hit[index] = 1'b1;
+            if (leave_final_q[lane]) single_final[index] = 1'b1;
+            single_count[index] = leave_count_q[lane];
+            single_lower[index] = leave_lower_q[lane];
+          end else begin
+            long_match[index] = 1'b1;
+          end
         end
       end
     end
+
+    assign drop_hit[index] = drop_q && valid_q[index] && !closing_q[index] && !answer &&
+        key == drop_key_q;
   end
 
-  // A final completion of more than one cell starts on a cell boundary and
-  // never shares its cells, so at most one starts per grant.
+  // A completion of more than one cell starts on a cell boundary and never
+  // shares its cells, so at most one starts per grant.
   always_comb begin
     long_hit   = 1'b0;
     long_index = '0;
     long_lane  = 1'b0;
     for (int index = 0; index < ENTRIES; index++) begin
-      if (leave_hit[index] && !single_hit[index]) begin
+      if (long_match[index]) begin
         long_hit   = 1'b1;
         long_index = INDEX_W'(index);
       end
@@ -178,6 +239,7 @@ module wk_peer_table
     for (int lane = LANES - 1; lane >= 0; lane--) begin
       if (leave_q[lane] && leave_cells_q[lane] != CELLS_W'(1)) long_lane = 1'(lane);
     end
+    long_final = leave_final_q[long_lane];
   end
 
   // grant beats of input p
@@ -209,14 +271,17 @@ module wk_peer_table
 
   // The cells of a long completion after its first grant, kept per output
   // because input p interleaves grants to different outputs.
-  logic [NUM_PORTS-1:0]              track_q;
-  logic [NUM_PORTS-1:0][INDEX_W-1:0] track_index_q;
-  logic [NUM_PORTS-1:0][CELLS_W-1:0] track_left_q;
-  logic [NUM_PORTS-1:0]              track_bad_q;
-  logic [    LANES-1:0]              take_lanes;
-  logic [  CELLS_W-1:0]              take_cells;
-  logic [  CELLS_W-1:0]              start_cells;
-  logic [    LANES-1:0]              start_lanes;
+  logic [NUM_PORTS-1:0]                   track_q;
+  logic [NUM_PORTS-1:0][     INDEX_W-1:0] track_index_q;
+  logic [NUM_PORTS-1:0][     CELLS_W-1:0] track_left_q;
+  logic [NUM_PORTS-1:0]                   track_bad_q;
+  logic [NUM_PORTS-1:0]                   track_final_q;
+  logic [NUM_PORTS-1:0][BYTE_COUNT_W-1:0] track_count_q;
+  logic [NUM_PORTS-1:0][             6:0] track_lower_q;
+  logic [    LANES-1:0]                   take_lanes;
+  logic [  CELLS_W-1:0]                   take_cells;
+  logic [  CELLS_W-1:0]                   start_cells;
+  logic [    LANES-1:0]                   start_lanes;
 
   // the lanes of a grant that a tracked completion still owns, lane 0 first
   always_comb begin
@@ -246,15 +311,18 @@ module wk_peer_table
   end
 
   // the grant with the last cell, checked on all of its beats before the entry goes
-  logic               finish_q;
-  logic [INDEX_W-1:0] finish_index_q;
-  logic [  LANES-1:0] finish_lanes_q;
-  logic               finish_bad_q;
-  logic               finish_bad;
-  logic               finish_end;
-  logic               start_now;
-  logic               start_ends;
-  logic               track_ends;
+  logic                    finish_q;
+  logic [     INDEX_W-1:0] finish_index_q;
+  logic [       LANES-1:0] finish_lanes_q;
+  logic                    finish_bad_q;
+  logic                    finish_final_q;
+  logic [BYTE_COUNT_W-1:0] finish_count_q;
+  logic [             6:0] finish_lower_q;
+  logic                    finish_bad;
+  logic                    finish_end;
+  logic                    start_now;
+  logic                    start_ends;
+  logic                    track_ends;
 
   assign start_now  = long_hit && in_grant && !answer;
   assign start_ends = start_now && start_cells >= leave_cells_q[long_lane];
@@ -291,6 +359,9 @@ module wk_peer_table
       track_index_q[grant_dest] <= long_index;
       track_left_q[grant_dest]  <= leave_cells_q[long_lane] - start_cells;
       track_bad_q[grant_dest]   <= |((leave_uerr | uerr_q) & start_lanes);
+      track_final_q[grant_dest] <= long_final;
+      track_count_q[grant_dest] <= leave_count_q[long_lane];
+      track_lower_q[grant_dest] <= leave_lower_q[long_lane];
     end else if (in_grant && track_q[grant_dest]) begin
       track_bad_q[grant_dest] <= track_bad_q[grant_dest] || |(leave_uerr & own_q);
     end
@@ -299,16 +370,26 @@ module wk_peer_table
       finish_index_q <= track_index_q[leave_dest];
       finish_lanes_q <= take_lanes;
       finish_bad_q   <= track_bad_q[leave_dest] || |(leave_uerr & take_lanes);
+      finish_final_q <= track_final_q[leave_dest];
+      finish_count_q <= track_count_q[leave_dest];
+      finish_lower_q <= track_lower_q[leave_dest];
     end else if (start_ends) begin
       finish_index_q <= long_index;
       finish_lanes_q <= start_lanes;
       finish_bad_q   <= |((leave_uerr | uerr_q) & start_lanes);
+      finish_final_q <= long_final;
+      finish_count_q <= leave_count_q[long_lane];
+      finish_lower_q <= leave_lower_q[long_lane];
     end else if (finish_q) begin
       finish_bad_q <= finish_bad;
     end
   end
 
   // ageing sweep, one entry a cycle
+  logic [ENTRIES-1:0] final_hit;
+
+  assign final_hit = single_final | drop_hit | (long_final ? long_match : '0);
+
   logic [INDEX_W-1:0] sweep_q;
   logic [  AGE_W-1:0] age;
   logic               aged;
@@ -316,7 +397,7 @@ module wk_peer_table
   // a limit of zero turns ageing off, and an entry that its completion frees is not logged
   assign age = now_q - entry_q[sweep_q].stamp;
   assign aged = valid_q[sweep_q] && !closing_q[sweep_q] && age_limit != '0 &&
-      age >= age_limit && !answer && !leave_hit[sweep_q];
+      age >= age_limit && !answer && !final_hit[sweep_q];
 
   // answers, visiting the entries in order
   typedef enum logic [1:0] {
@@ -361,9 +442,20 @@ module wk_peer_table
     end
   end
 
+  logic answer_ido_en;
+
+  always_comb begin
+    answer_ido_en = 1'b0;
+    for (int port = 0; port < NUM_ROOT_PORTS; port++) begin
+      if (entry_q[answer_index_q].src == PORT_W'(port)) answer_ido_en = ido_cpl_en[port];
+    end
+  end
+
+  // the entry keeps the request's ido, and the enable is applied as the completion is made
   always_comb begin
     cpl_out.valid = answer_q == ANSWER_SCAN && valid_q[answer_index_q] && !orphan_q[answer_index_q];
     cpl_out.data = entry_q[answer_index_q].cpl;
+    cpl_out.data[10] = entry_q[answer_index_q].cpl[10] && answer_ido_en;
     cpl_out.sop = 1'b1;
     cpl_out.eop = 1'b1;
     cpl_out.nbytes = NBYTES_W'(UR_BYTES);
@@ -380,9 +472,13 @@ module wk_peer_table
   // entries
   logic [ENTRIES-1:0] cleared;
 
+  logic finish_ok;
+
+  assign finish_ok = finish_end && !finish_bad;
+
   always_comb begin
-    cleared = single_hit;
-    if (finish_end && !finish_bad) cleared[finish_index_q] = 1'b1;
+    cleared = single_final | drop_hit;
+    if (finish_ok && finish_final_q) cleared[finish_index_q] = 1'b1;
     if (aged) cleared[sweep_q] = 1'b1;
     if (answer_take) cleared[answer_index_q] = 1'b1;
     cleared &= valid_q;
@@ -393,24 +489,55 @@ module wk_peer_table
       valid_q   <= '0;
       closing_q <= '0;
     end else begin
-      valid_q   <= valid_q & ~cleared;
-      closing_q <= closing_q & ~cleared;
+      valid_q    <= valid_q & ~cleared;
+      closing_q  <= closing_q & ~cleared;
+      progress_q <= progress_q & ~cleared;
       if (finish_end) closing_q[finish_index_q] <= 1'b0;
-      if (start_now) closing_q[long_index] <= 1'b1;
+      if (start_now && long_final) closing_q[long_index] <= 1'b1;
+      if (start_now && !long_final) progress_q[long_index] <= 1'b1;
       if (answer) closing_q <= '0;
       for (int lane = 0; lane < LANES; lane++) begin
         if (enter_go[lane]) begin
-          valid_q[slot[lane]]   <= 1'b1;
-          closing_q[slot[lane]] <= 1'b0;
+          valid_q[slot[lane]]    <= 1'b1;
+          closing_q[slot[lane]]  <= 1'b0;
+          progress_q[slot[lane]] <= 1'b0;
         end
       end
     end
   end
 
+  // A completion that leaves bytes to come updates its entry once it has
+  // crossed whole, and only while the entry still holds the same request.
+  // The last cell of a long completion can share its grant with a later
+  // one-cell completion that is matched first, so the smaller count wins.
+  logic [ENTRIES-1:0]                   update;
+  logic [ENTRIES-1:0][BYTE_COUNT_W-1:0] update_count;
+  logic [ENTRIES-1:0][             6:0] update_lower;
+
+  for (genvar index = 0; index < ENTRIES; index++) begin : g_update
+    logic [BYTE_COUNT_W-1:0] held;
+    logic                    offered;
+
+    assign held = {entry_q[index].cpl[51:48], entry_q[index].cpl[63:56]};
+    assign offered = (single_hit[index] && !single_final[index]) ||
+        (finish_ok && !finish_final_q && progress_q[index] && finish_index_q == INDEX_W'(index));
+    assign update_count[index] = single_hit[index] ? single_count[index] : finish_count_q;
+    assign update_lower[index] = single_hit[index] ? single_lower[index] : finish_lower_q;
+    assign update[index] = offered && valid_q[index] && !cleared[index] &&
+        ({held == '0, held} > {1'b0, update_count[index]});
+  end
+
   always_ff @(posedge clk) begin
+    for (int index = 0; index < ENTRIES; index++) begin
+      if (update[index]) begin
+        entry_q[index].cpl[51:48] <= update_count[index][11:8];
+        entry_q[index].cpl[63:56] <= update_count[index][7:0];
+        entry_q[index].cpl[94:88] <= update_lower[index];
+      end
+    end
     for (int lane = 0; lane < LANES; lane++) begin
       if (enter_go[lane]) begin
-        entry_q[slot[lane]].cpl   <= ur_completion(enter_hdr[lane], PORT_W'(PORT));
+        entry_q[slot[lane]].cpl   <= ur_completion(enter_hdr[lane], PORT_W'(PORT), 1'b1);
         entry_q[slot[lane]].src   <= enter_src;
         entry_q[slot[lane]].stamp <= now_q;
       end

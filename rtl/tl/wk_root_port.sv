@@ -53,6 +53,10 @@ module wk_root_port
     wk_cell_if.dst      from_input,
     wk_xbar_cfg_if.pool xbar_cfg,
 
+    // completions that input p ends at their verdict, for the peer table
+    input logic              cpl_drop_valid,
+    input logic [BEAT_W-1:0] cpl_drop_hdr,
+
     // peer table ageing on the completion tracker's time base, and its log
     input  logic                  time_tick,
     input  logic [PEER_AGE_W-1:0] peer_age_limit,
@@ -234,6 +238,12 @@ module wk_root_port
   assign peer_ret_valid = rsv_ret_valid && rsv_ret_cls == CLS_NP &&
       rsv_ret_src < PORT_W'(NUM_ROOT_PORTS);
 
+  logic [NUM_ROOT_PORTS-1:0] ido_cpl_en;
+
+  for (genvar port = 0; port < NUM_ROOT_PORTS; port++) begin : g_ido
+    assign ido_cpl_en[port] = route[port].ido_cpl_en;
+  end
+
   wk_peer_table #(
       .PORT   (PORT),
       .ENTRIES(PEER_TABLE_ENTRIES),
@@ -246,6 +256,8 @@ module wk_root_port
       .enter_src      (to_output.src_port),
       .leave_valid    (leave_valid),
       .leave_hdr      (from_input.data),
+      .drop_valid     (cpl_drop_valid),
+      .drop_hdr       (cpl_drop_hdr),
       .leave_start    (grant_delay_q[XBAR_SEL_DELAY-1]),
       .leave_dest     (dest_delay_q[XBAR_SEL_DELAY-1]),
       .leave_cell     (from_input.cell_valid),
@@ -262,6 +274,7 @@ module wk_root_port
       .aged_requester (aged_requester),
       .aged_tag       (aged_tag),
       .requester_reset(requester_reset),
+      .ido_cpl_en     (ido_cpl_en),
       .answer         (contain.answer_valid && contain.answer_port == PORT_W'(PORT)),
       .answer_done    (contain.answer_done[PORT]),
       .cpl_out        (answer_tlp),

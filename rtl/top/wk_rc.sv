@@ -206,6 +206,12 @@ module wk_rc
   logic [    NUM_ROOT_PORTS-1:0][               7:0] aged_tag;
   logic [    NUM_ROOT_PORTS-1:0]                     answered;
 
+  // verilator lint_off UNUSEDSIGNAL
+  // host completions have no peer table, so input 8's drops go nowhere
+  logic [         NUM_PORTS-1:0]                     cpl_drop_valid;
+  logic [         NUM_PORTS-1:0][        BEAT_W-1:0] cpl_drop_hdr;
+  // verilator lint_on UNUSEDSIGNAL
+
   // The block takes no traffic until every memory has been written once, so a
   // link counts as down and the cpu port stalls until then.
   for (genvar r = 0; r < NUM_RAMS; r++) begin : g_ram_ready
@@ -301,6 +307,8 @@ module wk_rc
         .to_output      (cell_out[p]),
         .from_input     (cell_in[p]),
         .xbar_cfg       (xbar_cfg),
+        .cpl_drop_valid (cpl_drop_valid[p]),
+        .cpl_drop_hdr   (cpl_drop_hdr[p]),
         .time_tick      (time_tick),
         .peer_age_limit (blk.peer_age_limit),
         .aged_valid     (aged_valid[p]),
@@ -343,21 +351,23 @@ module wk_rc
     wk_voq #(
         .INPUT(i)
     ) u_voq (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .tlp_in     (voq_tlp[i]),
-        .sched      (sched[i]),
-        .credit     (credit),
-        .cell_out   (cell_in[i]),
-        .depart     (depart[i]),
-        .credit_ret (credit_ret[i]),
-        .contain    (voq_contain[i]),
-        .discard    (discard[2*NUM_ROOT_PORTS+i]),
-        .scrub      (scrub_ram[RAM_VOQ+5*i+:5]),
-        .err        (unit_err[i*ERR_SRC+1]),
-        .blk        (blk),
-        .route      (port_cfg),
-        .stall_event(stall_event[i])
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .tlp_in        (voq_tlp[i]),
+        .sched         (sched[i]),
+        .credit        (credit),
+        .cell_out      (cell_in[i]),
+        .depart        (depart[i]),
+        .credit_ret    (credit_ret[i]),
+        .contain       (voq_contain[i]),
+        .discard       (discard[2*NUM_ROOT_PORTS+i]),
+        .scrub         (scrub_ram[RAM_VOQ+5*i+:5]),
+        .err           (unit_err[i*ERR_SRC+1]),
+        .blk           (blk),
+        .route         (port_cfg),
+        .stall_event   (stall_event[i]),
+        .cpl_drop_valid(cpl_drop_valid[i]),
+        .cpl_drop_hdr  (cpl_drop_hdr[i])
     );
   end
 

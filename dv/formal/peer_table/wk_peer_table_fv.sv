@@ -13,6 +13,8 @@ module wk_peer_table_fv
     input logic [        PORT_W-1:0]             enter_src,
     input logic [         LANES-1:0]             leave_valid,
     input logic [         LANES-1:0][BEAT_W-1:0] leave_hdr,
+    input logic                                  drop_valid,
+    input logic [        BEAT_W-1:0]             drop_hdr,
     input logic                                  leave_start,
     input logic [        PORT_W-1:0]             leave_dest,
     input logic [         LANES-1:0]             leave_cell,
@@ -24,6 +26,7 @@ module wk_peer_table_fv
     input logic                                  tick,
     input logic [         AGE_W-1:0]             age_limit,
     input logic [NUM_ROOT_PORTS-1:0]             requester_reset,
+    input logic [NUM_ROOT_PORTS-1:0]             ido_cpl_en,
     input logic                                  answer,
     input logic                                  cpl_ready
 );
@@ -53,6 +56,8 @@ module wk_peer_table_fv
       .enter_src      (enter_src),
       .leave_valid    (leave_valid),
       .leave_hdr      (leave_hdr),
+      .drop_valid     (drop_valid),
+      .drop_hdr       (drop_hdr),
       .leave_start    (leave_start),
       .leave_dest     (leave_dest),
       .leave_cell     (leave_cell),
@@ -69,6 +74,7 @@ module wk_peer_table_fv
       .aged_requester (aged_requester),
       .aged_tag       (aged_tag),
       .requester_reset(requester_reset),
+      .ido_cpl_en     (ido_cpl_en),
       .answer         (answer),
       .answer_done    (answer_done),
       .cpl_out        (cpl_out),
