@@ -61,6 +61,8 @@ module wk_voq_harness
   int packed_tlps = 0;
   int uerr_tlps = 0;
   int discards = 0;
+  // converted requests delivered, by source (flush, verdict) and IDO bit
+  int converted_ido[2][2] = '{'{0, 0}, '{0, 0}};
   int dbe_events = 0;
   int claims_seen = 0;
   int stall_events = 0;
@@ -130,8 +132,15 @@ module wk_voq_harness
     assign contain.held[j] = blocked[j];
   end
 
+  // ido completion enable of each root port
+  bit [NUM_ROOT_PORTS-1:0] ido_cpl_en = '0;
+  bit own_ido_en;
+
+  assign own_ido_en = INPUT < NUM_ROOT_PORTS && ido_cpl_en[INPUT%NUM_ROOT_PORTS];
+
   for (genvar j = 0; j < NUM_ROOT_PORTS; j++) begin : g_route
     assign route[j].rcb_128 = rcb128[j];
+    assign route[j].ido_cpl_en = ido_cpl_en[j];
   end
 
   // the peak a ledger showed since its port came up
@@ -304,8 +313,9 @@ module wk_voq_harness
         u.cls = CLS_CPL;
         u.dest = INPUT;
         u.converted = 1;
+        u.at_verdict = 1;
         u.flush_port = t.dest;
-        ur_bytes(t, t.dest, u);
+        ur_bytes(t, t.dest, own_ido_en, u);
         u.arrival = arrival_next++;
         u.posted_before = posted_count[INPUT];
         pending[INPUT].push_back(u);
@@ -660,6 +670,9 @@ module wk_voq_harness
            ));
     end
     if (verbose) $display("%0t delivered serial %0d to %0d", $time, serial, j);
+    if (x.converted && !rx_uerr[j] && rx_bytes[j].size() > 1) begin
+      converted_ido[x.at_verdict][rx_bytes[j][1][2]]++;
+    end
     check_order(j, x);
     foreach (pending[j][k]) begin
       if (pending[j][k] == x) begin
@@ -1081,7 +1094,7 @@ module wk_voq_harness
           u.dest = INPUT;
           u.converted = 1;
           u.flush_port = p;
-          ur_bytes(t, p, u);
+          ur_bytes(t, p, own_ido_en, u);
           u.arrival = arrival_next++;
           u.posted_before = posted_count[INPUT];
           pending[INPUT].push_back(u);

@@ -27,6 +27,7 @@ package wk_voq_model_pkg;
     bit                  good               = 1;
     int                  arrival;
     bit                  converted;
+    bit                  at_verdict;
     bit                  sent;
     int                  flush_port;
     // ordering position at the output, fixed when the tlp is committed
@@ -285,8 +286,9 @@ package wk_voq_model_pkg;
 
   // Unsupported request completion for a request, from the Base
   // Specification's completion rules (byte count and lower address of a
-  // memory read, 4 for other requests).
-  function automatic void ur_bytes(voq_tlp req, int port, voq_tlp cpl);
+  // memory read, 4 for other requests). IDO is kept only when IDO Completion
+  // Enable of the port that the completion goes to is set.
+  function automatic void ur_bytes(voq_tlp req, int port, bit ido_enable, voq_tlp cpl);
     int count;
     int lower;
     bit [3:0] first_be = req.bytes[7][3:0];
@@ -312,7 +314,7 @@ package wk_voq_model_pkg;
       lower = 0;
     end
     cpl.bytes.push_back(8'h0A);
-    cpl.bytes.push_back(req.bytes[1] & 8'h74);
+    cpl.bytes.push_back((req.bytes[1] & 8'h70) | (ido_enable ? req.bytes[1] & 8'h04 : 8'h00));
     cpl.bytes.push_back(req.bytes[2] & 8'h30);
     cpl.bytes.push_back(8'h00);
     cpl.bytes.push_back(8'h00);

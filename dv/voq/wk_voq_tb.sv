@@ -629,6 +629,53 @@ module wk_voq_tb;
     h.check_discards();
   endtask
 
+  // Reads with and without IDO toward port 4, turned into UR completions by
+  // a flush and at the verdict. Their IDO is set only when the read had IDO
+  // and IDO Completion Enable of this input's port is set.
+  task automatic t_ur_ido();
+    for (int enable = 0; enable < 2; enable++) begin
+      int earlier[2][2];
+      h.ido_cpl_en[PORT] = 1'(enable);
+      earlier = h.converted_ido;
+      h.grant_mask[4] = 0;
+      for (int n = 0; n < 8; n++) begin
+        int s = h.next_serial();
+        voq_tlp t = make_mrd(s, addr_of(s), 1 + n, 4'hF, 4'hF, n % 2 == 0);
+        t.ido  = n % 2 == 0;
+        t.dest = 4;
+        h.send(t);
+      end
+      repeat (100) @(posedge clk);
+      h.flush(4, 0);
+      for (int n = 0; n < 8; n++) begin
+        int s = h.next_serial();
+        voq_tlp t = make_mrd(s, addr_of(s), 1 + n, 4'hF, 4'hF, n % 2 == 0);
+        t.ido  = n % 2 == 0;
+        t.dest = 4;
+        h.send(t, 1);
+      end
+      h.grant_mask[4] = 1;
+      @(negedge clk);
+      h.blocked[4] = 0;
+      h.wait_drained();
+      for (int verdict = 0; verdict < 2; verdict++) begin
+        int set = h.converted_ido[verdict][1] - earlier[verdict][1];
+        int clear = h.converted_ido[verdict][0] - earlier[verdict][0];
+        if (set != 4 * enable || clear != 8 - 4 * enable) begin
+          h.fail($sformatf(
+                 "%s with enable %0d: %0d UR completions with IDO and %0d without",
+                 verdict ? "verdict" : "flush",
+                 enable,
+                 set,
+                 clear
+                 ));
+        end
+      end
+    end
+    h.check_returns();
+    h.check_discards();
+  endtask
+
   // reinitialization of this input, then the whole store is usable again
   task automatic t_reinit();
     h.grant_enable = 0;
@@ -1421,6 +1468,7 @@ module wk_voq_tb;
       "split_credit_burst": t_split_credit_burst();
       "credit_return_idle": t_credit_return_idle();
       "flush_ur": t_flush();
+      "ur_ido": t_ur_ido();
       "reinit": t_reinit();
       "reinit_grant": begin
         h.flush_at_grant = 1;
