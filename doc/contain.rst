@@ -359,6 +359,14 @@ address), the input the request came from and the tick count at its arrival.
      - in
      - Beat 0 of each grant of input p, its output and the lanes that carry
        cells, and the uncorrectable flag of every beat of both lanes
+   * - ``drop_valid``, ``keep_valid``, ``verdict_hdr``, ``keep_dest``
+     - in
+     - First beat of a completion at its commit in input p, which input p
+       discards or finds no cell for (``drop_valid``), or queues toward
+       ``keep_dest`` (``keep_valid``), one per cycle at most
+   * - ``flushed_valid``, ``flushed_port``
+     - in
+     - End of a flush of input p's queues toward another port
    * - ``rsv_valid``, ``rsv_count``, ``ret_valid``, ``ret_count``,
        ``rsv_clear``
      - in
@@ -380,6 +388,9 @@ address), the input the request came from and the tick count at its arrival.
      - in
      - ``flushing`` of every root port, the level that orphans the entries of
        requests from that input
+   * - ``ido_cpl_en[8]``
+     - in
+     - IDO Completion Enable of every root port
    * - ``answer``, ``answer_done``
      - in, out
      - Answer every entry while ``answer`` is held. ``answer_done`` rises when
@@ -387,7 +398,9 @@ address), the input the request came from and the tick count at its arrival.
    * - ``cpl_out``
      - ``wk_tlp_if.src``
      - One-beat UR completions of 12 bytes, with ``meta.dest`` set to the
-       input the request came from and class CPL
+       input the request came from and class CPL. IDO is set only when the
+       request had it and ``ido_cpl_en`` of that input is set as the answer
+       is offered
    * - ``answer_dropped``
      - out
      - An orphaned entry freed by the answers without a completion, one per
@@ -403,16 +416,37 @@ in dwords times 4, less bits 1:0 of its lower address) reach its byte count.
 The completion is registered and matched against every entry in the next
 cycle. A completion of one cell (its 12-byte header, payload and digest fit
 in 64 bytes) frees the entry at once, two cycles after its first beat leaves.
-A completion that matches no entry changes nothing.
+A final completion on ``drop_valid`` is registered and matched the same way
+and frees its entry two cycles after it is reported, except while ``answer``
+is held. A final completion on ``keep_valid`` marks its entry as queued
+toward ``keep_dest``. ``flushed_valid`` for a port frees every entry marked
+toward it two cycles later, because the flush has discarded those
+completions, including one with part of its cells across. Every mark is
+cleared, and none is set, while the registered ``requester_reset`` bit of
+port p is high, because input p's own flush loses its queue and those
+requests must be answered. A completion that matches no entry changes
+nothing.
+
+A successful completion that is not final updates its entry instead. Its
+Byte Count less its payload bytes becomes the entry's Byte Count, and its
+Lower Address plus its payload bytes, modulo 128, becomes the entry's Lower
+Address. The update is made only when it lowers the entry's Byte Count,
+because the last cell of a long completion can share a grant with a later
+one-cell completion of the same request, which is matched first. A non-final
+completion on ``drop_valid`` or ``keep_valid`` changes nothing.
 
 A longer completion starts on a cell boundary and shares no cell, but input p
-can send grants to other outputs between its cells, so its entry is marked as
-closing and its remaining cells are followed per output. At beat 0 of each
-later grant to that output the remaining cell count drops by the cells of the
-grant, lane 0 first. The entry is freed at beat 3 of the grant that carries
-the last cell, unless a beat of any of its cells carried an uncorrectable
-flag, in which case the entry stays and loses its closing mark. A closing
-entry takes no other completion and does not age. Raising ``answer`` drops
+can send grants to other outputs between its cells, so its remaining cells
+are followed per output. At beat 0 of each later grant to that output the
+remaining cell count drops by the cells of the grant, lane 0 first. A final
+completion marks its entry as closing, and the entry is freed at beat 3 of the
+grant that carries the last cell, unless a beat of any of its cells carried an
+uncorrectable flag, in which case the entry stays and loses its closing mark.
+A non-final completion updates its entry at the same beat under the same
+condition, provided the entry has not been freed since its first cell left.
+``flushed_valid`` for an output drops the count kept for it and the closing
+mark of its entry, because the flush has discarded the rest of the cells. A
+closing entry takes no other completion and does not age. Raising ``answer`` drops
 every closing mark and every count, because input p has been reinitialized by
 then and the rest of the cells never cross. The entry is then answered like
 any other.
@@ -424,7 +458,7 @@ matching (``wk_xbar_cfg_if``) by the same four cycles as the crossbar, so
 
 A sweep visits one entry per cycle. An entry whose age in ticks has reached
 ``age_limit`` is freed when visited and reported on ``aged_*``, unless a
-completion frees it in the same cycle or it is closing. An entry is therefore
+final completion frees it in the same cycle or it is closing. An entry is therefore
 freed within 32 cycles of reaching its limit when no completion is crossing.
 Ageing stops while ``answer`` is held.
 
@@ -463,6 +497,13 @@ reserved before it crosses, ``free`` never lets the entries in use exceed 32.
        without an uncorrectable flag
    * - ``leave_start``, ``leave_dest``
      - The crossbar matching of input p, delayed four cycles
+   * - ``drop_valid``, ``keep_valid``, ``verdict_hdr``, ``keep_dest``
+     - ``cpl_drop``, ``cpl_keep``, ``cpl_hdr`` and ``cpl_dest`` of input p
+       (``wk_voq``)
+   * - ``flushed_valid``, ``flushed_port``
+     - ``flushed_valid`` and ``flushed_port`` of input p
+   * - ``ido_cpl_en``
+     - ``ido_cpl_en`` of ``route``, one bit per root port
    * - ``leave_cell``, ``leave_uerr``
      - ``from_input.cell_valid`` and ``from_input.uerr``
    * - ``rsv_*``
@@ -613,7 +654,9 @@ uncorrectable flag on a beat after the header. A model written from this section
 (``dv/peer_table/wk_peer_table_model_pkg.sv``) keeps the entries and the
 reservations, predicts ``free`` every cycle, checks each aged entry against its
 age and the sweep bound, and builds the expected UR completion of each request
-from the PCI Express Base Specification independently of the RTL. It also
+from the PCI Express Base Specification independently of the RTL, with the
+Byte Count and Lower Address that its non-final completions leave and the IDO
+Completion Enable of its requester's port, which the bench draws at random. It also
 drives ``requester_reset``, keeps from it the cycle from which each entry is
 orphaned, fails a UR completion for an orphaned entry, and matches each
 ``answer_dropped`` pulse with an orphaned entry. The bound checker
@@ -638,8 +681,9 @@ entry is freed.
      - Every entry answered once with its UR completion and input, with
        back-pressure and completions freeing entries before the answers
    * - ``random``
-     - 300 units with completions of every kind, non-final completions,
-       completions for no entry, ageing and reservation clears
+     - 300 units with completions of every kind, non-final completions that
+       update their entries, completions dropped at the verdict, completions
+       for no entry, ageing and reservation clears
    * - ``reset``
      - Reset with entries held, then a request in the first cycle after it
    * - ``long_cut``
@@ -667,6 +711,25 @@ entry is freed.
    * - ``orphan_random``
      - 400 units with completions, ageing and answers, while one random
        requester level flips about every 30 cycles, during the answers too
+   * - ``drop_free``
+     - With ageing off, eight requests of port 2, whose level then stays
+       high, are freed by final completions on ``drop_valid``, and a
+       non-final one frees nothing. All 32 requests of port 6 then enter, and the
+       answers count each of them once and none of port 2
+   * - ``partial_read``
+     - A read of 400 bytes at offset 17h receives 41 bytes in one cell and
+       192 bytes in four. Its answer carries Byte Count 167 and Lower Address
+       00h, or 359 and 40h when a beat of the second completion is flagged
+   * - ``answer_ido``
+     - Requests with IDO from every root port, IDO Completion Enable set on
+       ports 0 to 3 only. The answers to ports 0 to 3 carry IDO and the
+       others do not
+   * - ``flush_free``
+     - Final completions toward port 4 reported as queued, some crossing and
+       a long one cut after a grant, then the end of a flush toward port 4.
+       Every entry of port 4 is freed, and a later long completion toward
+       port 4 frees its own entry. Completions of port 1 queued before input
+       p's own flush leave their entries to the answers
 
 Scrubber bench
 ~~~~~~~~~~~~~~

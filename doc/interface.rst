@@ -894,15 +894,26 @@ port pass it and it counts toward its claim and credit stall. A cell holds at
 most four requests, so the packing rule never needs more entries than the
 table has.
 
-An entry is freed when the last cell of the final completion for its
-requester ID and tag has left the port's input across the crossbar. A
-completion is final when its status is not SC, when it carries no data, or
-when its payload reaches the byte count it carries. A completion that
-containment discards inside the input, or cuts off after some of its cells
-have crossed, therefore leaves its request to be answered, and so does one
-with a beat that carries an uncorrectable error. A completion that matches no
-entry, or an entry whose final completion is already crossing, changes
-nothing.
+An entry is freed when the final completion for its requester ID and tag
+leaves the port's input. A completion is final when its status is not SC, when
+it carries no data, or when its payload reaches the byte count it carries. It
+leaves when its last cell has crossed the crossbar, or when the input
+discards it because its destination port is blocked, on arrival or in the
+flush of the input's queues toward that port (see `Errors and containment
+<errors.rst>`_), even with part of its cells already across. It also leaves
+when the input drops it on arrival for lack of room. A completion that
+containment of the port itself discards inside the input, or cuts off after
+some of its cells have crossed, leaves its request to be answered, and so
+does one with a beat that carries an uncorrectable error. A completion that
+matches no entry, or an entry whose final completion is already crossing,
+changes nothing.
+
+A successful completion that is not final updates the entry of its request
+once its last cell has crossed without an uncorrectable error. The entry then
+holds the Byte Count and Lower Address of the bytes still expected, as the
+completion rules of the Base Specification give them for the next completion.
+For example, a read of 400 bytes at offset 17h that has received 233 bytes is
+answered with Byte Count 167 and Lower Address 00h.
 
 An entry older than PEER_AGE_LIMIT ticks of the completion tracker's time base
 is freed without a completion within 32 cycles of reaching the limit, unless

@@ -62,11 +62,23 @@ Ports
    * - ``route[8]``
      - ``wk_port_cfg_if.route``
      - Read completion boundary (``rcb_128``) of each root port, used to
-       split completions
+       split completions, and IDO Completion Enable (``ido_cpl_en``) of this
+       input's port
    * - ``stall_event[8]``
      - out
      - One-cycle pulse per root port whose credits stalled a head for
        STALL_LIMIT timeslots
+   * - ``cpl_drop``, ``cpl_keep``, ``cpl_hdr``, ``cpl_dest``
+     - out
+     - A completion discarded at its verdict or left without a cell
+       (``cpl_drop``), or queued (``cpl_keep``), in its commit cycle, with its
+       first beat and its output, for the forwarded-request table of this
+       input's port. The pieces of a split completion show the header of the
+       last piece
+   * - ``flushed_valid``, ``flushed_port``
+     - out
+     - One-cycle pulse when a flush toward another port has discarded
+       everything queued toward it, and that port
 
 Store organization
 ------------------
@@ -153,6 +165,12 @@ The verdict is taken from the last beat.
      - Discarded, credits returned, counted
    * - Otherwise
      - Committed, packed or queued as a new unit
+
+Every completion is reported to the forwarded-request table of this input's
+port at its commit, on ``cpl_drop`` when it is discarded or finds no cell for
+a new unit and on ``cpl_keep`` when it is queued. Together with
+``flushed_valid``, this lets the table free the entry of a request whose
+final completion the input discards for a blocked port.
 
 The commit decision is taken in the cycle after the last beat. A small TLP is
 packed into the tail cell of its sub-queue when the rules below allow,
@@ -383,10 +401,12 @@ cycles other than phase 0, while weights toward p stay zero and grants to VOQ
   output p drops and counts its partial copy.
 * At inputs 0 to 7 each non-posted unit is rewritten in place. Both bank
   words of its cell are read and every request header in it is replaced by a
-  UR completion (completer ID bus 0, device p + 1, requester ID, tag,
-  attributes and traffic class of the request, byte count and lower address of
-  the Base Specification's completion rules for a memory read, byte count 4
-  for other requests). The unit then joins the completion sub-queue of VOQ
+  UR completion (completer ID bus 0, device p + 1, requester ID, tag, traffic
+  class, RO and No Snoop of the request, IDO when the request had it and IDO
+  Completion Enable of port i is set, byte count and lower address of the
+  Base Specification's completion rules for a memory read, byte count 4 for
+  other requests). A request turned into a UR completion at its verdict gets
+  the same fields. The unit then joins the completion sub-queue of VOQ
   (i, i) with the posted count of that VOQ as its stamp, and returns
   non-posted credits when it leaves. Each converted request counts as a
   non-posted discard.
@@ -669,6 +689,12 @@ to the tracker, and any other TLP is expected on ``discard`` with port 8.
    * - ``flush_ur``
      - Flush with each class queued, UR completion contents, arrivals for
        the blocked port
+     - Passes
+   * - ``ur_ido``
+     - Reads with and without IDO turned into UR completions by a flush and
+       at the verdict, first with IDO Completion Enable of the input's port
+       clear, then set. IDO is set only on the completions of reads with IDO
+       while the enable is set
      - Passes
    * - ``reinit``
      - Reinitialization in mid-traffic, then 495 cells of new TLPs

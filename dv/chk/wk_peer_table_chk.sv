@@ -28,6 +28,7 @@ module wk_peer_table_chk #(
     input logic cpl_ready,
 
     input logic [ENTRIES-1:0] orphan,
+    input logic [ENTRIES-1:0] pending,
     input logic [ENTRIES-1:0] stale,
     input logic [INDEX_W-1:0] answer_index,
     input logic               answer_dropped
@@ -125,6 +126,10 @@ module wk_peer_table_chk #(
   a_orphan_held :
   assert property (@(posedge clk) disable iff (!rst_n) (orphan & ~valid) == '0)
   else $error("wk_peer_table: orphan mark on a free entry");
+
+  a_pending_held :
+  assert property (@(posedge clk) disable iff (!rst_n) (pending & ~valid) == '0)
+  else $error("wk_peer_table: queued-completion mark on a free entry");
 
   for (genvar index = 0; index < ENTRIES; index++) begin : g_entry
     a_orphan_marked :

@@ -22,6 +22,7 @@ bind wk_peer_table wk_peer_table_chk #(
     .cpl_valid     (cpl_out.valid),
     .cpl_ready     (cpl_out.ready),
     .orphan        (orphan_q),
+    .pending       (pending_q),
     .stale         (stale),
     .answer_index  (answer_index_q),
     .answer_dropped(answer_dropped)

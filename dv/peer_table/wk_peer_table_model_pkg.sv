@@ -126,6 +126,8 @@ package wk_peer_table_model_pkg;
     longint   orphan_at;
     int       count_left;
     int       lower_left;
+    bit       pending;
+    int       pending_dest;
   } entry_t;
 
   class peer_model;
@@ -139,6 +141,7 @@ package wk_peer_table_model_pkg;
     int     orphan_aged;
     int     updates;
     int     drops;
+    int     cuts;
     int     ido_answers;
 
     function new();
@@ -152,6 +155,7 @@ package wk_peer_table_model_pkg;
       orphan_aged   = 0;
       updates       = 0;
       drops         = 0;
+      cuts          = 0;
       ido_answers   = 0;
     endfunction
 

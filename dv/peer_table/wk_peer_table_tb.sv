@@ -39,7 +39,11 @@ module wk_peer_table_tb;
   logic   [NUM_ROOT_PORTS-1:0]             requester_reset;
   logic   [NUM_ROOT_PORTS-1:0]             ido_cpl_en;
   logic                                    drop_valid;
-  logic   [        BEAT_W-1:0]             drop_hdr;
+  logic                                    keep_valid;
+  logic   [        BEAT_W-1:0]             verdict_hdr;
+  logic   [        PORT_W-1:0]             keep_dest;
+  logic                                    flushed_valid;
+  logic   [        PORT_W-1:0]             flushed_port;
   logic                                    answer;
   logic                                    answer_done;
   logic                                    answer_dropped;
@@ -59,7 +63,11 @@ module wk_peer_table_tb;
       .leave_valid    (leave_valid),
       .leave_hdr      (leave_hdr),
       .drop_valid     (drop_valid),
-      .drop_hdr       (drop_hdr),
+      .keep_valid     (keep_valid),
+      .verdict_hdr    (verdict_hdr),
+      .keep_dest      (keep_dest),
+      .flushed_valid  (flushed_valid),
+      .flushed_port   (flushed_port),
       .leave_start    (leave_start),
       .leave_dest     (leave_dest),
       .leave_cell     (leave_cell),
@@ -132,8 +140,18 @@ module wk_peer_table_tb;
   int expect_tag;
   logic [BEAT_W-1:0] expect_hdr;
 
-  // final completions that input p drops at their verdict, one a cycle
+  // Completions at their verdict in input p, one a cycle, dropped or queued
+  // toward an output. Drops go first.
+  typedef struct {
+    logic [BEAT_W-1:0] hdr;
+    int                dest;
+  } keep_t;
+
   logic [BEAT_W-1:0] drop_queue[$];
+  keep_t keep_queue[$];
+
+  // the end of a flush of input p's queues toward one output
+  int flush_request;
   int rsv_queue[$];
   int ret_queue[$];
   int tick_every;
@@ -162,12 +180,22 @@ module wk_peer_table_tb;
       end
     end
     drive_grant();
-    drop_valid = 1'b0;
-    drop_hdr   = '0;
+    drop_valid  = 1'b0;
+    keep_valid  = 1'b0;
+    verdict_hdr = '0;
+    keep_dest   = '0;
     if (rst_n && drop_queue.size() > 0) begin
-      drop_valid = 1'b1;
-      drop_hdr   = drop_queue.pop_front();
+      drop_valid  = 1'b1;
+      verdict_hdr = drop_queue.pop_front();
+    end else if (rst_n && keep_queue.size() > 0) begin
+      automatic keep_t kept = keep_queue.pop_front();
+      keep_valid  = 1'b1;
+      verdict_hdr = kept.hdr;
+      keep_dest   = PORT_W'(kept.dest);
     end
+    flushed_valid = rst_n && flush_request >= 0;
+    flushed_port  = PORT_W'(flush_request);
+    flush_request = -1;
     if (rst_n && rsv_queue.size() > 0) begin
       rsv_valid = 1'b1;
       rsv_count = COUNT_W'(rsv_queue.pop_front());
@@ -228,7 +256,7 @@ module wk_peer_table_tb;
 
   function automatic bit leaving_idle();
     for (int d = 0; d < NUM_PORTS; d++) if (cell_queue[d].size() > 0) return 0;
-    if (drop_queue.size() > 0) return 0;
+    if (drop_queue.size() > 0 || keep_queue.size() > 0) return 0;
     return grant_beat < 0;
   endfunction
 
@@ -249,6 +277,8 @@ module wk_peer_table_tb;
   } pending_leave_t;
 
   pending_leave_t leaving[$];
+  longint flushed_at;
+  int flushed_out;
   int used_due[longint];
   int reserved_due[longint];
   longint ticks_prev;
@@ -283,6 +313,7 @@ module wk_peer_table_tb;
     if (!rst_n) begin
       model = new();
       leaving.delete();
+      flushed_at = -1;
       used_due.delete();
       reserved_due.delete();
       ticks = 0;
@@ -304,6 +335,25 @@ module wk_peer_table_tb;
             model.finals++;
           end
         end
+      end
+
+      // The end of a flush toward an output frees the entries of the final
+      // completions queued toward it, in the cycle after it, and a long
+      // completion cut there stops closing its entry.
+      if (flushed_at >= 0 && flushed_at + 1 <= cycle) begin
+        for (int k = model.entries.size() - 1; k >= 0; k--) begin
+          if (model.entries[k].pending && model.entries[k].pending_dest == flushed_out) begin
+            model.entries.delete(k);
+            model.cuts++;
+          end else if (model.entries[k].closing && model.entries[k].request.src == flushed_out) begin
+            model.entries[k].closing = 0;
+          end
+        end
+        flushed_at = -1;
+      end
+      if (flushed_valid) begin
+        flushed_at  = cycle;
+        flushed_out = int'(flushed_port);
       end
 
       // a long completion takes its entry at the last beat of the grant with its last cell,
@@ -448,10 +498,30 @@ module wk_peer_table_tb;
         end
       end
       // a final completion dropped at its verdict frees its entry as one that leaves
-      if (drop_valid && final_completion(drop_hdr) && !answer) begin
-        leaving.push_back('{cycle, int'({drop_hdr[71:64], drop_hdr[79:72]}), int'(drop_hdr[87:80]),
-                          drop_hdr});
+      if (drop_valid && final_completion(verdict_hdr) && !answer) begin
+        leaving.push_back('{cycle, int'({verdict_hdr[71:64], verdict_hdr[79:72]}),
+                          int'(verdict_hdr[87:80]), verdict_hdr});
         model.drops++;
+      end
+      // a final completion queued in input p marks its entry with its output
+      if (keep_valid && final_completion(verdict_hdr)) begin
+        automatic
+        int
+        index = model.find(
+        int'({
+          verdict_hdr[71:64], verdict_hdr[79:72]
+        })
+        ,
+        int'(verdict_hdr[87:80])
+        );
+        if (index >= 0) begin
+          model.entries[index].pending = 1;
+          model.entries[index].pending_dest = int'(keep_dest);
+        end
+      end
+      // input p's own flush loses what it queued, and the requests are answered
+      if (requester_reset[PORT]) begin
+        foreach (model.entries[k]) model.entries[k].pending = 0;
       end
       // The level of each requester is registered once, and the mark once
       // more, except for an entry written while the registered level is high.
@@ -469,7 +539,7 @@ module wk_peer_table_tb;
           if (model.used() >= ENTRIES) fail("bench entered more requests than entries");
           model.entries.push_back('{request: enter_request[lane], stamp: ticks, entered: cycle,
                                   due: 0, closing: 0, orphan_at: orphan_at, count_left: -1,
-                                  lower_left: -1});
+                                  lower_left: -1, pending: 0, pending_dest: 0});
         end
       end
       reset_prev = requester_reset;
@@ -560,8 +630,12 @@ module wk_peer_table_tb;
     return 0;
   endfunction
 
+  // input p reports most completions as queued at their verdict before they leave
+  bit keep_some;
+
   function automatic void queue_short(int dest, logic [BEAT_W-1:0] hdr);
     cell_t piece;
+    if (keep_some && $urandom_range(1)) keep_queue.push_back('{hdr, dest});
     piece.sop_beat = $urandom_range(3);
     piece.hdr = hdr;
     piece.uerr = '0;
@@ -623,6 +697,7 @@ module wk_peer_table_tb;
     int requester = int'({hdr[71:64], hdr[79:72]});
     int tag = int'(hdr[87:80]);
     int flagged = $urandom_range(1, 4 * cells - 1);
+    if (keep_some && $urandom_range(1)) keep_queue.push_back('{hdr, dest});
     for (int k = 0; k < cells; k++) begin
       cell_t piece;
       piece.sop_beat = (k == 0) ? 0 : -1;
@@ -1148,6 +1223,89 @@ module wk_peer_table_tb;
     end
   endtask
 
+  // Input p queues final completions toward port 4 and sends some, one long
+  // completion is cut after its first grant, and then input p's queues
+  // toward port 4 are flushed. Every entry of port 4 goes with the flush's
+  // end, and later completions toward port 4 free their entries as before.
+  // Completions of port 1 queued before input p's own flush leave their
+  // entries to the answers, although a flush toward port 1 follows.
+  task automatic test_flush_free();
+    int closing_cut = 0;
+    age_limit = '0;
+    keep_some = 0;
+    for (int round = 0; round < 6; round++) begin
+      logic [BEAT_W-1:0] sent[$];
+      int held;
+      for (int k = 0; k < 3; k++) send_unit($urandom_range(2, 4), 4);
+      send_unit(3, 1);
+      foreach (model.entries[k]) begin
+        request_t r = model.entries[k].request;
+        logic [BEAT_W-1:0] hdr;
+        if (r.src == 1) begin
+          keep_queue.push_back('{cpl_beat(r.requester, r.tag, int'(CPL_SC), 0, 4, 0), 1});
+          continue;
+        end
+        case (k % 3)
+          0: hdr = cpl_beat(r.requester, r.tag, int'(CPL_SC), 1, 4, 0);
+          1: hdr = cpl_beat(r.requester, r.tag, int'(CPL_SC), 40 + k, 4 * (40 + k), 0);
+          default: hdr = cpl_beat(r.requester, r.tag, int'(CPL_UR), 0, 4, 0);
+        endcase
+        keep_queue.push_back('{hdr, 4});
+        if (k % 3 != 2) sent.push_back(hdr);
+      end
+      while (keep_queue.size() > 0) @(negedge clk);
+      repeat (3) @(negedge clk);
+      foreach (sent[k]) begin
+        if (cells_of(sent[k]) == 1) queue_short(4, sent[k]);
+        else queue_cells(4, sent[k], 0);
+      end
+      while (!leaving_idle()) begin
+        bit cut_now = 0;
+        foreach (model.entries[k]) if (model.entries[k].closing) cut_now = 1;
+        if (cut_now && $urandom_range(3) == 0) break;
+        @(negedge clk);
+      end
+      stop_leaving = 1;
+      while (grant_beat >= 0) @(negedge clk);
+      cell_queue[4].delete();
+      repeat (4) @(negedge clk);
+      foreach (model.entries[k]) if (model.entries[k].closing) closing_cut++;
+      flush_request = 4;
+      repeat (4) @(negedge clk);
+      stop_leaving = 0;
+      if (model.count_src(4) != 0) begin
+        fail($sformatf("%0d entries of port 4 left after the flush toward it", model.count_src(4)));
+      end
+
+      send_unit(4, 4);
+      foreach (model.entries[k]) begin
+        request_t r = model.entries[k].request;
+        if (r.src == 4) queue_long(4, r.requester, r.tag, 0);
+      end
+      wait_leaving();
+      if (model.count_src(4) != 0) fail("completions toward port 4 after its flush left entries");
+
+      held = model.count_src(1);
+      requester_reset[PORT] = 1'b1;
+      repeat (10) @(negedge clk);
+      requester_reset[PORT] = 1'b0;
+      repeat (4) @(negedge clk);
+      flush_request = 1;
+      repeat (4) @(negedge clk);
+      if (model.count_src(1) != held) fail("a flush after input p's own freed entries");
+      begin
+        int answered_before = model.answered;
+        drain_answers();
+        if (model.answered - answered_before != held) begin
+          fail($sformatf(
+               "%0d of port 1's %0d entries answered", model.answered - answered_before, held));
+        end
+      end
+    end
+    if (closing_cut == 0) fail("no long completion was cut by the flush");
+    $display("%0d entries freed by flushes, %0d of them cut halfway", model.cuts, closing_cut);
+  endtask
+
   // reset in mid-traffic, then a request in the first cycle after it
   task automatic test_reset();
     for (int k = 0; k < 5; k++) send_unit(3);
@@ -1174,6 +1332,10 @@ module wk_peer_table_tb;
     grant_beat = -1;
     model = new();
     drop_valid = 1'b0;
+    keep_valid = 1'b0;
+    flushed_valid = 1'b0;
+    flush_request = -1;
+    keep_some = 1;
     ido_cpl_en = NUM_ROOT_PORTS'($urandom);
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     reset_dut();
@@ -1192,6 +1354,7 @@ module wk_peer_table_tb;
       "drop_free": test_drop_free();
       "partial_read": test_partial_read();
       "answer_ido": test_answer_ido();
+      "flush_free": test_flush_free();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     repeat (8) @(negedge clk);

@@ -21,30 +21,57 @@ module wk_voq_harness
   wk_discard_if discard ();
   wk_port_cfg_if route[NUM_ROOT_PORTS] ();
   logic [NUM_ROOT_PORTS-1:0] stall_event;
-  logic cpl_drop_valid;
-  logic [BEAT_W-1:0] cpl_drop_hdr;
+  logic cpl_drop;
+  logic cpl_keep;
+  logic [BEAT_W-1:0] cpl_hdr;
+  logic [PORT_W-1:0] cpl_dest;
+  logic flushed_valid;
+  logic [PORT_W-1:0] flushed_port;
 
   wk_voq #(
       .INPUT(INPUT)
   ) dut (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .tlp_in        (tlp_in),
-      .sched         (sched),
-      .credit        (credit),
-      .cell_out      (cell_out),
-      .depart        (depart),
-      .credit_ret    (credit_ret),
-      .contain       (contain),
-      .discard       (discard),
-      .scrub         (scrub),
-      .err           (err),
-      .blk           (blk),
-      .route         (route),
-      .stall_event   (stall_event),
-      .cpl_drop_valid(cpl_drop_valid),
-      .cpl_drop_hdr  (cpl_drop_hdr)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .tlp_in       (tlp_in),
+      .sched        (sched),
+      .credit       (credit),
+      .cell_out     (cell_out),
+      .depart       (depart),
+      .credit_ret   (credit_ret),
+      .contain      (contain),
+      .discard      (discard),
+      .scrub        (scrub),
+      .err          (err),
+      .blk          (blk),
+      .route        (route),
+      .stall_event  (stall_event),
+      .cpl_drop     (cpl_drop),
+      .cpl_keep     (cpl_keep),
+      .cpl_hdr      (cpl_hdr),
+      .cpl_dest     (cpl_dest),
+      .flushed_valid(flushed_valid),
+      .flushed_port (flushed_port)
   );
+
+  // Completions reported toward the peer table, by serial, and the ends of
+  // flushes toward each port
+  int kept_serials[$];
+  int dropped_serials[$];
+  int kept_dests[$];
+  int flush_ends[NUM_PORTS];
+
+  initial foreach (flush_ends[j]) flush_ends[j] = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (cpl_keep && cpl_drop) fail("completion reported both queued and dropped");
+      if (cpl_keep) kept_serials.push_back(int'({cpl_hdr[71:64], cpl_hdr[79:72]}));
+      if (cpl_drop) dropped_serials.push_back(int'({cpl_hdr[71:64], cpl_hdr[79:72]}));
+      if (cpl_keep) kept_dests.push_back(int'(cpl_dest));
+      if (flushed_valid) flush_ends[flushed_port]++;
+    end
+  end
 
   // completion tracker stand-in, the tags whose requests have ended
   logic [2**TAG_W-1:0] ended_tags = '0;

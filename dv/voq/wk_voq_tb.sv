@@ -676,6 +676,61 @@ module wk_voq_tb;
     h.check_discards();
   endtask
 
+  // Completions toward port 5 are reported as queued, those toward port 4
+  // while it is blocked as dropped, each once with its own header, and the
+  // flush toward port 4 reports its end once.
+  task automatic t_cpl_report();
+    int queued [$];
+    int dropped[$];
+    h.grant_mask[4] = 0;
+    for (int n = 0; n < 6; n++) begin
+      int s = h.next_serial();
+      voq_tlp t = make_mwr(s, addr_of(s), 2);
+      t.dest = 4;
+      h.send(t);
+    end
+    for (int n = 0; n < 10; n++) begin
+      int s = h.next_serial();
+      voq_tlp t = make_cpl(s, n % 3 == 0 ? 0 : 1 + n, 7'(4 * n), 4 + 4 * n);
+      t.dest = 5;
+      h.send(t);
+      queued.push_back(s);
+    end
+    repeat (100) @(posedge clk);
+    h.flush(4, 0);
+    for (int n = 0; n < 6; n++) begin
+      int s = h.next_serial();
+      voq_tlp t = make_cpl(s, n, 7'(n), 4 * n + 4);
+      t.dest = 4;
+      h.send(t, 1);
+      dropped.push_back(s);
+    end
+    h.grant_mask[4] = 1;
+    @(negedge clk);
+    h.blocked[4] = 0;
+    h.wait_drained();
+    if (h.kept_serials != queued) begin
+      h.fail($sformatf(
+             "%0d completions reported queued, %0d sent", h.kept_serials.size(), queued.size()));
+    end
+    if (h.dropped_serials != dropped) begin
+      h.fail($sformatf(
+             "%0d completions reported dropped, %0d sent toward the blocked port",
+             h.dropped_serials.size(),
+             dropped.size()
+             ));
+    end
+    foreach (h.kept_dests[k]) begin
+      if (h.kept_dests[k] != 5) h.fail($sformatf("completion queued toward %0d", h.kept_dests[k]));
+    end
+    foreach (h.flush_ends[j]) begin
+      if (h.flush_ends[j] != (j == 4))
+        h.fail($sformatf("%0d flush ends toward %0d", h.flush_ends[j], j));
+    end
+    h.check_returns();
+    h.check_discards();
+  endtask
+
   // reinitialization of this input, then the whole store is usable again
   task automatic t_reinit();
     h.grant_enable = 0;
@@ -1469,6 +1524,7 @@ module wk_voq_tb;
       "credit_return_idle": t_credit_return_idle();
       "flush_ur": t_flush();
       "ur_ido": t_ur_ido();
+      "cpl_report": t_cpl_report();
       "reinit": t_reinit();
       "reinit_grant": begin
         h.flush_at_grant = 1;

@@ -9,19 +9,23 @@ module wk_voq
     input  logic                                        rst_n,
            wk_tlp_if.dst                                tlp_in,
            wk_sched_if.voq                              sched,
-           wk_credit_if.input_side                      credit        [     NUM_PORTS],
+           wk_credit_if.input_side                      credit       [     NUM_PORTS],
            wk_cell_if.src                               cell_out,
            wk_depart_if.voq                             depart,
            wk_credit_ret_if.voq                         credit_ret,
            wk_contain_if.unit                           contain,
            wk_discard_if.src                            discard,
-           wk_scrub_if.ram                              scrub         [             5],
+           wk_scrub_if.ram                              scrub        [             5],
            wk_err_if.src                                err,
            wk_blk_cfg_if.unit                           blk,
-           wk_port_cfg_if.route                         route         [NUM_ROOT_PORTS],
+           wk_port_cfg_if.route                         route        [NUM_ROOT_PORTS],
     output logic                   [NUM_ROOT_PORTS-1:0] stall_event,
-    output logic                                        cpl_drop_valid,
-    output logic                   [        BEAT_W-1:0] cpl_drop_hdr
+    output logic                                        cpl_drop,
+    output logic                                        cpl_keep,
+    output logic                   [        BEAT_W-1:0] cpl_hdr,
+    output logic                   [        PORT_W-1:0] cpl_dest,
+    output logic                                        flushed_valid,
+    output logic                   [        PORT_W-1:0] flushed_port
 );
 
   localparam int UNITS_W = VOQ_CELL_W + 1;
@@ -320,8 +324,10 @@ module wk_voq
       .drop_valid     (drop_valid),
       .drop_cls       (drop_cls),
       .drop_data      (drop_data),
-      .cpl_drop_valid (cpl_drop_valid),
-      .cpl_drop_hdr   (cpl_drop_hdr)
+      .cpl_drop       (cpl_drop),
+      .cpl_keep       (cpl_keep),
+      .cpl_hdr        (cpl_hdr),
+      .cpl_dest       (cpl_dest)
   );
 
   // head units
@@ -590,6 +596,8 @@ module wk_voq
   );
 
   assign contain.flush_done[INPUT] = flush_done && contain.flush_valid;
+  assign flushed_valid = ord.clear;
+  assign flushed_port = ord.clear_voq;
   assign contain.discard_pulse[INPUT] = discard.valid;
   assign discard_idle = discard_q == '0 && host_lost_q == '0 && !late_commit_q;
 

@@ -70,9 +70,11 @@ module wk_voq_tail
     output wk_class_e                   drop_cls,
     output logic      [NEED_DATA_W-1:0] drop_data,
 
-    // completions that end here without being queued, for the peer table
-    output logic              cpl_drop_valid,
-    output logic [BEAT_W-1:0] cpl_drop_hdr
+    // completions at their verdict, dropped or queued, for the peer table
+    output logic              cpl_drop,
+    output logic              cpl_keep,
+    output logic [BEAT_W-1:0] cpl_hdr,
+    output logic [PORT_W-1:0] cpl_dest
 );
 
   localparam logic [2:0] FULL = 3'd4;
@@ -359,8 +361,11 @@ module wk_voq_tail
   assign drop_cls = commit.meta.cls;
   assign drop_data = commit.piece ? commit.ret_data : need.charged;
 
-  assign cpl_drop_valid = commit.meta.cls == CLS_CPL &&
+  // the pieces of a split completion all show the last piece's header
+  assign cpl_drop = commit.meta.cls == CLS_CPL &&
       ((commit.valid && commit.act == ACT_DISCARD) || no_cell);
-  assign cpl_drop_hdr = stage[0];
+  assign cpl_keep = commit.meta.cls == CLS_CPL && !convert && (pack || fresh);
+  assign cpl_hdr = stage[0];
+  assign cpl_dest = commit.meta.dest;
 
 endmodule

@@ -21,9 +21,15 @@ module wk_peer_table
     input logic [LANES-1:0]             leave_valid,
     input logic [LANES-1:0][BEAT_W-1:0] leave_hdr,
 
-    // completions that input p ends at their verdict instead of queueing them
+    // completions at their verdict in input p, dropped or queued toward keep_dest
     input logic              drop_valid,
-    input logic [BEAT_W-1:0] drop_hdr,
+    input logic              keep_valid,
+    input logic [BEAT_W-1:0] verdict_hdr,
+    input logic [PORT_W-1:0] keep_dest,
+
+    // end of a flush of input p's queues toward another port
+    input logic              flushed_valid,
+    input logic [PORT_W-1:0] flushed_port,
 
     // grants of input p: first beat, output and lanes, and each beat's ecc verdict
     input logic              leave_start,
@@ -122,13 +128,13 @@ module wk_peer_table
   logic [LANES-1:0]                   leave_final;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_leave
-    logic [ 2:0] format;
+    logic [2:0] format;
     logic [12:0] count;
     logic [12:0] bytes;
     logic [10:0] dwords;
     logic [12:0] size;
-    logic [12:0] rest;
-    logic [ 6:0] lower;
+    logic [BYTE_COUNT_W-1:0] rest;
+    logic [6:0] lower;
 
     assign count = {cpl_byte_count(leave_hdr[lane]) == '0, cpl_byte_count(leave_hdr[lane])};
     assign dwords = {tlp_length(leave_hdr[lane]) == '0, tlp_length(leave_hdr[lane])};
@@ -143,7 +149,7 @@ module wk_peer_table
         leave_hdr[lane]
     ) ? 13'd4 : 13'd0);
 
-    assign rest = count - bytes;
+    assign rest = BYTE_COUNT_W'(count - bytes);
     assign lower = cpl_lower_address(leave_hdr[lane]) + 7'(bytes);
 
     always_ff @(posedge clk) begin
@@ -152,32 +158,45 @@ module wk_peer_table
       leave_key_q[lane]   <= {cpl_requester_id(leave_hdr[lane]), cpl_tag(leave_hdr[lane])};
       leave_cells_q[lane] <= CELLS_W'((size + 13'(CELL_BYTES - 1)) >> $clog2(CELL_BYTES));
       leave_final_q[lane] <= leave_final[lane];
-      leave_count_q[lane] <= BYTE_COUNT_W'(rest);
+      leave_count_q[lane] <= rest;
       leave_lower_q[lane] <= lower;
     end
   end
 
-  // final completions dropped at the verdict, registered before the match
-  logic        drop_q;
-  logic [23:0] drop_key_q;
-  logic        drop_final;
-  logic [ 2:0] drop_format;
-  logic [12:0] drop_count;
-  logic [12:0] drop_bytes;
-  logic [10:0] drop_dwords;
+  // final completions at their verdict and flush ends, registered before the match
+  logic              drop_q;
+  logic              keep_q;
+  logic [      23:0] verdict_key_q;
+  logic [PORT_W-1:0] keep_dest_q;
+  logic              flushed_q;
+  logic [PORT_W-1:0] flushed_port_q;
+  logic              verdict_final;
+  logic [       2:0] verdict_format;
+  logic [      12:0] verdict_count;
+  logic [      12:0] verdict_bytes;
+  logic [      10:0] verdict_dwords;
 
-  assign drop_count = {cpl_byte_count(drop_hdr) == '0, cpl_byte_count(drop_hdr)};
-  assign drop_dwords = {tlp_length(drop_hdr) == '0, tlp_length(drop_hdr)};
-  assign drop_bytes = {drop_dwords, 2'b00} - 13'(cpl_lower_address(drop_hdr) & 7'h03);
-  assign drop_format = tlp_fmt(drop_hdr);
-  assign drop_final = cpl_status(
-      drop_hdr
-  ) != CPL_SC || drop_format != FMT_3DW_DATA || drop_bytes >= drop_count;
+  assign verdict_count = {cpl_byte_count(verdict_hdr) == '0, cpl_byte_count(verdict_hdr)};
+  assign verdict_dwords = {tlp_length(verdict_hdr) == '0, tlp_length(verdict_hdr)};
+  assign verdict_bytes = {verdict_dwords, 2'b00} - 13'(cpl_lower_address(verdict_hdr) & 7'h03);
+  assign verdict_format = tlp_fmt(verdict_hdr);
+  assign verdict_final = cpl_status(
+      verdict_hdr
+  ) != CPL_SC || verdict_format != FMT_3DW_DATA || verdict_bytes >= verdict_count;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) drop_q <= 1'b0;
-    else drop_q <= drop_valid && drop_final;
-    drop_key_q <= {cpl_requester_id(drop_hdr), cpl_tag(drop_hdr)};
+    if (!rst_n) begin
+      drop_q    <= 1'b0;
+      keep_q    <= 1'b0;
+      flushed_q <= 1'b0;
+    end else begin
+      drop_q    <= drop_valid && verdict_final;
+      keep_q    <= keep_valid && verdict_final;
+      flushed_q <= flushed_valid;
+    end
+    verdict_key_q  <= {cpl_requester_id(verdict_hdr), cpl_tag(verdict_hdr)};
+    keep_dest_q    <= keep_dest;
+    flushed_port_q <= flushed_port;
   end
 
   logic [ENTRIES-1:0]                   closing_q;
@@ -188,6 +207,7 @@ module wk_peer_table
   logic [ENTRIES-1:0][             6:0] single_lower;
   logic [ENTRIES-1:0]                   long_match;
   logic [ENTRIES-1:0]                   drop_hit;
+  logic [ENTRIES-1:0]                   keep_hit;
   logic                                 long_hit;
   logic [INDEX_W-1:0]                   long_index;
   logic                                 long_lane;
@@ -221,7 +241,8 @@ module wk_peer_table
     end
 
     assign drop_hit[index] = drop_q && valid_q[index] && !closing_q[index] && !answer &&
-        key == drop_key_q;
+        key == verdict_key_q;
+    assign keep_hit[index] = keep_q && valid_q[index] && key == verdict_key_q;
   end
 
   // A completion of more than one cell starts on a cell boundary and never
@@ -341,6 +362,7 @@ module wk_peer_table
       for (int port = 0; port < NUM_PORTS; port++) begin
         if (track_ends && leave_dest == PORT_W'(port)) track_q[port] <= 1'b0;
         if (start_now && !start_ends && grant_dest == PORT_W'(port)) track_q[port] <= 1'b1;
+        if (flushed_q && flushed_port_q == PORT_W'(port)) track_q[port] <= 1'b0;
       end
     end
   end
@@ -469,6 +491,16 @@ module wk_peer_table
     cpl_out.meta.src = PORT_W'(PORT);
   end
 
+  // A final completion queued in input p toward a port that is then flushed
+  // is discarded there, so its entry goes with the flush's end.
+  logic [ENTRIES-1:0]             pending_q;
+  logic [ENTRIES-1:0][PORT_W-1:0] pending_dest_q;
+  logic [ENTRIES-1:0]             cut;
+
+  for (genvar index = 0; index < ENTRIES; index++) begin : g_cut
+    assign cut[index] = flushed_q && pending_q[index] && pending_dest_q[index] == flushed_port_q;
+  end
+
   // entries
   logic [ENTRIES-1:0] cleared;
 
@@ -477,7 +509,7 @@ module wk_peer_table
   assign finish_ok = finish_end && !finish_bad;
 
   always_comb begin
-    cleared = single_final | drop_hit;
+    cleared = single_final | drop_hit | cut;
     if (finish_ok && finish_final_q) cleared[finish_index_q] = 1'b1;
     if (aged) cleared[sweep_q] = 1'b1;
     if (answer_take) cleared[answer_index_q] = 1'b1;
@@ -495,6 +527,7 @@ module wk_peer_table
       if (finish_end) closing_q[finish_index_q] <= 1'b0;
       if (start_now && long_final) closing_q[long_index] <= 1'b1;
       if (start_now && !long_final) progress_q[long_index] <= 1'b1;
+      if (flushed_q && track_q[flushed_port_q]) closing_q[track_index_q[flushed_port_q]] <= 1'b0;
       if (answer) closing_q <= '0;
       for (int lane = 0; lane < LANES; lane++) begin
         if (enter_go[lane]) begin
@@ -574,6 +607,25 @@ module wk_peer_table
           end
         end
       end
+    end
+  end
+
+  // Input p's own flush loses its queued completions, whose requests are then
+  // answered, so no mark is kept while its level is high.
+  always_ff @(posedge clk) begin
+    if (!rst_n || requester_reset_q[PORT]) begin
+      pending_q <= '0;
+    end else begin
+      pending_q <= pending_q & valid_q & ~cleared;
+      for (int index = 0; index < ENTRIES; index++) begin
+        if (keep_hit[index] && !cleared[index]) pending_q[index] <= 1'b1;
+      end
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (enter_go[lane]) pending_q[slot[lane]] <= 1'b0;
+      end
+    end
+    for (int index = 0; index < ENTRIES; index++) begin
+      if (keep_hit[index]) pending_dest_q[index] <= keep_dest_q;
     end
   end
 

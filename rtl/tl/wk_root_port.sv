@@ -53,9 +53,13 @@ module wk_root_port
     wk_cell_if.dst      from_input,
     wk_xbar_cfg_if.pool xbar_cfg,
 
-    // completions that input p ends at their verdict, for the peer table
-    input logic              cpl_drop_valid,
-    input logic [BEAT_W-1:0] cpl_drop_hdr,
+    // completions at their verdict in input p and the ends of its flushes, for the peer table
+    input logic              cpl_drop,
+    input logic              cpl_keep,
+    input logic [BEAT_W-1:0] cpl_hdr,
+    input logic [PORT_W-1:0] cpl_dest,
+    input logic              flushed_valid,
+    input logic [PORT_W-1:0] flushed_port,
 
     // peer table ageing on the completion tracker's time base, and its log
     input  logic                  time_tick,
@@ -256,8 +260,12 @@ module wk_root_port
       .enter_src      (to_output.src_port),
       .leave_valid    (leave_valid),
       .leave_hdr      (from_input.data),
-      .drop_valid     (cpl_drop_valid),
-      .drop_hdr       (cpl_drop_hdr),
+      .drop_valid     (cpl_drop),
+      .keep_valid     (cpl_keep),
+      .verdict_hdr    (cpl_hdr),
+      .keep_dest      (cpl_dest),
+      .flushed_valid  (flushed_valid),
+      .flushed_port   (flushed_port),
       .leave_start    (grant_delay_q[XBAR_SEL_DELAY-1]),
       .leave_dest     (dest_delay_q[XBAR_SEL_DELAY-1]),
       .leave_cell     (from_input.cell_valid),

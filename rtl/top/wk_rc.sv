@@ -207,9 +207,13 @@ module wk_rc
   logic [    NUM_ROOT_PORTS-1:0]                     answered;
 
   // verilator lint_off UNUSEDSIGNAL
-  // host completions have no peer table, so input 8's drops go nowhere
-  logic [         NUM_PORTS-1:0]                     cpl_drop_valid;
-  logic [         NUM_PORTS-1:0][        BEAT_W-1:0] cpl_drop_hdr;
+  // host completions have no peer table, so input 8's reports go nowhere
+  logic [         NUM_PORTS-1:0]                     cpl_drop;
+  logic [         NUM_PORTS-1:0]                     cpl_keep;
+  logic [         NUM_PORTS-1:0][        BEAT_W-1:0] cpl_hdr;
+  logic [         NUM_PORTS-1:0][        PORT_W-1:0] cpl_dest;
+  logic [         NUM_PORTS-1:0]                     flushed_valid;
+  logic [         NUM_PORTS-1:0][        PORT_W-1:0] flushed_port;
   // verilator lint_on UNUSEDSIGNAL
 
   // The block takes no traffic until every memory has been written once, so a
@@ -307,8 +311,12 @@ module wk_rc
         .to_output      (cell_out[p]),
         .from_input     (cell_in[p]),
         .xbar_cfg       (xbar_cfg),
-        .cpl_drop_valid (cpl_drop_valid[p]),
-        .cpl_drop_hdr   (cpl_drop_hdr[p]),
+        .cpl_drop       (cpl_drop[p]),
+        .cpl_keep       (cpl_keep[p]),
+        .cpl_hdr        (cpl_hdr[p]),
+        .cpl_dest       (cpl_dest[p]),
+        .flushed_valid  (flushed_valid[p]),
+        .flushed_port   (flushed_port[p]),
         .time_tick      (time_tick),
         .peer_age_limit (blk.peer_age_limit),
         .aged_valid     (aged_valid[p]),
@@ -351,23 +359,27 @@ module wk_rc
     wk_voq #(
         .INPUT(i)
     ) u_voq (
-        .clk           (clk),
-        .rst_n         (rst_n),
-        .tlp_in        (voq_tlp[i]),
-        .sched         (sched[i]),
-        .credit        (credit),
-        .cell_out      (cell_in[i]),
-        .depart        (depart[i]),
-        .credit_ret    (credit_ret[i]),
-        .contain       (voq_contain[i]),
-        .discard       (discard[2*NUM_ROOT_PORTS+i]),
-        .scrub         (scrub_ram[RAM_VOQ+5*i+:5]),
-        .err           (unit_err[i*ERR_SRC+1]),
-        .blk           (blk),
-        .route         (port_cfg),
-        .stall_event   (stall_event[i]),
-        .cpl_drop_valid(cpl_drop_valid[i]),
-        .cpl_drop_hdr  (cpl_drop_hdr[i])
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .tlp_in       (voq_tlp[i]),
+        .sched        (sched[i]),
+        .credit       (credit),
+        .cell_out     (cell_in[i]),
+        .depart       (depart[i]),
+        .credit_ret   (credit_ret[i]),
+        .contain      (voq_contain[i]),
+        .discard      (discard[2*NUM_ROOT_PORTS+i]),
+        .scrub        (scrub_ram[RAM_VOQ+5*i+:5]),
+        .err          (unit_err[i*ERR_SRC+1]),
+        .blk          (blk),
+        .route        (port_cfg),
+        .stall_event  (stall_event[i]),
+        .cpl_drop     (cpl_drop[i]),
+        .cpl_keep     (cpl_keep[i]),
+        .cpl_hdr      (cpl_hdr[i]),
+        .cpl_dest     (cpl_dest[i]),
+        .flushed_valid(flushed_valid[i]),
+        .flushed_port (flushed_port[i])
     );
   end
 

@@ -14,7 +14,11 @@ module wk_peer_table_fv
     input logic [         LANES-1:0]             leave_valid,
     input logic [         LANES-1:0][BEAT_W-1:0] leave_hdr,
     input logic                                  drop_valid,
-    input logic [        BEAT_W-1:0]             drop_hdr,
+    input logic                                  keep_valid,
+    input logic [        BEAT_W-1:0]             verdict_hdr,
+    input logic [        PORT_W-1:0]             keep_dest,
+    input logic                                  flushed_valid,
+    input logic [        PORT_W-1:0]             flushed_port,
     input logic                                  leave_start,
     input logic [        PORT_W-1:0]             leave_dest,
     input logic [         LANES-1:0]             leave_cell,
@@ -57,7 +61,11 @@ module wk_peer_table_fv
       .leave_valid    (leave_valid),
       .leave_hdr      (leave_hdr),
       .drop_valid     (drop_valid),
-      .drop_hdr       (drop_hdr),
+      .keep_valid     (keep_valid),
+      .verdict_hdr    (verdict_hdr),
+      .keep_dest      (keep_dest),
+      .flushed_valid  (flushed_valid),
+      .flushed_port   (flushed_port),
       .leave_start    (leave_start),
       .leave_dest     (leave_dest),
       .leave_cell     (leave_cell),
@@ -109,6 +117,7 @@ module wk_peer_table_fv
       assume (entering <= awaited_q);
       assume (!ret_valid || ret_count <= arrived_q);
       assume (leave_dest < PORT_W'(NUM_PORTS));
+      assume (flushed_port < PORT_W'(NUM_PORTS));
     end
   end
 
@@ -141,6 +150,34 @@ module wk_peer_table_fv
       a_slots_differ : assert (!(&u_dut.enter_go) || u_dut.slot[0] != u_dut.slot[1]);
       a_orphan_silent : assert (!cpl_out.valid || !u_dut.orphan_q[u_dut.answer_index_q]);
       a_orphan_held : assert ((u_dut.orphan_q & ~u_dut.valid_q) == '0);
+      a_pending_held : assert ((u_dut.pending_q & ~u_dut.valid_q) == '0);
+    end
+  end
+
+  // the byte count that an entry would answer with never grows while it holds one request
+  logic [ENTRIES-1:0]       kept_q;
+  logic [ENTRIES-1:0][12:0] count_q;
+
+  for (genvar index = 0; index < ENTRIES; index++) begin : g_count
+    logic [11:0] field;
+    logic [12:0] count;
+    logic        entered;
+
+    assign field = {u_dut.entry_q[index].cpl[51:48], u_dut.entry_q[index].cpl[63:56]};
+    assign count = {field == '0, field};
+    assign entered = (u_dut.enter_go[0] && u_dut.slot[0] == index) ||
+        (u_dut.enter_go[1] && u_dut.slot[1] == index);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) kept_q[index] <= 1'b0;
+      else kept_q[index] <= u_dut.valid_q[index] && !entered;
+      count_q[index] <= count;
+    end
+
+    always_ff @(posedge clk) begin
+      if (rst_n && !first && kept_q[index] && u_dut.valid_q[index]) begin
+        a_count_down : assert (count <= count_q[index]);
+      end
     end
   end
 
