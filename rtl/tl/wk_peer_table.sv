@@ -518,8 +518,9 @@ module wk_peer_table
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      valid_q   <= '0;
-      closing_q <= '0;
+      valid_q    <= '0;
+      closing_q  <= '0;
+      progress_q <= '0;
     end else begin
       valid_q    <= valid_q & ~cleared;
       closing_q  <= closing_q & ~cleared;
