@@ -897,14 +897,15 @@ table has.
 An entry is freed when the final completion for its requester ID and tag
 leaves the port's input. A completion is final when its status is not SC, when
 it carries no data, or when its payload reaches the byte count it carries. It
-leaves when its last cell has crossed the crossbar, or when the input
-discards it because its destination port is blocked, on arrival or in the
-flush of the input's queues toward that port (see `Errors and containment
-<errors.rst>`_), even with part of its cells already across. It also leaves
-when the input drops it on arrival for lack of room. A completion that
-containment of the port itself discards inside the input, or cuts off after
-some of its cells have crossed, leaves its request to be answered, and so
-does one with a beat that carries an uncorrectable error. A completion that
+leaves when its last cell has crossed the crossbar. It also leaves when the
+input discards it because its destination port is blocked, either on arrival
+or in the flush of the input's queues toward that port (see `Errors and
+containment <errors.rst>`_), where part of its cells may already have
+crossed. A completion that the input drops on arrival for lack of room leaves
+in the same way. A completion that containment of the port itself discards
+inside the input, or cuts off after some of its cells have crossed, leaves
+its request to be answered, and so does one with a beat that carries an
+uncorrectable error. A completion that
 matches no entry, or an entry whose final completion is already crossing,
 changes nothing.
 

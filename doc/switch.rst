@@ -696,6 +696,12 @@ to the tracker, and any other TLP is expected on ``discard`` with port 8.
        clear, then set. IDO is set only on the completions of reads with IDO
        while the enable is set
      - Passes
+   * - ``cpl_report``
+     - Completions toward an open port reported once each on ``cpl_keep``,
+       completions toward a blocked port once each on ``cpl_drop``, with their
+       headers, and one ``flushed_valid`` for the flush toward the blocked
+       port
+     - Passes
    * - ``reinit``
      - Reinitialization in mid-traffic, then 495 cells of new TLPs
      - Passes

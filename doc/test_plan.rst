@@ -175,12 +175,15 @@ as well. The last column names them.
        yet arrived plus the arrivals not yet returned. The free count never
        offers an entry that is held or reserved. An arriving request never
        takes a held entry, and two lanes never take one entry. No completion
-       is offered for an orphaned entry, and only held entries are orphaned,
-       with every requester level free
+       is offered for an orphaned entry, and only held entries are orphaned
+       or marked as queued, with every requester level, completion report
+       and flush end free. The Byte Count that an entry would answer with
+       never grows while it holds one request
      - Full, abc pdr
      - ``wk_peer_table_chk``: ``a_no_overflow``, ``a_used``, ``a_reserved``,
        ``a_free_safe``, ``a_slot_free``, ``a_slots_differ``,
-       ``a_orphan_silent``, ``a_orphan_held``
+       ``a_orphan_silent``, ``a_orphan_held``, ``a_pending_held``.
+       ``a_count_down`` is in the proof harness only
    * - ``sched_grant``
      - ``wk_sched_grant``, 9 ports
      - The grants form a matching. A pair is granted exactly when it passes
@@ -644,6 +647,14 @@ VOQ and ordering engine (voq)
        grant is read from the banks, lets those cells cross whole and frees
        none of them into the reinitialized free list
      - Exists
+   * - ``ur_ido``
+     - UR completions made in a flush and at the verdict carry IDO only when
+       the request had it and IDO Completion Enable of the input's port is set
+     - Exists
+   * - ``cpl_report``
+     - Each completion is reported once to the forwarded-request table as
+       queued or dropped, with its header, and each flush end once
+     - Exists
    * - ``dbe_bank0_beats``, ``dbe_bank1_beats``
      - Every beat read from a bank word with a double-bit error carries
        ``uerr`` on either lane and no other beat does, and input 8 stops
@@ -963,6 +974,24 @@ Forwarded-request table (peer_table)
    * - ``orphan_random``
      - Random traffic, completions, ageing and answers with requester levels
        flipping at random cycles, during the answers too
+     - Exists
+   * - ``drop_free``
+     - Final completions that input p drops at the verdict for a blocked
+       requester port free their entries, so 32 later requests all enter and
+       each request is counted once
+     - Exists
+   * - ``partial_read``
+     - A partly completed 400-byte read at offset 17h is answered with Byte
+       Count 167 and Lower Address 00h
+     - Exists
+   * - ``answer_ido``
+     - Answers carry IDO only when the request had it and IDO Completion
+       Enable of the requester's port is set
+     - Exists
+   * - ``flush_free``
+     - Final completions that input p queued toward a port are freed by the
+       end of the flush toward it, including one cut halfway, and not when
+       input p's own flush lost them
      - Exists
 
 Configuration (cfg)
