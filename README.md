@@ -139,7 +139,7 @@ not been measured.
 | Same, `wk_reasm` for output 8 alone | 103,914 cells, 16,437 um2, worst setup slack +693.0 ps with the pool scan (from the `contain.blocked` input to `dropped_q`), +1,030 ps from a register (the list head into the pool macros' write enable), hold +61.7 ps, no failing path | `make synth SYNTH_TOP=wk_reasm SYNTH_PARAMS="OUTPUT 8"` |
 | Same, `wk_host_bridge` alone | 282,559 cells, 50,492 um2, worst setup slack +482.9 ps (port to port through the AR room check), +624.5 ps between flops (the CPU read splitter's burst length into its request queue), hold +61.7 ps, no failing path, with each CPU write to a blocked port walked and counted | `make synth SYNTH_TOP=wk_host_bridge` |
 | Same, `wk_contain` alone | 30,940 cells, 4,624 um2, worst setup slack +1,305.3 ps (the DISCARD_REPLAY increment, between flops), containment sequencing +1,689 ps with no multicycle path, hold +61.7 ps, with the block's 43 discard sources | `make synth SYNTH_TOP=wk_contain SYNTH_PARAMS="NUM_DISCARD_SRC 43"` |
-| Same, `wk_peer_table` (forwarded-request table of root port 0) alone | 33,869 cells, 4,605 um2, worst setup slack +523.4 ps (from `age_limit` through the age compare into `free`), +1,324 ps between flops, +1,333 ps into the orphan marks, hold +61.7 ps, no failing path | `make synth SYNTH_TOP=wk_peer_table` |
+| Same, `wk_peer_table` (forwarded-request table of root port 0) alone | 43,248 cells, 5,684 um2, worst setup slack +538.3 ps (from `answer` into `free`), +1,094 ps between flops (from a registered completion key through the match into an entry's Byte Count), hold +61.7 ps, no failing path | `make synth SYNTH_TOP=wk_peer_table` |
 | Same, `wk_cpl_tracker`, `wk_xbar` and `wk_cfg` alone | +1,091 ps, +1,814 ps and +1,344 ps, measured on an earlier RTL | `make synth SYNTH_TOP=...` |
 | Same, whole block (`wk_rc`), every unit mapped from the block's netlist and linked in one timing run, on the RTL before the reassembly's pool scan, the count of dropped CPU writes, the last SECDED wrapper, replay and containment changes and the forwarded-request table's orphan marks | 4,278,670 cells, 775,993 um2 with macros. No failing setup path: worst +382.7 ps, from port 0's flow-control state through `contain.blocked[0]` to input 8, between units. Worst inside a unit +415.5 ps (root-port `wk_voq`, into the link memory address), and +592.7 ps into the root-port `wk_voq` discard counters, which failed by -17.5 ps before the count of TLPs held at a reinitialization was taken off the commit decision. Hold +61.7 ps with an ideal clock. The timing run links root-port copies 0 and 1 of each unit. With every copy linked, the same path has +51.9 ps and hold +61.7 ps, which overstates the load on `contain.blocked[0]` | `make synth`, `make synth SYNTH_STA_COPIES="0 1 2 3 4 5 6 7" SYNTH_PATHS=1000` |
 | Formal proofs: FIFO order and fill, triplicated register voting, peer table ownership, scheduler grants as revalidated matchings, VOQ free list, posted-first ordering, containment step bounds and turns | 9 full proofs pass, the tracker's exactly-once tag ends bounded to 16 cycles and the containment turns bounded to 26 cycles pass | `make formal` |
