@@ -172,7 +172,7 @@ Each line gives an open problem and its reason.
 - A double-bit error stays in its word until the word is written again, because the scrubber never writes back a word with an uncorrectable lane. Each SECDED memory keeps four such words and reports each of them to the scrubber once, but a fifth word of one memory that keeps its error is reported on every scrub pass, so it is counted in ECC_UNCORRECTABLE and contains its root port, or reinitializes input 8, once per pass. The prim bench runs repeated passes over such words at the memory (`ecc_ram_dbe_once`, `ecc_ram_dbe_words`). The top test scrub_dbe_once runs two passes over one such word in each of two memories and passes, and no top test runs passes over a fifth word.
 - The index of a host request whose header beat takes a double-bit error in input 8 stays out of allocation until input 8 next holds no host request, and the request ends at its timeout, because its tag cannot be read. The reinitialization of input 8 waits for every TLP already crossing, so an output that stops taking cells without being flushed holds up the host input.
 - `make synth` times the block before placement with root-port copies 0 and 1 of each unit linked, because all eight copies take OpenSTA to 11.8 GB, so the nets that fan out to every port miss the pin load of six copies. Linking every copy does not give the true load either, because every copy is port 0's netlist and loads bit 0 of each per-port signal with its own-port logic. The worst path crosses such a net, `contain.blocked[0]`, driven by a single unbuffered gate before placement, and its slack is +382.7 ps with two copies and +51.9 ps with eight. Hold was timed with an ideal clock only.
-- The whole-block `make synth` figures come from an RTL before the latest changes to the host bridge, the reassembly scan, the SECDED wrapper, the containment unit and the forwarded-request table. Each changed unit was synthesized alone since and has no failing path at 384 MHz before placement, and the root port as a whole was not.
+- The whole-block `make synth` figures come from an RTL before the latest changes to the host bridge, the reassembly scan, the SECDED wrapper, the containment unit, the forwarded-request table and the VOQ's completion reports. Each changed unit was synthesized alone since and has no failing path at 384 MHz before placement, and the root port as a whole was not.
 - `make pnr` has not been run, no layout has been run, and the gate-level check from X in Icarus has not been run. `wk_sched` has not been timed after layout.
 - The root port is synthesized flat in `make synth`. With its submodules kept, the modport outputs that its ingress and egress leave unassigned become undriven output ports, which Yosys reports as 43 second drivers. None is a real driver, and `make synth SYNTH_TOP=wk_root_port` with the hierarchical unit configuration still stops at that check.
 - `make coverage` is not part of CI. Its last run (every unit bench and the top bench's CI tests) was on the RTL before the last merges, and the tracker bench's cover properties were bound after it, so their hits come from a coverage build of that bench alone.
