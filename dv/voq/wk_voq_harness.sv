@@ -21,26 +21,57 @@ module wk_voq_harness
   wk_discard_if discard ();
   wk_port_cfg_if route[NUM_ROOT_PORTS] ();
   logic [NUM_ROOT_PORTS-1:0] stall_event;
+  logic cpl_drop;
+  logic cpl_keep;
+  logic [BEAT_W-1:0] cpl_hdr;
+  logic [PORT_W-1:0] cpl_dest;
+  logic flushed_valid;
+  logic [PORT_W-1:0] flushed_port;
 
   wk_voq #(
       .INPUT(INPUT)
   ) dut (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .tlp_in     (tlp_in),
-      .sched      (sched),
-      .credit     (credit),
-      .cell_out   (cell_out),
-      .depart     (depart),
-      .credit_ret (credit_ret),
-      .contain    (contain),
-      .discard    (discard),
-      .scrub      (scrub),
-      .err        (err),
-      .blk        (blk),
-      .route      (route),
-      .stall_event(stall_event)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .tlp_in       (tlp_in),
+      .sched        (sched),
+      .credit       (credit),
+      .cell_out     (cell_out),
+      .depart       (depart),
+      .credit_ret   (credit_ret),
+      .contain      (contain),
+      .discard      (discard),
+      .scrub        (scrub),
+      .err          (err),
+      .blk          (blk),
+      .route        (route),
+      .stall_event  (stall_event),
+      .cpl_drop     (cpl_drop),
+      .cpl_keep     (cpl_keep),
+      .cpl_hdr      (cpl_hdr),
+      .cpl_dest     (cpl_dest),
+      .flushed_valid(flushed_valid),
+      .flushed_port (flushed_port)
   );
+
+  // Completions reported toward the peer table, by serial, and the ends of
+  // flushes toward each port
+  int kept_serials[$];
+  int dropped_serials[$];
+  int kept_dests[$];
+  int flush_ends[NUM_PORTS];
+
+  initial foreach (flush_ends[j]) flush_ends[j] = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (cpl_keep && cpl_drop) fail("completion reported both queued and dropped");
+      if (cpl_keep) kept_serials.push_back(int'({cpl_hdr[71:64], cpl_hdr[79:72]}));
+      if (cpl_drop) dropped_serials.push_back(int'({cpl_hdr[71:64], cpl_hdr[79:72]}));
+      if (cpl_keep) kept_dests.push_back(int'(cpl_dest));
+      if (flushed_valid) flush_ends[flushed_port]++;
+    end
+  end
 
   // completion tracker stand-in, the tags whose requests have ended
   logic [2**TAG_W-1:0] ended_tags = '0;
@@ -57,6 +88,8 @@ module wk_voq_harness
   int packed_tlps = 0;
   int uerr_tlps = 0;
   int discards = 0;
+  // converted requests delivered, by source (flush, verdict) and IDO bit
+  int converted_ido[2][2] = '{'{0, 0}, '{0, 0}};
   int dbe_events = 0;
   int claims_seen = 0;
   int stall_events = 0;
@@ -126,8 +159,15 @@ module wk_voq_harness
     assign contain.held[j] = blocked[j];
   end
 
+  // ido completion enable of each root port
+  bit [NUM_ROOT_PORTS-1:0] ido_cpl_en = '0;
+  bit own_ido_en;
+
+  assign own_ido_en = INPUT < NUM_ROOT_PORTS && ido_cpl_en[INPUT%NUM_ROOT_PORTS];
+
   for (genvar j = 0; j < NUM_ROOT_PORTS; j++) begin : g_route
     assign route[j].rcb_128 = rcb128[j];
+    assign route[j].ido_cpl_en = ido_cpl_en[j];
   end
 
   // the peak a ledger showed since its port came up
@@ -175,7 +215,7 @@ module wk_voq_harness
     assign scrub[k].req = scrub_on;
     always @(posedge clk) begin
       if (!rst_n) begin
-        scrub_acks[k]  <= 0;
+        scrub_acks[k] <= 0;
         scrub_fixed[k] <= 0;
         scrub_uncorrectable[k] <= 0;
       end else begin
@@ -305,8 +345,9 @@ module wk_voq_harness
         u.cls = CLS_CPL;
         u.dest = INPUT;
         u.converted = 1;
+        u.at_verdict = 1;
         u.flush_port = t.dest;
-        ur_bytes(t, t.dest, u);
+        ur_bytes(t, t.dest, own_ido_en, u);
         u.arrival = arrival_next++;
         u.posted_before = posted_count[INPUT];
         pending[INPUT].push_back(u);
@@ -386,7 +427,8 @@ module wk_voq_harness
         return;
       end
       if (k == 0) purge_mark = purges;
-      if (k == n - 1 && purges != purge_mark) fail($sformatf("serial %0d cut by a purge", t.serial));
+      if (k == n - 1 && purges != purge_mark)
+        fail($sformatf("serial %0d cut by a purge", t.serial));
       if (k == n - 1) settle(t);
       if (verbose && k == n - 1) begin
         $display("%0t sent serial %0d kind %s to %0d beats %0d", $time, t.serial, t.kind.name(),
@@ -567,7 +609,7 @@ module wk_voq_harness
       if (grant_two_q) pairs_granted++;
       if (grant_two_q && !second.cont) next_pairs_granted++;
       grants.push_back('{out: j, need: need, second: second, two: grant_two_q, at: cycle,
-                        peak_hdr: peak_hdr[j][need.cls], peak_data: peak_data[j][need.cls]});
+                       peak_hdr: peak_hdr[j][need.cls], peak_data: peak_data[j][need.cls]});
       if (verbose) $display("%0t grant %0d need %p", $time, j, need);
     end
   end
@@ -589,15 +631,15 @@ module wk_voq_harness
   // cell receiver and reassembly per output
   int           beat_in_cell = 0;
   grant_rec_t   cur_grant;
-  byte unsigned rx_bytes           [NUM_PORTS] [$];
-  bit           rx_busy            [NUM_PORTS];
-  bit           rx_uerr            [NUM_PORTS];
-  voq_tlp       cell_starts        [        $];
+  byte unsigned rx_bytes            [NUM_PORTS]           [$];
+  bit           rx_busy             [NUM_PORTS];
+  bit           rx_uerr             [NUM_PORTS];
+  voq_tlp       cell_starts         [        $];
   int           cell_sop_count = 0;
   bit           expect_uerr = 0;
   // banks whose every word read has an uncorrectable lane, checked beat by beat when set
   bit           bank_uerr_check = 0;
-  bit           bank_uerr       [2] = '{0, 0};
+  bit           bank_uerr           [        2] = '{0, 0};
 
   initial for (int j = 0; j < NUM_PORTS; j++) rx_busy[j] = 0;
 
@@ -660,6 +702,9 @@ module wk_voq_harness
            ));
     end
     if (verbose) $display("%0t delivered serial %0d to %0d", $time, serial, j);
+    if (x.converted && !rx_uerr[j] && rx_bytes[j].size() > 1) begin
+      converted_ido[x.at_verdict][rx_bytes[j][1][2]]++;
+    end
     check_order(j, x);
     foreach (pending[j][k]) begin
       if (pending[j][k] == x) begin
@@ -814,7 +859,15 @@ module wk_voq_harness
       if (beat_in_cell == 0) begin
         if (grants.size() == 0) begin
           fail("cell without a grant");
-          cur_grant = '{out: 0, need: '0, second: '0, two: 0, at: 0, peak_hdr: 0, peak_data: 0};
+          cur_grant = '{
+              out: 0,
+              need: '0,
+              second: '0,
+              two: 0,
+              at: 0,
+              peak_hdr: 0,
+              peak_data: 0
+          };
         end else begin
           cur_grant = grants.pop_front();
           if (cycle - cur_grant.at != XBAR_SEL_DELAY) begin
@@ -1037,7 +1090,7 @@ module wk_voq_harness
       end
       if (!found) fail("no cell in flight to raise the flush with");
       flush_valid = 1;
-      flush_port = PORT_W'(p);
+      flush_port  = PORT_W'(p);
     end
     blocked[p] = 1;
     quiet = 1;
@@ -1073,7 +1126,7 @@ module wk_voq_harness
           u.dest = INPUT;
           u.converted = 1;
           u.flush_port = p;
-          ur_bytes(t, p, u);
+          ur_bytes(t, p, own_ido_en, u);
           u.arrival = arrival_next++;
           u.posted_before = posted_count[INPUT];
           pending[INPUT].push_back(u);

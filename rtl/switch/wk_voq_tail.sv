@@ -26,6 +26,7 @@ module wk_voq_tail
     input logic       [NUM_PORTS-1:0][    STAMP_W-1:0] arrival_count,
     input wk_credit_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] initial_credit,
     input logic       [NUM_PORTS-1:0]                  flushing,
+    input logic                                        ido_cpl_en,
 
     // converted request moved in by the flush
     input  logic     move_valid,
@@ -67,7 +68,13 @@ module wk_voq_tail
     output wk_class_e                   divert_cls,
     output logic                        drop_valid,
     output wk_class_e                   drop_cls,
-    output logic      [NEED_DATA_W-1:0] drop_data
+    output logic      [NEED_DATA_W-1:0] drop_data,
+
+    // completions at their verdict, dropped or queued, for the peer table
+    output logic              cpl_drop,
+    output logic              cpl_keep,
+    output logic [BEAT_W-1:0] cpl_hdr,
+    output logic [PORT_W-1:0] cpl_dest
 );
 
   localparam logic [2:0] FULL = 3'd4;
@@ -132,7 +139,7 @@ module wk_voq_tail
     sq = sq_index(dest, cls);
     need = tlp_need(stage[0]);
     source = stage;
-    if (convert) source[0] = ur_completion(stage[0], commit.meta.dest);
+    if (convert) source[0] = ur_completion(stage[0], commit.meta.dest, ido_cpl_en);
     beats = convert ? 3'd1 : commit.beats;
     relax = !convert && cls == CLS_CPL && (commit.meta.ro || commit.meta.relaxed_cpl);
     ido = !convert && cls != CLS_P && commit.meta.ido;
@@ -357,5 +364,12 @@ module wk_voq_tail
   assign drop_valid = (commit.valid && commit.act == ACT_DISCARD) || no_cell;
   assign drop_cls = own_ur ? CLS_NP : commit.meta.cls;
   assign drop_data = commit.piece ? commit.ret_data : need.charged;
+
+  // the pieces of a split completion all show the last piece's header
+  assign cpl_drop = commit.meta.cls == CLS_CPL &&
+      ((commit.valid && commit.act == ACT_DISCARD) || no_cell);
+  assign cpl_keep = commit.meta.cls == CLS_CPL && !convert && (pack || fresh);
+  assign cpl_hdr = stage[0];
+  assign cpl_dest = commit.meta.dest;
 
 endmodule

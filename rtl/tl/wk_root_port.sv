@@ -53,6 +53,14 @@ module wk_root_port
     wk_cell_if.dst      from_input,
     wk_xbar_cfg_if.pool xbar_cfg,
 
+    // completions at their verdict in input p and the ends of its flushes, for the peer table
+    input logic              cpl_drop,
+    input logic              cpl_keep,
+    input logic [BEAT_W-1:0] cpl_hdr,
+    input logic [PORT_W-1:0] cpl_dest,
+    input logic              flushed_valid,
+    input logic [PORT_W-1:0] flushed_port,
+
     // peer table ageing on the completion tracker's time base, and its log
     input  logic                  time_tick,
     input  logic [PEER_AGE_W-1:0] peer_age_limit,
@@ -234,6 +242,12 @@ module wk_root_port
   assign peer_ret_valid = rsv_ret_valid && rsv_ret_cls == CLS_NP &&
       rsv_ret_src < PORT_W'(NUM_ROOT_PORTS);
 
+  logic [NUM_ROOT_PORTS-1:0] ido_cpl_en;
+
+  for (genvar port = 0; port < NUM_ROOT_PORTS; port++) begin : g_ido
+    assign ido_cpl_en[port] = route[port].ido_cpl_en;
+  end
+
   wk_peer_table #(
       .PORT   (PORT),
       .ENTRIES(PEER_TABLE_ENTRIES),
@@ -246,6 +260,12 @@ module wk_root_port
       .enter_src      (to_output.src_port),
       .leave_valid    (leave_valid),
       .leave_hdr      (from_input.data),
+      .drop_valid     (cpl_drop),
+      .keep_valid     (cpl_keep),
+      .verdict_hdr    (cpl_hdr),
+      .keep_dest      (cpl_dest),
+      .flushed_valid  (flushed_valid),
+      .flushed_port   (flushed_port),
       .leave_start    (grant_delay_q[XBAR_SEL_DELAY-1]),
       .leave_dest     (dest_delay_q[XBAR_SEL_DELAY-1]),
       .leave_cell     (from_input.cell_valid),
@@ -262,6 +282,7 @@ module wk_root_port
       .aged_requester (aged_requester),
       .aged_tag       (aged_tag),
       .requester_reset(requester_reset),
+      .ido_cpl_en     (ido_cpl_en),
       .answer         (contain.answer_valid && contain.answer_port == PORT_W'(PORT)),
       .answer_done    (contain.answer_done[PORT]),
       .cpl_out        (answer_tlp),

@@ -13,6 +13,12 @@ module wk_peer_table_fv
     input logic [        PORT_W-1:0]             enter_src,
     input logic [         LANES-1:0]             leave_valid,
     input logic [         LANES-1:0][BEAT_W-1:0] leave_hdr,
+    input logic                                  drop_valid,
+    input logic                                  keep_valid,
+    input logic [        BEAT_W-1:0]             verdict_hdr,
+    input logic [        PORT_W-1:0]             keep_dest,
+    input logic                                  flushed_valid,
+    input logic [        PORT_W-1:0]             flushed_port,
     input logic                                  leave_start,
     input logic [        PORT_W-1:0]             leave_dest,
     input logic [         LANES-1:0]             leave_cell,
@@ -24,6 +30,7 @@ module wk_peer_table_fv
     input logic                                  tick,
     input logic [         AGE_W-1:0]             age_limit,
     input logic [NUM_ROOT_PORTS-1:0]             requester_reset,
+    input logic [NUM_ROOT_PORTS-1:0]             ido_cpl_en,
     input logic                                  answer,
     input logic                                  cpl_ready
 );
@@ -53,6 +60,12 @@ module wk_peer_table_fv
       .enter_src      (enter_src),
       .leave_valid    (leave_valid),
       .leave_hdr      (leave_hdr),
+      .drop_valid     (drop_valid),
+      .keep_valid     (keep_valid),
+      .verdict_hdr    (verdict_hdr),
+      .keep_dest      (keep_dest),
+      .flushed_valid  (flushed_valid),
+      .flushed_port   (flushed_port),
       .leave_start    (leave_start),
       .leave_dest     (leave_dest),
       .leave_cell     (leave_cell),
@@ -69,6 +82,7 @@ module wk_peer_table_fv
       .aged_requester (aged_requester),
       .aged_tag       (aged_tag),
       .requester_reset(requester_reset),
+      .ido_cpl_en     (ido_cpl_en),
       .answer         (answer),
       .answer_done    (answer_done),
       .cpl_out        (cpl_out),
@@ -103,6 +117,7 @@ module wk_peer_table_fv
       assume (entering <= awaited_q);
       assume (!ret_valid || ret_count <= arrived_q);
       assume (leave_dest < PORT_W'(NUM_PORTS));
+      assume (flushed_port < PORT_W'(NUM_PORTS));
     end
   end
 
@@ -135,6 +150,34 @@ module wk_peer_table_fv
       a_slots_differ : assert (!(&u_dut.enter_go) || u_dut.slot[0] != u_dut.slot[1]);
       a_orphan_silent : assert (!cpl_out.valid || !u_dut.orphan_q[u_dut.answer_index_q]);
       a_orphan_held : assert ((u_dut.orphan_q & ~u_dut.valid_q) == '0);
+      a_pending_held : assert ((u_dut.pending_q & ~u_dut.valid_q) == '0);
+    end
+  end
+
+  // the byte count that an entry would answer with never grows while it holds one request
+  logic [ENTRIES-1:0]       kept_q;
+  logic [ENTRIES-1:0][12:0] count_q;
+
+  for (genvar index = 0; index < ENTRIES; index++) begin : g_count
+    logic [11:0] field;
+    logic [12:0] count;
+    logic        entered;
+
+    assign field = {u_dut.entry_q[index].cpl[51:48], u_dut.entry_q[index].cpl[63:56]};
+    assign count = {field == '0, field};
+    assign entered = (u_dut.enter_go[0] && u_dut.slot[0] == index) ||
+        (u_dut.enter_go[1] && u_dut.slot[1] == index);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) kept_q[index] <= 1'b0;
+      else kept_q[index] <= u_dut.valid_q[index] && !entered;
+      count_q[index] <= count;
+    end
+
+    always_ff @(posedge clk) begin
+      if (rst_n && !first && kept_q[index] && u_dut.valid_q[index]) begin
+        a_count_down : assert (count <= count_q[index]);
+      end
     end
   end
 
