@@ -351,7 +351,8 @@ answers.
        (205 cells) fits the 216-cell pools
      - Built. voq bench, tests ``split_write`` and ``split_credit_burst``
        (pass), with ``wk_voq_split_chk`` asserting that returned credits equal
-       consumed credits for every split TLP in every bench that holds the VOQ
+       consumed credits for every split TLP that ends good in every bench
+       that holds the VOQ
    * - With 31 table entries in use, two grants in flight each move a cell
        packed with four peer reads. Entries written on arrival meet up to 47
        requests with 32 entries

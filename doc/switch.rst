@@ -123,7 +123,7 @@ loaded from the descriptor memory and misses one timeslot.
 Ingress write path
 ------------------
 
-At a root-port input the beats first pass a four-beat skid queue, because the
+At a root-port input the beats first pass an eight-beat skid queue, because the
 ingress has no back-pressure and the write path stops for a few cycles after a
 split TLP (see `Splitting on entry`_). At the host input ``ready`` holds the
 host bridge back instead.
@@ -180,13 +180,15 @@ from the first beat's sideband and the MPS of that output from its credit
 interface. A memory write or completion with data, without a digest, whose
 payload is larger than that MPS is cut into pieces by the rules of the
 interface specification, and every other TLP passes with no added cycle. The
-splitter keeps the original header, an 8-DW ring for the payload, and the
+splitter keeps the original header, a 16-DW ring for the payload, and the
 length, address, byte enables, byte count and Lower Address of the piece being
 sent. It sends each piece's rewritten header as a beat of its own (with the
 first payload DW in it when the header has three DWs) and then the piece's
-payload shifted to follow the header. It stops taking beats when the ring
-lacks room for a whole beat. The last beat of the last piece waits for the
-original's last beat, which carries the verdict.
+payload shifted to follow the header. It takes a beat while the ring holds 12
+DWs or fewer, so at every piece alignment it can take a beat and send a whole
+beat in the same cycle. The last beat of the last piece waits for the
+original's last beat, which carries the verdict, and the splitter takes no
+beat of the next TLP until that beat has left.
 
 Every piece is written like a long TLP, in cells of its own from its first
 beat on, even a piece of one beat, so a piece never shares a cell. The write
@@ -215,6 +217,14 @@ that starts 4 bytes before a boundary takes four cells and arrives in 15.2
 cycles, 0.26 cells per cycle. An unsplit 68-byte TLP already reaches the same
 rate (two cells in 7.4 cycles). Both are a few percent above one cell per
 timeslot and stay within the cycles that each bank has for writes.
+
+Because the splitter sends a beat in every cycle in which it has one, it
+keeps up with the link over a TLP (42 cycles against at least 52 in the worst
+case above). The beats that arrive while it sends the last piece and the
+write path commits the pieces wait in the skid queue. Its eight beats take
+every beat at the Gen3 x4 rate for every piece alignment of writes and
+completions with TLPs back to back, and when a short split TLP and the TLP
+behind it arrive at one beat per cycle.
 
 Packing
 -------
@@ -590,7 +600,12 @@ one input 8 with a stream driver, a scheduler model that grants one VOQ per
 timeslot from the phase-3 weights, adds the offered second cell with a set
 probability when the credits of both fit, and reserves the sampled needs, credit
 ledgers and port state under test control, and a receiver that reassembles
-each output's TLPs, taking the second cell of a grant after the first. The scoreboard is written from the rules of this chapter
+each output's TLPs, taking the second cell of a grant after the first. The
+driver sends a beat in every cycle in which ``ready`` is high. Tests that send
+long or split TLPs back to back pace input 3 at the Gen3 x4 rate instead,
+counting the sequence number, LCRC and framing of each TLP. The tests of the
+split path ignore ``ready``, as a root port's ingress does, at that rate or at
+one beat per cycle, and fail on any beat not taken. The scoreboard is written from the rules of this chapter
 and the interface specification. It checks contents, loss and duplication,
 ordering against every earlier TLP still queued toward the output, packing,
 that each grant reserves exactly the need of the TLPs that start in each of its
@@ -604,9 +619,10 @@ from the Base Specification's definitions. ``wk_voq_chk`` is bound to every
 ``wk_voq`` and checks that no cell is handed out or returned twice, queue
 counts, the write queues, link write order, TLP spacing, the host admission
 rate and cell alignment. ``wk_voq_split_chk`` is bound to every
-``wk_voq_write`` and checks that the pieces of each TLP return one header
-credit and exactly the data credits given by the TLP's own Length, and that no
-TLP becomes more than five pieces.
+``wk_voq_write`` and checks that the pieces of each TLP that ends good return
+one header credit and exactly the data credits given by the TLP's own Length,
+that no TLP becomes more than five pieces, and that the skid queue of a
+root-port input takes every beat offered once the store is initialized.
 
 Memory errors are injected through ``wk_ram_1rw_upset``, which is bound to
 every RAM of the testbench and flips stored bits of a logical word wherever
@@ -665,6 +681,28 @@ to the tracker, and any other TLP is expected on ``discard`` with port 8.
    * - ``split_credit_burst``
      - 40 split writes, then 64 one-cell writes held in the store, with the
        credits returned equal to those consumed when idle
+     - Passes
+   * - ``split_align_link``
+     - Writes with three- and four-DW headers and completions at every DW
+       offset from a piece boundary, at MPS 128 with RCB 64 and MPS 256 with
+       RCB 128, back to back at the Gen3 x4 rate, with no beat lost
+     - Passes
+   * - ``split_align_beat``
+     - The same TLPs at one beat per cycle, each followed by the idle time
+       the link needs for it
+     - Passes
+   * - ``split_follow_link``
+     - Split writes of 196 and 184 bytes and a split completion, each
+       followed at once or a few cycles later by an unsplit TLP of 64 to 164
+       bytes, at the Gen3 x4 rate, every TLP delivered whole
+     - Passes
+   * - ``split_follow_beat``
+     - The same pairs at one beat per cycle
+     - Passes
+   * - ``split_cut_replay``
+     - Writes of 132 to 140 bytes at a 128-byte boundary toward MPS 128, cut
+       short by a new start and then replayed: the cut copy returns nothing
+       and the replay returns PH 1 and its own data credits
      - Passes
    * - ``flush_ur``
      - Flush with each class queued, UR completion contents, arrivals for
@@ -842,10 +880,11 @@ Limits
   the descriptor memory and would lose the next timeslot. A deep queue of
   one-cell units therefore moves one cell per grant until three units are
   left.
-* The skid queue of a root-port input holds four beats. It relies on the
+* The skid queue of a root-port input holds eight beats. It relies on the
   link delivering beats no faster than Gen3 x4 allows, because the ingress
-  cannot be held back. A stream that arrives at one beat per cycle for longer
-  is not covered.
+  cannot be held back. Split TLPs that follow each other at one beat per
+  cycle would fill it, because each piece adds a header beat and a commit
+  cycle.
 * The index of a host request whose header beat had a double-bit error at
   input 8 stays out of allocation until input 8 next holds no host request.
   The request itself ends at its timeout.

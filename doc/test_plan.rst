@@ -573,6 +573,18 @@ VOQ and ordering engine (voq)
      - Split writes, then one-cell writes to the header credit limit, with
        returned credits equal to those consumed
      - Exists
+   * - ``split_align_link``, ``split_align_beat``
+     - Writes and completions split at every DW offset from a piece boundary
+       at MPS 128 and 256 lose no beat at the Gen3 x4 rate or at one beat per
+       cycle
+     - Exists
+   * - ``split_follow_link``, ``split_follow_beat``
+     - An unsplit TLP right behind a split one arrives whole
+     - Exists
+   * - ``split_cut_replay``
+     - A split write cut short by the link returns nothing, and its replay
+       returns the credits of its own length
+     - Exists
    * - ``credit_stall``
      - A head waiting STALL_LIMIT timeslots raises the stall event
      - Exists

@@ -1,14 +1,19 @@
 module wk_voq_split_chk
   import wk_pkg::*;
   import wk_voq_pkg::*;
-(
+#(
+    parameter bit ROOT_PORT = 1'b1
+) (
     input logic                     clk,
     input logic                     rst_n,
     input logic                     reinit,
+    input logic                     offered,
+    input logic                     taken,
     input logic                     capture,
     input logic [       BEAT_W-1:0] capture_hdr,
     input logic                     piece_end,
     input logic                     more,
+    input logic                     good,
     input logic                     ret_hdr,
     input logic [  NEED_DATA_W-1:0] ret_data,
     input logic [PIECE_INDEX_W-1:0] piece_count
@@ -42,10 +47,11 @@ module wk_voq_split_chk
     end
   end
 
-  // the pieces return what the tlp consumed, one header credit and its data credits
+  // A tlp that ends bad is dropped whole and the store returns nothing for it,
+  // so only a good one is held to its credits.
   a_returns_equal_consumed :
   assert property (@(posedge clk) disable iff (!rst_n || reinit)
-      piece_end && !more |-> hdr_total == 2'd1 && data_total == consumed_q)
+      piece_end && !more && good |-> hdr_total == 2'd1 && data_total == consumed_q)
   else
     $error(
         "pieces return PH %0d PD %0d for PH 1 PD %0d consumed", hdr_total, data_total, consumed_q
@@ -58,5 +64,12 @@ module wk_voq_split_chk
   assert property (@(posedge clk) disable iff (!rst_n || reinit)
       piece_end |-> piece_count < PIECE_INDEX_W'(MAX_PIECES))
   else $error("more than %0d pieces", MAX_PIECES);
+
+  // the ingress of a root port cannot be held, so the skid queue must take every beat
+  if (ROOT_PORT) begin : g_skid
+    a_skid_takes_every_beat :
+    assert property (@(posedge clk) disable iff (!rst_n || reinit) offered |-> taken)
+    else $error("beat offered while the skid queue is full");
+  end
 
 endmodule

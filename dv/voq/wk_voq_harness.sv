@@ -324,6 +324,39 @@ module wk_voq_harness
   time    neg_stamp = 0;
   bit     last_single = 0;
 
+  // A root port's ingress cannot be held back. With FEED_LINK or FEED_BEAT
+  // the stream ignores ready, and a beat that is not taken is lost.
+  feed_e feed = FEED_READY;
+  int lost_beats = 0;
+
+  // the store takes beats once its free list is built
+  task automatic set_feed(feed_e how);
+    while (!tlp_in.ready) @(posedge clk);
+    feed = how;
+  endtask
+
+  // Gen3 x4 in thousandths of a byte per cycle, and what a tlp adds on the
+  // link (sequence number, LCRC and framing), paced as the link model paces
+  // its packets
+  localparam int LINK_MILLI = 4 * 2564;
+  localparam int LINK_EXTRA = 8;
+  int link_budget = 0;
+  int budget_cycle = 0;
+
+  task automatic link_pace(int cost);
+    forever begin
+      link_budget += LINK_MILLI * (cycle - budget_cycle);
+      budget_cycle = cycle;
+      // the link carries over at most one beat and its framing
+      if (link_budget > 1000 * (BEAT_BYTES + LINK_EXTRA))
+        link_budget = 1000 * (BEAT_BYTES + LINK_EXTRA);
+      if (link_budget >= cost) break;
+      tlp_in.valid = 1'b0;
+      @(negedge clk);
+    end
+    link_budget -= cost;
+  endtask
+
   // Tests queue tlps and wait for them, and one process drives the stream.
   voq_tlp tx_q            [$];
   int     tx_gap          [$];
@@ -363,9 +396,15 @@ module wk_voq_harness
       meta.ido = t.ido;
       meta.relaxed_cpl = t.relaxed;
       meta.order_id = t.order_id;
-      // a new tlp starts two cycles after the previous one at the earliest
-      if (k != 0 || $time != neg_stamp) @(negedge clk);
-      else if (last_single) @(negedge clk);
+      if (feed == FEED_READY || feed == FEED_PACED) begin
+        // a new tlp starts two cycles after the previous one at the earliest
+        if (k != 0 || $time != neg_stamp) @(negedge clk);
+        else if (last_single) @(negedge clk);
+      end else if (k != 0 || $time != neg_stamp) @(negedge clk);
+      if (feed == FEED_PACED || feed == FEED_LINK) begin
+        link_pace(
+            1000 * (((k == n - 1) ? t.bytes.size() - 16 * k : 16) + ((k == 0) ? LINK_EXTRA : 0)));
+      end
       tlp_in.valid = 1'b1;
       tlp_in.data = beat;
       tlp_in.sop = k == 0;
@@ -374,7 +413,14 @@ module wk_voq_harness
       tlp_in.good = (k == n - 1) ? t.good : 1'b0;
       tlp_in.meta = meta;
       @(posedge clk);
-      while (!tlp_in.ready && rst_n) @(posedge clk);
+      if (feed == FEED_LINK || feed == FEED_BEAT) begin
+        if (!tlp_in.ready && rst_n) begin
+          lost_beats++;
+          fail($sformatf("beat %0d of serial %0d lost", k, t.serial));
+        end
+      end else begin
+        while (!tlp_in.ready && rst_n) @(posedge clk);
+      end
       // a reset drops the tlp being sent
       if (!rst_n) begin
         tlp_in.valid = 1'b0;

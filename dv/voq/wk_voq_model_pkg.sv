@@ -11,6 +11,17 @@ package wk_voq_model_pkg;
     KIND_IOWR
   } kind_e;
 
+  // How the stream into an input is paced. FEED_READY and FEED_PACED hold a
+  // beat while ready is low, which a root port's ingress cannot do, so at
+  // input 3 the skid checker fails the test if that happens outside the
+  // initialization of the store.
+  typedef enum int {
+    FEED_READY,
+    FEED_PACED,
+    FEED_LINK,
+    FEED_BEAT
+  } feed_e;
+
   // One tlp as the testbench sends it. The requester id field (bytes 4 and 5
   // of a request, 8 and 9 of a completion) carries a serial number, so every
   // tlp and the completion made from a request can be told apart.

@@ -551,6 +551,144 @@ module wk_voq_tb;
     h.check_discards();
   endtask
 
+  // A write toward port j whose first payload dword sits dw dwords past a
+  // 4 KB boundary, with a four-dword header when four is set.
+  function automatic voq_tlp write_at(int j, int dw, int len, bit four);
+    voq_tlp t;
+    int s = h.next_serial();
+    t = make_mwr(s, (four ? 64'h0000_0003_0000_0000 : 0) + addr_of(s) + 4 * dw, len);
+    t.dest = j;
+    return t;
+  endfunction
+
+  function automatic voq_tlp cpl_at(int j, bit [6:0] lower, int len);
+    voq_tlp t;
+    int s = h.next_serial();
+    t = make_cpl(s, len, lower, 4 * len + 256 + 4 * (s % 64));
+    t.dest = j;
+    return t;
+  endfunction
+
+  // Writes and completions that split at every dword offset from a piece
+  // boundary, toward MPS 128 with RCB 64 and MPS 256 with RCB 128, each
+  // followed by gap idle cycles. Lengths step through every remainder of a
+  // beat so that pieces end at every dword of a beat, and writes come with
+  // both header sizes.
+  task automatic split_alignments(int gap);
+    int made = h.pieces_made;
+    int tlps = 0;
+    h.mps[5] = MPS_128;
+    h.rcb128[5] = 0;
+    h.mps[6] = MPS_256;
+    h.rcb128[6] = 1;
+    for (int j = 5; j <= 6; j++) begin
+      int piece_dw = (j == 5) ? 32 : 64;
+      for (int dw = 0; dw < piece_dw; dw++) begin
+        int len = (dw % 2 == 0) ? 128 : piece_dw + 1 + (dw * 5) % (128 - piece_dw);
+        h.send(write_at(j, dw, len, 0), gap);
+        h.send(write_at(
+               j, dw, (dw % 2 == 1) ? 128 : piece_dw + 1 + (dw / 2) * 5 % (128 - piece_dw), 1),
+               gap);
+        h.send(cpl_at(j, 7'(4 * (dw % 32) + dw / 32 + (dw % 3)), len - 1 - dw % 7), gap);
+        tlps += 3;
+      end
+    end
+    h.wait_drained(60000);
+    $display("%0d tlps became %0d pieces, %0d beats lost", tlps, h.pieces_made - made,
+             h.lost_beats);
+    if (h.pieces_made - made < 2 * tlps) h.fail("too few pieces for the alignments");
+    h.check_returns();
+    h.check_discards();
+  endtask
+
+  task automatic t_split_align_link();
+    h.set_feed(FEED_LINK);
+    split_alignments(0);
+  endtask
+
+  // Each tlp arrives at one beat per cycle, followed by the idle time that
+  // the link would have needed for it.
+  task automatic t_split_align_beat();
+    h.set_feed(FEED_BEAT);
+    split_alignments(40);
+  endtask
+
+  // Short split writes each followed at once, or a few cycles later, by an
+  // unsplit write toward another port, whose beats must all arrive. The link
+  // leaves an idle gap after each pair when it is fed one beat per cycle.
+  task automatic split_followers(int idle);
+    int after[4] = '{0, 1, 7, 3};
+    h.mps[1] = MPS_128;
+    h.mps[2] = MPS_128;
+    h.mps[3] = MPS_512;
+    h.mps[6] = MPS_512;
+    foreach (after[n]) begin
+      // 196 bytes at 3C8h in pieces of 56, 128 and 12, then 164 bytes
+      h.send(write_at(1, 'h3C8 / 4, 49, n % 2), after[n]);
+      h.send(write_at(6, 5, 41, 0), idle);
+      // 184 bytes in pieces of 56 and 128, then 112 and 64 bytes
+      h.send(write_at(2, 'h3C8 / 4, 46, 0), after[n]);
+      h.send(write_at(3, 9, 28, n % 2), idle);
+      h.send(write_at(2, 'h3C8 / 4, 46, 1), after[n]);
+      h.send(write_at(3, 2, 16, 0), idle);
+      // a completion in pieces of 124 and 72 bytes, then a short one
+      h.send(cpl_at(2, 7'h44, 49), after[n]);
+      h.send(cpl_at(6, 7'h10, 41), idle);
+    end
+    h.wait_drained(20000);
+    h.check_returns();
+    h.check_discards();
+  endtask
+
+  task automatic t_split_follow_link();
+    h.set_feed(FEED_LINK);
+    split_followers(0);
+  endtask
+
+  task automatic t_split_follow_beat();
+    h.set_feed(FEED_BEAT);
+    split_followers(40);
+  endtask
+
+  // A split write that the link cuts short with a new start is dropped as
+  // bad and settles no credits. Its replay is split and returns PH 1 and the
+  // data credits of its own length.
+  task automatic t_split_cut_replay();
+    h.set_feed(FEED_LINK);
+    h.mps[2] = MPS_128;
+    for (int len = 33; len <= 35; len++) begin
+      for (int cut = 1; cut <= 4; cut++) begin
+        voq_tlp whole;
+        voq_tlp part;
+        int hdr_before = h.returned_hdr[CLS_P];
+        int data_before = h.returned_data[CLS_P];
+        whole = write_at(2, 32 * (len - 32), len, cut % 2);
+        part = new();
+        part.serial = whole.serial;
+        part.kind = whole.kind;
+        part.cls = whole.cls;
+        part.dest = whole.dest;
+        part.good = 0;
+        // the copy that was cut ends with a closing beat that has good 0
+        for (int k = 0; k < 16 * cut + 4; k++) part.bytes.push_back(whole.bytes[k]);
+        h.send(part);
+        h.send(whole);
+        h.wait_drained(3000);
+        h.check_returns();
+        if (h.returned_hdr[CLS_P] - hdr_before != 1 ||
+            h.returned_data[CLS_P] - data_before != (len + 3) / 4) begin
+          h.fail($sformatf(
+                 "replay of %0d dwords returned PH %0d PD %0d",
+                 len,
+                 h.returned_hdr[CLS_P] - hdr_before,
+                 h.returned_data[CLS_P] - data_before
+                 ));
+        end
+      end
+    end
+    h.check_discards();
+  endtask
+
   // credits of committed, diverted and flushed tlps all come back
   task automatic t_credit_return_idle();
     for (int n = 0; n < 200; n++) begin
@@ -1238,9 +1376,10 @@ module wk_voq_tb;
   task automatic stream_short_writes(int pairs_percent, output int lag);
     int cells;
     h.pair_percent = pairs_percent;
-    while (!h.tlp_in.ready) @(posedge clk);
+    h.set_feed(FEED_BEAT);
     cells = h.cells_seen;
     for (int n = 0; n < 64; n++) h.send(short_write(2, (n % 2 == 0) ? 2 : 6));
+    h.feed = FEED_READY;
     lag = h.cycle;
     while (h.cells_seen - cells < 64 && h.cycle - lag < 2000) @(posedge clk);
     lag = h.cycle - lag;
@@ -1404,6 +1543,12 @@ module wk_voq_tb;
     if (!$value$plusargs("test=%s", test)) test = "basic";
     reset_all();
     repeat (10) @(posedge clk);
+
+    // long and split tlps back to back would outrun the skid queue at one beat per cycle
+    if (test inside {"basic", "split_completion", "split_credit_burst", "reject_release", "dbe_uerr",
+        "two_cell_dbe", "mps_change", "random", "two_cell_random", "flush_stress", "flush_mid_cell"})
+      h.feed = FEED_PACED;
+
     case (test)
       "basic": t_basic();
       "pack_rules": t_packing();
@@ -1419,6 +1564,11 @@ module wk_voq_tb;
       "split_completion": t_split_completion();
       "split_digest": t_split_digest();
       "split_credit_burst": t_split_credit_burst();
+      "split_align_link": t_split_align_link();
+      "split_align_beat": t_split_align_beat();
+      "split_follow_link": t_split_follow_link();
+      "split_follow_beat": t_split_follow_beat();
+      "split_cut_replay": t_split_cut_replay();
       "credit_return_idle": t_credit_return_idle();
       "flush_ur": t_flush();
       "reinit": t_reinit();

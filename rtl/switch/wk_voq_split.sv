@@ -40,9 +40,9 @@ module wk_voq_split
 
   localparam int DW_W = 32;
   localparam int BEAT_DW = 4;
-  localparam int RING = 8;
-  localparam int RING_PTR_W = 3;
-  localparam int RING_COUNT_W = 4;
+  localparam int RING = 16;
+  localparam int RING_PTR_W = 4;
+  localparam int RING_COUNT_W = 5;
   localparam int LEN_DW_W = 11;
   localparam int PIECE_W = 8;
   localparam int ADDR_DW_W = 10;
@@ -103,7 +103,9 @@ module wk_voq_split
   logic                                      good_q;
   logic                                      bad_q;
 
-  // payload ring
+  // The payload ring holds four beats and takes a beat while it holds three
+  // or fewer, so a whole beat can leave in the same cycle at any piece
+  // alignment.
   logic         [        RING-1:0][DW_W-1:0] ring_q;
   logic         [  RING_PTR_W-1:0]           read_ptr_q;
   logic         [  RING_PTR_W-1:0]           write_ptr_q;

@@ -47,7 +47,7 @@ module wk_voq_write
   localparam int SPARE = SPLIT_CELLS;
   localparam int SPARE_W = $clog2(SPARE + 1);
   localparam int HOST_MARGIN = SPLIT_CELLS + 1;
-  localparam int SKID_DEPTH = 4;
+  localparam int SKID_DEPTH = 8;
 
   typedef struct packed {
     logic [BEAT_W-1:0]   data;
@@ -142,8 +142,8 @@ module wk_voq_write
 
   // The host input admits at most one new tlp every two cycles and is held
   // back by ready. A root port's ingress has no back-pressure, so its beats
-  // pass a skid queue that covers the cycles in which the split commits its
-  // pieces.
+  // pass a skid queue that holds what the link delivers while the splitter
+  // sends the last piece of a tlp and the pieces commit.
   if (INPUT == HOST_PORT) begin : g_host_ready
     logic hold_q;
     logic inside_q;

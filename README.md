@@ -181,7 +181,6 @@ Each line gives an open problem and its reason.
 - A grant takes the first cell of the unit behind a head with one cell left only when that unit is eligible, its class stays selected and, for a one-cell unit, at most one more unit follows it, so a deep queue of one-cell TLPs moves one cell per grant until three units are left.
 - The three-entry bank write queues of a VOQ store are checked by an assertion under a random voq test (`two_cell_pack_random`), not proven for the worst case.
 - If both cells of one grant break the reassembly cell rules, the first one's chain is not recovered until the pool is reinitialized, and a stream of corrupted packed cells on both lanes can outrun the reassembly's discard-record queue. Both are reported as internal errors.
-- A root-port VOQ input has a 4-beat skid queue in front of its split logic and the ingress has no back-pressure, so the queue relies on beats arriving no faster than the Gen3 x4 link rate. The ingress bench's `back_to_back` test sends TLPs back to back as the data link layer can deliver them.
 - The data link layer still cuts a new packet short with a nullified closing beat when the egress leaves a gap inside it. The egress checker asserts that a started TLP never gaps while its port is unblocked, which holds in every output bench test.
 - m12 and m19 of the mutants table are waived as equivalent, each with its reason in `dv/mutants/waivers.tsv`.
 - The prim bench's `lfsr` test needs the default `VL_OPT=-O1`; at `-O0` it passes the 300-second limit.
