@@ -221,10 +221,10 @@ timeslot and stay within the cycles that each bank has for writes.
 Because the splitter sends a beat in every cycle in which it has one, it
 keeps up with the link over a TLP (42 cycles against at least 52 in the worst
 case above). The beats that arrive while it sends the last piece and the
-write path commits the pieces wait in the skid queue. Its eight beats take
-every beat at the Gen3 x4 rate for every piece alignment of writes and
-completions with TLPs back to back, and when a short split TLP and the TLP
-behind it arrive at one beat per cycle.
+write path commits the pieces wait in the skid queue. With eight beats it
+takes every beat that arrives at the Gen3 x4 rate, for every piece alignment
+of writes and completions with TLPs back to back, and also when a short split
+TLP and the TLP behind it arrive at one beat per cycle.
 
 Packing
 -------
@@ -697,11 +697,12 @@ to the tracker, and any other TLP is expected on ``discard`` with port 8.
        bytes, at the Gen3 x4 rate, every TLP delivered whole
      - Passes
    * - ``split_follow_beat``
-     - The same pairs at one beat per cycle
+     - The same pairs at one beat per cycle, each pair followed by the idle
+       time the link needs for it
      - Passes
    * - ``split_cut_replay``
      - Writes of 132 to 140 bytes at a 128-byte boundary toward MPS 128, cut
-       short by a new start and then replayed: the cut copy returns nothing
+       short by a new start and then replayed. The cut copy returns nothing,
        and the replay returns PH 1 and its own data credits
      - Passes
    * - ``flush_ur``
