@@ -883,9 +883,9 @@ Limits
   left.
 * The skid queue of a root-port input holds eight beats. It relies on the
   link delivering beats no faster than Gen3 x4 allows, because the ingress
-  cannot be held back. Split TLPs that follow each other at one beat per
-  cycle would fill it, because each piece adds a header beat and a commit
-  cycle.
+  cannot be held back. A 512-byte split TLP and a long TLP right behind it
+  that both arrive at one beat per cycle overflow it, because each piece adds
+  a header beat and a commit cycle.
 * The index of a host request whose header beat had a double-bit error at
   input 8 stays out of allocation until input 8 next holds no host request.
   The request itself ends at its timeout.
