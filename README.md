@@ -133,8 +133,8 @@ not been measured.
 | Idle latency of a 64-byte posted write, 48 cycles or fewer | 35 cycles (met), 2 of them in the data link layer's write-through transmit path | `make latency` |
 | Link utilization at least 95% of the cycles with credits and traffic, every link, full peer-to-peer load | 16, 32, 64 and 128-byte TLPs 100%, 76, 140 and 268-byte TLPs 99.9%, 524-byte TLPs 99.8%, alternating 76 and 16-byte TLPs 99.8%, alternating 20 and 36-byte TLPs 100%, 68-byte TLPs 95.9% (met), 12-byte reads with alternating RO from three ports 44.3% (missed), each the worst link of its run | `make link-util` |
 | 384 MHz at the ASAP7 slow corner, `wk_sched` alone | 117,552 cells, 14,418 um2, worst setup slack +636 ps before placement (A1 to A3 iteration path +715 ps), no failing path | `make synth SYNTH_TOP=wk_sched` |
-| Same, `wk_voq` for a root-port input alone | 218,845 cells, 45,222 um2, worst setup slack +317.8 ps (port to macro, from `sched.grant_valid` into the link memory's write data and SECDED encoder), +617.7 ps between flops (the head's unit count into the descriptor memory address), hold +61.7 ps, no failing path, with four reported words in each SECDED memory | `make synth SYNTH_TOP=wk_voq SYNTH_PARAMS="INPUT 0"` |
-| Same, `wk_voq` for input 8 alone | 214,946 cells, 44,566 um2, worst setup slack +289.1 ps (from `sched.grant_valid` into the ordering engine's posted departure count), +477.4 ps between flops (the write stage's commit into the count of TLPs lost at a reinitialization), hold +61.7 ps, no failing path, with four reported words in each SECDED memory | `make synth SYNTH_TOP=wk_voq SYNTH_PARAMS="INPUT 8"` |
+| Same, `wk_voq` for a root-port input alone | 224,335 cells, 46,011 um2, worst setup slack +269.4 ps (port to macro, from `sched.grant_valid` into the link memory's write data), +594.7 ps between flops (the write stage's commit into the count of stored TLPs), +1,421 ps into the splitter's payload ring, hold +61.7 ps, no failing path, with four reported words in each SECDED memory | `make synth SYNTH_TOP=wk_voq SYNTH_PARAMS="INPUT 0"` |
+| Same, `wk_voq` for input 8 alone | 219,062 cells, 45,023 um2, worst setup slack +294.8 ps (port to macro, from `sched.grant_valid` into the link memory's address), +477.4 ps between flops (the write stage's commit into the count of TLPs lost at a reinitialization), hold +61.7 ps, no failing path, with four reported words in each SECDED memory | `make synth SYNTH_TOP=wk_voq SYNTH_PARAMS="INPUT 8"` |
 | Same, `wk_reasm` for a root-port output alone | 97,246 cells, 15,621 um2, worst setup slack +533.7 ps with the pool scan (port to flop, from `reasm_valid` through the moved counts into the class discard count), +1,500 ps between flops, hold +61.7 ps, no failing path | `make synth SYNTH_TOP=wk_reasm SYNTH_PARAMS="OUTPUT 0"` |
 | Same, `wk_reasm` for output 8 alone | 103,914 cells, 16,437 um2, worst setup slack +693.0 ps with the pool scan (from the `contain.blocked` input to `dropped_q`), +1,030 ps from a register (the list head into the pool macros' write enable), hold +61.7 ps, no failing path | `make synth SYNTH_TOP=wk_reasm SYNTH_PARAMS="OUTPUT 8"` |
 | Same, `wk_host_bridge` alone | 282,559 cells, 50,492 um2, worst setup slack +482.9 ps (port to port through the AR room check), +624.5 ps between flops (the CPU read splitter's burst length into its request queue), hold +61.7 ps, no failing path, with each CPU write to a blocked port walked and counted | `make synth SYNTH_TOP=wk_host_bridge` |
@@ -172,7 +172,7 @@ Each line gives an open problem and its reason.
 - A double-bit error stays in its word until the word is written again, because the scrubber never writes back a word with an uncorrectable lane. Each SECDED memory keeps four such words and reports each of them to the scrubber once, but a fifth word of one memory that keeps its error is reported on every scrub pass, so it is counted in ECC_UNCORRECTABLE and contains its root port, or reinitializes input 8, once per pass. The prim bench runs repeated passes over such words at the memory (`ecc_ram_dbe_once`, `ecc_ram_dbe_words`). The top test scrub_dbe_once runs two passes over one such word in each of two memories and passes, and no top test runs passes over a fifth word.
 - The index of a host request whose header beat takes a double-bit error in input 8 stays out of allocation until input 8 next holds no host request, and the request ends at its timeout, because its tag cannot be read. The reinitialization of input 8 waits for every TLP already crossing, so an output that stops taking cells without being flushed holds up the host input.
 - `make synth` times the block before placement with root-port copies 0 and 1 of each unit linked, because all eight copies take OpenSTA to 11.8 GB, so the nets that fan out to every port miss the pin load of six copies. Linking every copy does not give the true load either, because every copy is port 0's netlist and loads bit 0 of each per-port signal with its own-port logic. The worst path crosses such a net, `contain.blocked[0]`, driven by a single unbuffered gate before placement, and its slack is +382.7 ps with two copies and +51.9 ps with eight. Hold was timed with an ideal clock only.
-- The whole-block `make synth` figures come from an RTL before the latest changes to the host bridge, the reassembly scan, the SECDED wrapper, the containment unit and the forwarded-request table. Each changed unit was synthesized alone since and has no failing path at 384 MHz before placement, and the root port as a whole was not.
+- The whole-block `make synth` figures come from an RTL before the latest changes to the host bridge, the reassembly scan, the SECDED wrapper, the containment unit, the forwarded-request table and the input store's split path. Each changed unit was synthesized alone since and has no failing path at 384 MHz before placement, and the root port as a whole was not.
 - `make pnr` has not been run, no layout has been run, and the gate-level check from X in Icarus has not been run. `wk_sched` has not been timed after layout.
 - The root port is synthesized flat in `make synth`. With its submodules kept, the modport outputs that its ingress and egress leave unassigned become undriven output ports, which Yosys reports as 43 second drivers. None is a real driver, and `make synth SYNTH_TOP=wk_root_port` with the hierarchical unit configuration still stops at that check.
 - `make coverage` is not part of CI. Its last run (every unit bench and the top bench's CI tests) was on the RTL before the last merges, and the tracker bench's cover properties were bound after it, so their hits come from a coverage build of that bench alone.
