@@ -1040,7 +1040,7 @@ module wk_voq_tb;
     u.kind = KIND_CPL;
     u.cls = CLS_CPL;
     u.dest = PORT;
-    ur_bytes(r, PORT, u);
+    ur_bytes(r, PORT, 1'b1, u);
     u.ido = ido;
     u.relaxed = kind == 1 || kind == 3;
     u.order_id = 16'((PORT + 1) << 3);
