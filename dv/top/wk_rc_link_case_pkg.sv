@@ -271,8 +271,9 @@ package wk_rc_link_case_pkg;
     static task test_ur_credit_return();
       int port = 5;
       wk_ep_req rejected[$];
-      logic [63:0] own = bar0(port, 'h100);
+      logic [63:0] own;
       setup(0);
+      own = bar0(port, 'h100);
       wait_idle(20000);
       check_credits_back(port, "enumeration");
 
