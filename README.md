@@ -183,9 +183,16 @@ Each line gives an open problem and its reason.
 - The three-entry bank write queues of a VOQ store are checked by an assertion under a random voq test (`two_cell_pack_random`), not proven for the worst case.
 - If both cells of one grant break the reassembly cell rules, the first one's chain is not recovered until the pool is reinitialized, and a stream of corrupted packed cells on both lanes can outrun the reassembly's discard-record queue. Both are reported as internal errors.
 - The data link layer still cuts a new packet short with a nullified closing beat when the egress leaves a gap inside it. The egress checker asserts that a started TLP never gaps while its port is unblocked, which holds in every output bench test.
+- A root port's input holds the beats of its link in an 8-beat skid queue while the splitter sends the last piece of a TLP, and its depth is shown by voq bench simulation over every split alignment at the Gen3 x4 rate, not proved. A 512-byte split TLP followed at once by another long TLP, both at one beat per cycle, overflows it, which the bound assertion `a_skid_takes_every_beat` reports. A Gen3 x4 link cannot deliver that rate.
+- A buffered CPU read also waits while the read buffer's 64 reservation records are held, even with buffer words free, because the records are reclaimed in allocation order.
+- A root port in FC_INIT1 has no time-out. The block takes every link down for 8,192 cycles after a block reset, so a partner never stays in DL_Active across it, but a fault that restarts one port's link state while its partner stays in DL_Active (an upset in the unprotected state register of the flow-control initialization) holds that port until software sets Link Disable or Secondary Bus Reset. A physical layer that takes longer than the hold to drop `link_up` leaves the same state, and a `link_up` that falls inside the hold after initialization starts an empty port-reset flush, which no test exercises because the testbench's physical layer drops `link_up` at once.
+- The CA completion of a DMA read raises its error event when it is formatted. If its port closes and reopens before the completion enters input 8, the completion is dropped but the error stays logged. No test covers it, and the tracker bench's random test does not mix dropped requests into its traffic.
+- No top test flushes a port while its input still holds, or is halfway through sending, a final completion toward it. The voq bench's `flush_free` and the forwarded-request table's unit tests cover that path. A table entry only ever lowers its Byte Count, so a device that sends inconsistent byte counts leaves the entry unchanged.
+- The flush's UR completion gives an AtomicOp a Byte Count from its Length, where the interface specification gives 4. No AtomicOp reaches the store, because the ingress rejects it, so this is not exercised. A UR completion of the ingress that is dropped for lack of a free cell returns its non-posted credit by the same path as one dropped at its blocked port, and no test makes a store run out of cells for it.
+- The top bench checks that the AXI manager stays quiet through initialization only in `init_axi_quiet`, and its reset checks in every test cover only the cycles while `rst_n` is low.
 - m12 and m19 of the mutants table are waived as equivalent, each with its reason in `dv/mutants/waivers.tsv`.
 - The prim bench's `lfsr` test needs the default `VL_OPT=-O1`; at `-O0` it passes the 300-second limit.
-- The elab check places the undefined constants that slang leaves on process paths which do not assign a variable (about 77,000), and fails if one reaches anything but a multiplexer data input. That they are never observed at a flop or output is not proven, because a two-copy equivalence check of the flattened block ran out of memory.
+- The elab check places the undefined constants that slang leaves on process paths which do not assign a variable (85,892 in the last `make elab`), and fails if one reaches anything but a multiplexer data input. That they are never observed at a flop or output is not proven, because a two-copy equivalence check of the flattened block ran out of memory.
 - With the hierarchy kept, as the OpenROAD flow reads the design, slang ties every modport output that a unit leaves unassigned to an undefined constant, and flattening lets that constant replace the real driver in another unit. `syn/canonicalize.tcl` drops those drivers before flattening in both `make synth` and `make elab`, and `syn/shared_outputs.py` leaves one driver per bit of the interface arrays that several units drive in part.
 - A nullified replay whose last beat holds two bytes has only the last two LCRC bytes complemented when only its last word is in error, because the first two have already left. The LCRC is still wrong, as the data link layer chapter states.
 - The reference model predicts DISCARD_REPLAY from the link of each root port. At every entry to DL_Inactive it takes the new TLPs that the block ended on the link without a nullify and that no Ack or Nak with a good CRC covered. An Ack or a packet end within 8 cycles of the entry is taken as falling on either side of it, because the specification gives no cycle count from an Ack to ACKD_SEQ or from the fall of `link_up` or the rise of `link_disable` to DL_Inactive. A TLP takes its number when the egress hands over its last beat, so the packet cut off at the entry, and one more TLP while traffic toward the port was still held, are allowed, and one more for a nullified new packet. A replay nullified for a double-bit error is left out unless an Ack freed it first. The model cannot tell which held TLPs the block counted in DISCARD_REPLAY or DISCARD_UNCORRECTABLE, so the class counters of a port may together fall short of its certain drops by the unaccepted TLPs of its entries to DL_Inactive plus its DISCARD_UNCORRECTABLE, and a class drop missing from such a port is not caught up to that number.
