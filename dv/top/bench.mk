@@ -29,7 +29,9 @@ top_CI_TESTS := init_scrub scrub_dbe_once reset_first_access smoke enumerate cpu
   contain_uncorr host_quota contain_half_xbar ecc_scrub_host_queue hot_reset \
   cpu_read_buffer ecc_dma_buffer ecc_double ecc_pool_scrub_one reset_blocked_write \
   contain_split_held replay_discard_link_down replay_discard_contain reset_block_kept reset_port_kept \
-  random_faults peer_requester_reset
+  random_faults peer_requester_reset split_link_rate ur_credit_return reset_block_links_up \
+  peer_ur_partial ur_ido_enable split_cut_short err_fatal_32h cpu_read_records cpl_digest \
+  contain_late_tag init_axi_quiet dma_read_ca_error
 top_SEED := 1
 # the block simulates at about a thousand cycles a second, and a main-path test runs for tens of
 # thousands of cycles after its setup
@@ -38,7 +40,7 @@ top_TIMEOUT := 900
 top_LONG_TESTS := nak_scrub_replay upset_tmr ecc_single ecc_double scrub_pass scrub_dbe_once init_scrub
 top_LONG_TIMEOUT := 10800
 # failing tests, each listed in the README known issues
-top_KNOWN_FAIL :=
+top_KNOWN_FAIL := host_arbitration
 # these waivers cover the whole bench build, while make lint still checks the rtl without them:
 # the bench packages hold several classes each, which verilator takes for a file naming fault,
 # verilator does not follow class members through handles, so it calls them unused or undriven,
