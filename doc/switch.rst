@@ -187,8 +187,11 @@ The host input admits at most one new TLP every two cycles, drops ``ready``
 for a cycle after a one-beat TLP, and admits a new TLP only while at least 14
 cells are free (the cells of the largest split TLP and one more). Root-port
 inputs keep ``ready`` high while the skid queue has room and rely on the
-ingress credits. The write path never starts a TLP in the cycle after another
-one started, even when the skid queue holds them back to back.
+ingress credits. The UR answers of a port's forwarded-request table enter its
+input while the port is blocked and its link is closed. They wait for
+``ready`` and can fill the skid queue. The write path never starts a TLP in
+the cycle after another one started, even when the skid queue holds them back
+to back.
 
 Splitting on entry
 ------------------
@@ -645,7 +648,8 @@ rate and cell alignment. ``wk_voq_split_chk`` is bound to every
 ``wk_voq_write`` and checks that the pieces of each TLP that ends good return
 one header credit and exactly the data credits given by the TLP's own Length,
 that no TLP becomes more than five pieces, and that the skid queue of a
-root-port input takes every beat offered once the store is initialized.
+root-port input takes every beat offered once the store is initialized and
+while the port is not blocked.
 
 Memory errors are injected through ``wk_ram_1rw_upset``, which is bound to
 every RAM of the testbench and flips stored bits of a logical word wherever

@@ -8,6 +8,7 @@ module wk_voq_split_chk
     input logic                     rst_n,
     input logic                     reinit,
     input logic                     offered,
+    input logic                     port_blocked,
     input logic                     taken,
     input logic                     capture,
     input logic [       BEAT_W-1:0] capture_hdr,
@@ -65,10 +66,13 @@ module wk_voq_split_chk
       piece_end |-> piece_count < PIECE_INDEX_W'(MAX_PIECES))
   else $error("more than %0d pieces", MAX_PIECES);
 
-  // the ingress of a root port cannot be held, so the skid queue must take every beat
+  // The ingress of a root port cannot be held, so the skid queue must take
+  // every beat. While the port is blocked its link is closed and the only
+  // beats are the table's answers, which wait for ready.
   if (ROOT_PORT) begin : g_skid
     a_skid_takes_every_beat :
-    assert property (@(posedge clk) disable iff (!rst_n || reinit) offered |-> taken)
+    assert property (@(posedge clk) disable iff (!rst_n || reinit)
+        offered && !port_blocked |-> taken)
     else $error("beat offered while the skid queue is full");
   end
 
