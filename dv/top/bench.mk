@@ -31,7 +31,7 @@ top_CI_TESTS := init_scrub scrub_dbe_once reset_first_access smoke enumerate cpu
   contain_split_held replay_discard_link_down replay_discard_contain reset_block_kept reset_port_kept \
   random_faults peer_requester_reset split_link_rate ur_credit_return reset_block_links_up \
   peer_ur_partial ur_ido_enable split_cut_short err_fatal_32h cpu_read_records cpl_digest \
-  contain_late_tag init_axi_quiet dma_read_ca_error
+  contain_late_tag init_axi_quiet dma_read_ca_error peer_cpl_blocked_requester
 top_SEED := 1
 # the block simulates at about a thousand cycles a second, and a main-path test runs for tens of
 # thousands of cycles after its setup
