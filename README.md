@@ -135,7 +135,7 @@ not been measured.
 | Link utilization at least 95% of the cycles with credits and traffic, every link, full peer-to-peer load | 16, 32, 64 and 128-byte TLPs 100%, 76, 140 and 268-byte TLPs 99.9%, 524-byte TLPs 99.8%, alternating 76 and 16-byte TLPs 99.8%, alternating 20 and 36-byte TLPs 100%, 68-byte TLPs 95.9% (met), 12-byte reads with alternating RO from three ports 44.3% (missed), each the worst link of its run | `make link-util` |
 | 384 MHz at the ASAP7 slow corner, `wk_sched` alone | 117,552 cells, 14,418 um2, worst setup slack +636 ps before placement (A1 to A3 iteration path +715 ps), no failing path | `make synth SYNTH_TOP=wk_sched` |
 | Same, `wk_voq` for a root-port input alone | 224,596 cells, 45,999 um2, worst setup slack +261.6 ps (port to flop, from `sched.grant_valid` into the ordering engine's posted departure count), +627.1 ps between flops (the write stage's commit into the count of stored TLPs), hold +61.7 ps, no failing path, with four reported words in each SECDED memory, on the RTL with the split path change and the completion reports | `make synth SYNTH_TOP=wk_voq SYNTH_PARAMS="INPUT 0"` |
-| Same, `wk_voq` for input 8 alone | 219,062 cells, 45,023 um2, worst setup slack +294.8 ps (port to macro, from `sched.grant_valid` into the link memory's address), +477.4 ps between flops (the write stage's commit into the count of TLPs lost at a reinitialization), hold +61.7 ps, no failing path, with four reported words in each SECDED memory | `make synth SYNTH_TOP=wk_voq SYNTH_PARAMS="INPUT 8"` |
+| Same, `wk_voq` for input 8 alone | 218,154 cells, 44,942 um2, worst setup slack +227.0 ps (from `sched.grant_valid` into the ordering engine's posted departure count), +306.0 ps between flops (the write stage's commit into the count of TLPs lost at a reinitialization), hold +61.7 ps, no failing path, with four reported words in each SECDED memory, on the RTL with the split path change and the completion reports | `make synth SYNTH_TOP=wk_voq SYNTH_PARAMS="INPUT 8"` |
 | Same, `wk_reasm` for a root-port output alone | 97,246 cells, 15,621 um2, worst setup slack +533.7 ps with the pool scan (port to flop, from `reasm_valid` through the moved counts into the class discard count), +1,500 ps between flops, hold +61.7 ps, no failing path | `make synth SYNTH_TOP=wk_reasm SYNTH_PARAMS="OUTPUT 0"` |
 | Same, `wk_reasm` for output 8 alone | 103,914 cells, 16,437 um2, worst setup slack +693.0 ps with the pool scan (from the `contain.blocked` input to `dropped_q`), +1,030 ps from a register (the list head into the pool macros' write enable), hold +61.7 ps, no failing path | `make synth SYNTH_TOP=wk_reasm SYNTH_PARAMS="OUTPUT 8"` |
 | Same, `wk_host_bridge` alone | 282,559 cells, 50,492 um2, worst setup slack +482.9 ps (port to port through the AR room check), +624.5 ps between flops (the CPU read splitter's burst length into its request queue), hold +61.7 ps, no failing path, with each CPU write to a blocked port walked and counted | `make synth SYNTH_TOP=wk_host_bridge` |
