@@ -312,8 +312,12 @@ package wk_lp_pkg;
       end
       late_q.delete();
       late_cycle.delete();
-      tlps_lost += lp[port].tx_q.size();
+
+      // Drop what a test queued in the cycle of the link down as well, because its requests are
+      // already marked lost and would otherwise go out on the new link.
+      tlps_lost += lp[port].tx_q.size() + issue_q.size();
       lp[port].tx_q.delete();
+      issue_q.delete();
     endfunction
 
     // the device's own completion timeout ends a request that was never answered
