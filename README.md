@@ -192,6 +192,8 @@ Each line gives an open problem and its reason.
 - The top bench checks that the AXI manager stays quiet through initialization only in `init_axi_quiet`, and its reset checks in every test cover only the cycles while `rst_n` is low.
 - The top test host_arbitration fails and is listed in `top_KNOWN_FAIL`: under DMA read load the CPU round trips 5 and 8 take 6,020 and 6,008 cycles against the test's bound of 6,000. It passes on the design without the 8,192-cycle link hold after a block reset, which starts its traffic later, and fails with the hold at seeds 1 to 3 with the same figures. The test plan derives the bound from input 8's round robin and one reassembly pool of completions ahead of the CPU's requests, but leaves out the DMA read completions already queued in input 8 toward the same port, which the oldest-first head selection of the VOQ also puts ahead of them. The bound has not been settled against the specification, and the cause has not been traced further.
 - The skid queue of a root port's input is reset by the block reset alone, not by the reinitialization of the input, so beats still held in it when a reinitialization starts would be taken afterwards. No test has shown beats held there at that moment. Its bound assertion is held off while the port is blocked, because the forwarded-request table's UR answers then enter the input through it and wait for ready.
+- random_faults passes at seeds 1 to 3 and fails at seed 4 on a reference-model check: the completion of endpoint 4's peer read reaches the endpoint at cycle 22,094, while its link is still up, in the cycle in which the model records the containment of port 4, and the model counts it as a stale completion because it does not compare the completion's arrival with the closure. The test's CI run is at seed 1.
+- A DMA read that output 8 released before its port closed is dropped only if the host bridge takes it while the port is still blocked. If the bridge takes it after the port has reopened, the read is sent and its completion reaches the new link, so a device that reuses the tag at once would receive old data. No test exercises this.
 - m12 and m19 of the mutants table are waived as equivalent, each with its reason in `dv/mutants/waivers.tsv`.
 - The prim bench's `lfsr` test needs the default `VL_OPT=-O1`; at `-O0` it passes the 300-second limit.
 - The elab check places the undefined constants that slang leaves on process paths which do not assign a variable (85,892 in the last `make elab`), and fails if one reaches anything but a multiplexer data input. That they are never observed at a flop or output is not proven, because a two-copy equivalence check of the flattened block ran out of memory.
