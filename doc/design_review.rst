@@ -92,7 +92,8 @@ Serious findings
      - Round robin per TLP among CPU requests, read completions and MSIs,
        each with its own share of the host input store
      - host bench, test ``host_arbitration`` (not built yet). top bench, test
-       ``host_arbitration`` (passes)
+       ``host_arbitration`` (fails at its own bound of 6,000 cycles per
+       round trip, by 20 cycles, listed in the README known issues)
    * - A 512-byte write at input 1 needs 32 PD and input 2 streams 64-byte
        writes needing 4 PD, while the partner returns 4 PD per UpdateFC. Input
        2 always fits and input 1 never does, until its posted pool fills and
