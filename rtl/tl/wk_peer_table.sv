@@ -117,6 +117,23 @@ module wk_peer_table
 
   assign overflow = |(enter_valid & ~enter_go);
 
+  // byte count of a completion, with 0 as 4096, and the payload bytes it carries
+  function automatic logic [12:0] cpl_count(input logic [BEAT_W-1:0] hdr);
+    return {cpl_byte_count(hdr) == '0, cpl_byte_count(hdr)};
+  endfunction
+
+  function automatic logic [12:0] cpl_bytes(input logic [BEAT_W-1:0] hdr);
+    logic [10:0] dwords;
+    dwords = {tlp_length(hdr) == '0, tlp_length(hdr)};
+    return {dwords, 2'b00} - 13'(cpl_lower_address(hdr) & 7'h03);
+  endfunction
+
+  // an error status, no data or the last bytes end the request
+  function automatic logic cpl_ends_request(input logic [BEAT_W-1:0] hdr);
+    return cpl_status(hdr) != CPL_SC || tlp_fmt(hdr) != FMT_3DW_DATA ||
+        cpl_bytes(hdr) >= cpl_count(hdr);
+  endfunction
+
   // Completions registered before the match. One that leaves bytes to come
   // carries the byte count and lower address of the rest of its request.
   logic [LANES-1:0]                   leave_q;
@@ -136,13 +153,11 @@ module wk_peer_table
     logic [BYTE_COUNT_W-1:0] rest;
     logic [6:0] lower;
 
-    assign count = {cpl_byte_count(leave_hdr[lane]) == '0, cpl_byte_count(leave_hdr[lane])};
+    assign count = cpl_count(leave_hdr[lane]);
     assign dwords = {tlp_length(leave_hdr[lane]) == '0, tlp_length(leave_hdr[lane])};
-    assign bytes = {dwords, 2'b00} - 13'(cpl_lower_address(leave_hdr[lane]) & 7'h03);
+    assign bytes = cpl_bytes(leave_hdr[lane]);
     assign format = tlp_fmt(leave_hdr[lane]);
-    assign leave_final[lane] = cpl_status(
-        leave_hdr[lane]
-    ) != CPL_SC || format != FMT_3DW_DATA || bytes >= count;
+    assign leave_final[lane] = cpl_ends_request(leave_hdr[lane]);
 
     // header, payload and digest, in cells
     assign size = 13'd12 + ((format == FMT_3DW_DATA) ? {dwords, 2'b00} : 13'd0) + (tlp_td(
@@ -171,18 +186,8 @@ module wk_peer_table
   logic              flushed_q;
   logic [PORT_W-1:0] flushed_port_q;
   logic              verdict_final;
-  logic [       2:0] verdict_format;
-  logic [      12:0] verdict_count;
-  logic [      12:0] verdict_bytes;
-  logic [      10:0] verdict_dwords;
 
-  assign verdict_count = {cpl_byte_count(verdict_hdr) == '0, cpl_byte_count(verdict_hdr)};
-  assign verdict_dwords = {tlp_length(verdict_hdr) == '0, tlp_length(verdict_hdr)};
-  assign verdict_bytes = {verdict_dwords, 2'b00} - 13'(cpl_lower_address(verdict_hdr) & 7'h03);
-  assign verdict_format = tlp_fmt(verdict_hdr);
-  assign verdict_final = cpl_status(
-      verdict_hdr
-  ) != CPL_SC || verdict_format != FMT_3DW_DATA || verdict_bytes >= verdict_count;
+  assign verdict_final = cpl_ends_request(verdict_hdr);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
