@@ -205,6 +205,6 @@ Each line gives an open problem and its reason.
 - The reference model decides a peer TLP toward a port that is coming back from its last receive beat and the specification's limits (decided 2 to 16 cycles after that beat, unblocked no later than 8 cycles after the packet that moves the port to DL_Active). Between the two bounds it accepts delivery or a discard, and random_faults on seeds 1 to 6 put 18 TLPs there, of which 12 were delivered. A CPU read or configuration request of the last burst that took a tag before a port was blocked may still have been in the host bridge, so the model accepts its drop counted or not.
 - In random_faults at seed 2, the link down of port 7 at cycle 11,914 passes only because the reference model lets a CPU read stay in the host bridge for at least 54 cycles, which nothing at the ports confirms. If the bridge never holds a request that long, one of the CPU reads accepted at cycles 11,799 and 11,860 was dropped without being counted (DISCARD_NONPOSTED 1, DISCARD_REPLAY 3, HOST_DISCARDS 0). This has not been traced in the RTL.
 - No test sends a peer completion that matches no forwarded-request entry, so its forwarding by bus alone is not exercised.
-- The last `.ci/run`, on a clean clone with an empty HOME on this eight-core machine with nothing else running, took 45 minutes, which misses the half-hour aim of the whole run and the ten-minute aim of lint, tests and elab. The top build (552 s), the top test init_scrub (392 s) and the mutants run for most of it, and no shorter form of the whole-memory scrub checks has been built. It ran on the last commit that changes code or tests, and the commits after it change only the README and the review table.
+- The last `.ci/run`, on a clean clone with an empty HOME on this eight-core machine with nothing else running, took 45 minutes, which misses the half-hour aim of the whole run and the ten-minute aim of lint, tests and elab. The top build (552 s), the top test init_scrub (392 s) and the mutants run for most of it, and no shorter form of the whole-memory scrub checks has been built. It ran before the last code change, which gives the forwarded-request table one shared test for a completion that ends its request, and which was checked with `make lint`, `make elab`, the peer_table bench, its formal proof and 14 top tests.
 - With 256 replay-buffer words at most 239 TLPs can be unacknowledged, so the 2048-outstanding limit is never reached.
 - The Murphi replay-pipeline model checks safety and deadlock but no progress property, because rumur's liveness proof over its 600,000 states would take over twenty minutes on two cores.
