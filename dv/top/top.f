@@ -42,6 +42,7 @@ dv/top/wk_rc_host_stress_pkg.sv
 dv/top/wk_rc_host_case_pkg.sv
 dv/top/wk_rc_reset_pkg.sv
 dv/top/wk_rc_link_case_pkg.sv
+dv/top/wk_rc_split_case_pkg.sv
 dv/top/wk_rc_stress_pkg.sv
 dv/top/wk_rc_test_pkg.sv
 dv/top/wk_rc_link_util_pkg.sv

@@ -11,6 +11,7 @@ package wk_rc_test_pkg;
   import wk_rc_host_case_pkg::*;
   import wk_rc_reset_pkg::*;
   import wk_rc_link_case_pkg::*;
+  import wk_rc_split_case_pkg::*;
   import wk_scrub_mon_pkg::*;
 
   // gen3 x4 link rate in bytes per core cycle
@@ -1656,6 +1657,7 @@ package wk_rc_test_pkg;
         return 600_000;
         "cpu_read_records", "contain_late_tag": return 900_000;
         "split_link_rate", "ur_credit_return", "reset_block_links_up": return 300_000;
+        "split_stream_link_rate": return 200_000;
         "peer_cpl_blocked_requester", "peer_ur_partial", "ur_ido_enable", "split_cut_short",
             "err_fatal_32h":
         return 150_000;
@@ -1757,6 +1759,7 @@ package wk_rc_test_pkg;
         "ur_ido_enable": wk_rc_link_case::test_ur_ido_enable();
         "split_cut_short": wk_rc_link_case::test_split_cut_short();
         "err_fatal_32h": wk_rc_link_case::test_err_fatal_32h();
+        "split_stream_link_rate": wk_rc_split_case::test_split_stream_link_rate();
         default: error($sformatf("unknown test %s", name));
       endcase
     endtask
