@@ -925,7 +925,8 @@ module wk_voq_tb;
       h.grant_enable  = 1;
       h.grant_percent = 30 + $urandom % 71;
       repeat ($urandom % 120) @(posedge clk);
-      p = (round % 3 == 2) ? PORT : $urandom % NUM_PORTS;
+      // containment flushes root ports only
+      p = (round % 3 == 2) ? PORT : $urandom % NUM_ROOT_PORTS;
       h.flush_at_grant = h.pending_total() > 20 && ($urandom % 2 == 0);
       h.flush(p);
       h.flush_at_grant = 0;
@@ -952,7 +953,7 @@ module wk_voq_tb;
       h.grant_enable  = 1;
       h.grant_percent = 100;
       repeat (20 + $urandom % 60) @(posedge clk);
-      p = (round % 2 == 0) ? PORT : $urandom % NUM_PORTS;
+      p = (round % 2 == 0) ? PORT : $urandom % NUM_ROOT_PORTS;
       h.flush(p);
       h.wait_drained();
     end
