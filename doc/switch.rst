@@ -207,16 +207,20 @@ sent. It sends each piece's rewritten header as a beat of its own (with the
 first payload DW in it when the header has three DWs) and then the piece's
 payload shifted to follow the header. It takes a beat while the ring holds 12
 DWs or fewer, so at every piece alignment it can take a beat and send a whole
-beat in the same cycle. The last beat of the last piece waits for the
-original's last beat, which carries the verdict, and the splitter takes no
-beat of the next TLP until that beat has left.
+beat in the same cycle. The first piece is planned from the header beat as it
+is taken, and that beat is taken even in a cycle in which the write path takes
+none, because nothing leaves with it. The last beat of the last piece waits
+for the original's last beat, which carries the verdict, and the splitter
+takes no beat of the next TLP until that beat has left.
 
 Every piece is written like a long TLP, in cells of its own from its first
 beat on, even a piece of one beat, so a piece never shares a cell. The write
 path keeps a record of each piece (cells, first and last cell, last-cell beat
 pattern, its own data credits) until the verdict. A good TLP then commits its
-pieces one per cycle, in order, as units of their own, and takes no beat until
-the last one has committed. The last piece carries the header credit and all
+pieces one per cycle, in order, as units of their own. The beats of the next
+TLP are written meanwhile, and only a last beat waits until the last piece has
+committed, because a last beat commits a TLP or records a piece itself. The
+last piece carries the header credit and all
 the data credits that the ingress charged for the TLP, and the other pieces
 return nothing, so the ingress gets back exactly what it gave, and it gets it
 only when every cell of the TLP has left. A TLP that ends bad or is discarded
@@ -226,10 +230,9 @@ and for the posted counts of its VOQ.
 
 The pieces of one TLP take at most 13 cells (a 512-byte write with a four-DW
 header that starts 4 bytes past a 128-byte boundary, cut at MPS 128), and the
-spare cell list holds 13 cells. The split adds at most one header beat and one
-commit cycle per piece. The worst is that same write, which arrives as 33 beats
-and leaves the splitter as 38 beats and four more commit cycles, 42 cycles of
-the write path. At Gen3 x4 the link delivers at most 10.26 bytes per cycle, so
+spare cell list holds 13 cells. That write arrives as 33 beats and leaves the
+splitter as 38 beats, 39 cycles of the write path with its header beat. At
+Gen3 x4 the link delivers at most 10.26 bytes per cycle, so
 the 528 bytes of the TLP with 8 bytes of framing take at least 52 cycles to
 arrive. Its 13 cells put 13 words into bank 0 and 8 into bank 1 over those 52
 cycles, one cell per timeslot, within the write cycles of each bank. The
@@ -239,13 +242,24 @@ cycles, 0.26 cells per cycle. An unsplit 68-byte TLP already reaches the same
 rate (two cells in 7.4 cycles). Both are a few percent above one cell per
 timeslot and stay within the cycles that each bank has for writes.
 
-Because the splitter sends a beat in every cycle in which it has one, it
-keeps up with the link over a TLP (42 cycles against at least 52 in the worst
-case above). The beats that arrive while it sends the last piece and the
-write path commits the pieces wait in the skid queue. With eight beats it
-takes every beat that arrives at the Gen3 x4 rate, for every piece alignment
-of writes and completions with TLPs back to back, and also when a short split
-TLP and the TLP behind it arrive at one beat per cycle.
+In a stream of split TLPs the write path spends one cycle on the header beat
+of each TLP and one on each beat that the splitter sends, which is a header
+beat and the payload beats of every piece. A piece of one beat (a three-DW
+header with one DW of payload) is followed by a cycle without a beat, as any
+one-beat TLP is, and the first last beat of the next TLP waits while the
+pieces commit. The shortest TLPs that split into three pieces come closest to
+the link rate. A write of 140 bytes with a three-DW header that starts 4 bytes
+before a 128-byte boundary (pieces of 4, 128 and 8 bytes) takes 15 cycles of
+the write path and 15.6 cycles of link time (160 bytes with its framing), and
+a write of 136 bytes with a four-DW header at the same offset takes 14 cycles
+against 15.6. Larger TLPs add a header beat for every 128 bytes, which the link
+takes 12.5 cycles to deliver, and completions split no worse than writes with
+a three-DW header, because their first piece ends at a completion boundary.
+The split path therefore needs fewer cycles than the link for every TLP of a
+stream, and the skid queue holds only the beats that arrive while the splitter
+sends header beats within one TLP. The same holds when split TLPs alternate
+with short unsplit ones, which wait for the pieces to commit but take fewer
+cycles than the link needs for them.
 
 Packing
 -------

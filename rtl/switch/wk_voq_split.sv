@@ -49,9 +49,8 @@ module wk_voq_split
   localparam int LA_DW_W = 5;
   localparam int BC_W = 13;
 
-  typedef enum logic [1:0] {
+  typedef enum logic {
     S_PASS,
-    S_PLAN,
     S_PIECE
   } state_e;
 
@@ -83,7 +82,6 @@ module wk_voq_split
   wk_tlp_meta_t                              meta_q;
   logic                                      hdr4_q;
   logic                                      cpl_q;
-  logic                                      rcb_q;
   logic         [     PIECE_W-1:0]           split_dw_q;
   logic         [    LEN_DW_W-1:0]           len_q;
 
@@ -96,6 +94,7 @@ module wk_voq_split
   logic         [   ADDR_DW_W-1:0]           addr_dw_q;
   logic         [     LA_DW_W-1:0]           la_dw_q;
   logic         [        BC_W-1:0]           bc_q;
+  logic         [             1:0]           first_la_q;
 
   // input side
   logic         [    LEN_DW_W-1:0]           pay_left_q;
@@ -117,21 +116,24 @@ module wk_voq_split
     for (int k = 0; k < BEAT_DW; k++) head_dw[k] = ring_q[read_ptr_q+RING_PTR_W'(k)];
   end
 
-  // first piece
+  // The first piece is planned from the header beat as it is captured, so
+  // its header leaves in the next cycle. Memory writes are cut at multiples
+  // of the mps. A completion knows only its address modulo 128, so its first
+  // piece ends at the last completion boundary within one mps of its start.
   logic [ADDR_DW_W-1:0] start_addr_dw;
   logic [6:0] start_la;
   logic [PIECE_W-1:0] offset_dw;
   logic [PIECE_W-1:0] first_dw;
+  logic [BC_W-1:0] start_bc;
 
-  // Memory writes are cut at multiples of the mps. A completion knows only
-  // its address modulo 128, so its first piece ends at the last completion
-  // boundary within one mps of its start.
-  assign start_addr_dw = hdr4_q ? {hdr_q[115:112], hdr_q[127:122]} : {hdr_q[83:80], hdr_q[95:90]};
-  assign start_la = cpl_lower_address(hdr_q);
-  assign offset_dw = cpl_q ?
-      PIECE_W'(start_la[6:2]) & (rcb_q ? PIECE_W'(31) : PIECE_W'(15)) :
-      PIECE_W'(start_addr_dw) & (split_dw_q - 1'b1);
-  assign first_dw = split_dw_q - offset_dw;
+  assign start_addr_dw = fmt[0] ? {in_data[115:112], in_data[127:122]} :
+      {in_data[83:80], in_data[95:90]};
+  assign start_la = cpl_lower_address(in_data);
+  assign offset_dw = is_cpl ?
+      PIECE_W'(start_la[6:2]) & (rcb_128[in_meta.dest] ? PIECE_W'(31) : PIECE_W'(15)) :
+      PIECE_W'(start_addr_dw) & (PIECE_W'(split_dw) - 1'b1);
+  assign first_dw = PIECE_W'(split_dw) - offset_dw;
+  assign start_bc = (cpl_byte_count(in_data) == '0) ? BC_W'(4096) : BC_W'(cpl_byte_count(in_data));
 
   // next piece
   logic [PIECE_W-1:0] next_dw;
@@ -183,13 +185,16 @@ module wk_voq_split
 
   assign beat_dw = in_eop ? 3'((in_nbytes + 5'd3) >> 2) : 3'(BEAT_DW);
   assign push_count = (pay_left_q < LEN_DW_W'(beat_dw)) ? pay_left_q : LEN_DW_W'(beat_dw);
-  assign split_input = (state_q == S_PLAN || state_q == S_PIECE) && !input_done_q &&
+  assign split_input = state_q == S_PIECE && !input_done_q &&
       (pay_left_q == '0 || count_q <= RING_COUNT_W'(RING - BEAT_DW));
-  assign capture = state_q == S_PASS && in_valid && in_sop && needs_split && out_ready;
+
+  // The header beat of a tlp to be split sends nothing on, so it is taken
+  // even in a cycle in which the store takes no beat.
+  assign capture = state_q == S_PASS && in_valid && in_sop && needs_split && rst_n && !reinit;
 
   always_comb begin
     unique case (state_q)
-      S_PASS:  in_ready = out_ready;
+      S_PASS:  in_ready = out_ready || capture;
       default: in_ready = split_input;
     endcase
   end
@@ -227,8 +232,7 @@ module wk_voq_split
       state_q <= S_PASS;
     end else begin
       unique case (state_q)
-        S_PASS:  if (capture) state_q <= S_PLAN;
-        S_PLAN:  state_q <= S_PIECE;
+        S_PASS:  if (capture) state_q <= S_PIECE;
         S_PIECE: if (finish) state_q <= S_PASS;
         default: state_q <= S_PASS;
       endcase
@@ -242,7 +246,6 @@ module wk_voq_split
       meta_q     <= in_meta;
       hdr4_q     <= fmt[0];
       cpl_q      <= is_cpl;
-      rcb_q      <= rcb_128[in_meta.dest];
       split_dw_q <= PIECE_W'(split_dw);
       len_q      <= len_dw;
     end
@@ -258,14 +261,15 @@ module wk_voq_split
       addr_dw_q     <= '0;
       la_dw_q       <= '0;
       bc_q          <= '0;
-    end else if (state_q == S_PLAN) begin
+    end else if (capture) begin
       hdr_pending_q <= 1'b1;
       first_piece_q <= 1'b1;
       piece_dw_q    <= first_dw;
-      rem_dw_q      <= len_q - LEN_DW_W'(first_dw);
+      rem_dw_q      <= len_dw - LEN_DW_W'(first_dw);
       addr_dw_q     <= start_addr_dw;
       la_dw_q       <= start_la[6:2];
-      bc_q          <= (cpl_byte_count(hdr_q) == '0) ? BC_W'(4096) : BC_W'(cpl_byte_count(hdr_q));
+      first_la_q    <= start_la[1:0];
+      bc_q          <= start_bc;
     end else if (emit && out_ready) begin
       if (hdr_pending_q) begin
         hdr_pending_q <= 1'b0;
@@ -280,7 +284,7 @@ module wk_voq_split
         rem_dw_q <= rem_dw_q - LEN_DW_W'(next_dw);
         addr_dw_q <= addr_dw_q + ADDR_DW_W'(piece_dw_q);
         la_dw_q <= la_dw_q + LA_DW_W'(piece_dw_q);
-        bc_q <= bc_q - BC_W'({piece_dw_q, 2'b00}) + (first_piece_q ? BC_W'(start_la[1:0]) : '0);
+        bc_q <= bc_q - BC_W'({piece_dw_q, 2'b00}) + (first_piece_q ? BC_W'(first_la_q) : '0);
       end
     end
   end
@@ -297,7 +301,7 @@ module wk_voq_split
       input_done_q <= in_eop;
       good_q       <= in_good;
       bad_q        <= in_eop;
-    end else if ((state_q == S_PLAN || state_q == S_PIECE) && take) begin
+    end else if (state_q == S_PIECE && take) begin
       pay_left_q <= pay_left_q - push_count;
       if (in_eop) begin
         input_done_q <= 1'b1;
@@ -317,7 +321,7 @@ module wk_voq_split
     if (capture) begin
       push_dw = fmt[0] ? '0 : RING_COUNT_W'(1);
       push_src[0] = in_data[127:96];
-    end else if ((state_q == S_PLAN || state_q == S_PIECE) && take) begin
+    end else if (state_q == S_PIECE && take) begin
       push_dw = RING_COUNT_W'(push_count);
     end
   end

@@ -143,7 +143,7 @@ module wk_voq_write
   // The host input admits at most one new tlp every two cycles and is held
   // back by ready. A root port's ingress has no back-pressure, so its beats
   // pass a skid queue that holds what the link delivers while the splitter
-  // sends the last piece of a tlp and the pieces commit.
+  // adds the header beats of the pieces of a split tlp.
   if (INPUT == HOST_PORT) begin : g_host_ready
     logic hold_q;
     logic inside_q;
@@ -245,9 +245,11 @@ module wk_voq_write
       .out_ret_data (in_ret_data)
   );
 
-  // The pieces of a tlp commit one per cycle after its verdict. The skid
-  // queue can close the gap that the ingress leaves after a one-beat tlp, so
-  // the cycle after one takes no beat.
+  // The pieces of a tlp commit one per cycle after its verdict, while the
+  // beats of the next tlp are written. Only a last beat waits until the last
+  // piece has committed, because it commits itself or records a piece. The
+  // skid queue can close the gap that the ingress leaves after a one-beat
+  // tlp, so the cycle after one takes no beat.
   logic one_beat_q;
 
   always_ff @(posedge clk) begin
@@ -255,7 +257,7 @@ module wk_voq_write
     else one_beat_q <= in_valid && in_ready && in_sop && in_eop;
   end
 
-  assign take_ready = rst_n && !reinit && !issuing_q && !one_beat_q;
+  assign take_ready = rst_n && !reinit && !(issuing_q && in_eop) && !one_beat_q;
   assign in_ready = take_ready;
 
   // after a reinitialization the rest of a tlp in flight is dropped
