@@ -176,37 +176,51 @@ test: $(addprefix test-,$(filter $(TEST_FIRST),$(BENCHES)) $(filter-out $(TEST_F
 # a bench may name a shorter list for ci in <bench>_CI_TESTS; test-full runs every test of every bench
 test-full: $(addsuffix -full,$(addprefix test-,$(BENCHES)))
 
-# every named test of one bench, up to JOBS at a time, reported in the listed order; a listed
-# known failure is reported and does not fail the run. A test that prints its cycle count is
-# also reported in cycles per second of its own cpu time, which a loaded machine changes
-# less than the wall time. Tests in <bench>_LONG_TESTS take <bench>_LONG_TIMEOUT as their
-# time limit.
+# every named test of one bench, up to JOBS at a time, reported in the listed order. A failing
+# test that <bench>_KNOWN_MISS lists does not fail the run while dv/known_miss.py finds exactly
+# its listed lines in the log, and a listed test that passes fails the run, because the list and
+# the README known issues are then out of date. A test that prints its cycle count is also
+# reported in cycles per second of its own cpu time, which a loaded machine changes less than
+# the wall time. Tests in <bench>_LONG_TESTS take <bench>_LONG_TIMEOUT as their time limit.
 define RUN_TESTS
-TIMEFORMAT=%U; running=0; for t in $(2); do \
+$(shell mkdir -p $(BUILD)/$(1))$(file >$(BUILD)/$(1)/known_miss.txt,$($(1)_KNOWN_MISS))TIMEFORMAT=%U; running=0; for t in $(2); do \
   { log=$(BUILD)/$(1)/$$t.log; start=$$(date +%s); limit="$(or $($(1)_TIMEOUT),300)"; \
     case " $($(1)_LONG_TESTS) " in *" $$t "*) limit="$(or $($(1)_LONG_TIMEOUT),$(or $($(1)_TIMEOUT),300))";; esac; \
     if { time timeout $$limit $(BUILD)/$(1)/V$($(1)_TOP) +test=$$t \
          +verilator+rand+reset+2 +verilator+seed+$(or $($(1)_SEED),1) $($(1)_PLUSARGS) \
          $(if $(VL_COVER),+verilator+coverage+file+$(BUILD)/$(1)/$$t.cover.dat) > $$log 2>&1; } \
-         2> $(BUILD)/$(1)/$$t.cpu && grep -q '^TEST PASSED' $$log; then verdict=PASS; else verdict=FAIL; fi; \
-    echo "$$verdict $$(( $$(date +%s) - start )) $$(tail -n 1 $(BUILD)/$(1)/$$t.cpu)" > $(BUILD)/$(1)/$$t.verdict; \
+         2> $(BUILD)/$(1)/$$t.cpu; then status=0; else status=$$?; fi; \
+    if [ $$status -eq 0 ] && grep -q '^TEST PASSED' $$log; then verdict=PASS; else verdict=FAIL; fi; \
+    echo "$$verdict $$status $$(( $$(date +%s) - start )) $$(tail -n 1 $(BUILD)/$(1)/$$t.cpu)" > $(BUILD)/$(1)/$$t.verdict; \
     rm -f $(BUILD)/$(1)/$$t.cpu; } & \
   running=$$((running + 1)); \
   if [ $$running -ge $(JOBS) ]; then wait -n || true; running=$$((running - 1)); fi; \
 done; wait; \
 fail=0; for t in $(2); do \
-  log=$(BUILD)/$(1)/$$t.log; verdict=FAIL; seconds=0; cpu=0; \
-  if [ -f $(BUILD)/$(1)/$$t.verdict ]; then read verdict seconds cpu < $(BUILD)/$(1)/$$t.verdict; fi; \
+  log=$(BUILD)/$(1)/$$t.log; verdict=FAIL; status=-1; seconds=0; cpu=0; report=; \
+  if [ -f $(BUILD)/$(1)/$$t.verdict ]; then read verdict status seconds cpu < $(BUILD)/$(1)/$$t.verdict; fi; \
+  if grep -q "^$$t: " $(BUILD)/$(1)/known_miss.txt; then listed=yes; else listed=no; fi; \
   rm -f $(BUILD)/$(1)/$$t.verdict; \
   cycles=$$(sed -n 's/^\([0-9][0-9]*\) cycles, .*/\1/p' $$log 2> /dev/null | tail -n 1); \
   rate=$$(awk -v cycles="$$cycles" -v cpu="$${cpu:-0}" \
     'BEGIN { if (cycles != "" && cpu > 0) printf ", %d cycles, %.0f cycles/s of cpu time", cycles, cycles / cpu }'); \
-  if [ $$verdict = PASS ]; then echo "PASS $(1) $$t in $$seconds s$$rate"; \
-  elif echo " $($(1)_KNOWN_FAIL) " | grep -q " $$t "; then \
-    echo "KNOWN FAIL $(1) $$t (listed in the README known issues, log $$log)"; \
-  else echo "FAIL $(1) $$t after $$seconds s (log $$log)"; tail -n 15 $$log; fail=1; fi; \
+  if [ $$verdict = PASS ] && [ $$listed = no ]; then echo "PASS $(1) $$t in $$seconds s$$rate"; \
+  elif [ $$verdict = PASS ]; then \
+    echo "FAIL $(1) $$t passed and is still listed in $(1)_KNOWN_MISS and the README known issues"; fail=1; \
+  elif [ $$listed = yes ] && report=$$($(PYTHON) dv/known_miss.py --list $(BUILD)/$(1)/known_miss.txt \
+         --test $$t --log $$log --status $$status 2>&1); then \
+    echo "KNOWN FAIL $(1) $$t with exactly the lines listed in $(1)_KNOWN_MISS (log $$log)"; echo "$$report"; \
+  else echo "FAIL $(1) $$t after $$seconds s (log $$log)"; \
+    if [ -n "$$report" ]; then echo "$$report"; else tail -n 15 $$log; fi; fail=1; fi; \
 done; exit $$fail
 endef
+
+# the known-miss check must refuse every crafted log that differs from its list
+.PHONY: known-miss-check
+test: known-miss-check
+
+known-miss-check:
+	@$(PYTHON) dv/known_miss_test.py
 
 # one verilator build per bench, then every test of the bench
 define BENCH_RULES

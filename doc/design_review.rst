@@ -11,11 +11,11 @@ runs that cover it. Tests are named by bench and test as their bench's make
 fragment lists them (see the `Test plan <test_plan.rst>`_), each with the
 result of its last run. A top test is given as passing only while the top
 bench's make fragment lists it among the tests that CI runs, and a failing
-test is listed there and in the known issues as a known failure. A test that
-is built but has no result on the current design yet is marked "not run", and
-one that is planned but does not exist is marked "not built yet". From the
-second review on, the last column also says whether the rule is built in the
-RTL.
+test is listed there with its exact failure lines as a known miss and in the
+known issues. A test that is built but has no result on the current design yet
+is marked "not run", and one that is planned but does not exist is marked "not
+built yet". From the second review on, the last column also says whether the
+rule is built in the RTL.
 
 Serious findings
 ----------------

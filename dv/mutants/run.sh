@@ -34,7 +34,7 @@ bench_make() {
   local dir=$1 bench=$2 tests=$3 limit
   limit=$(bench_value "$bench" "${bench}_TIMEOUT")
   make -C "$dir" BUILD=build JOBS=1 VERILATOR="$verilate" "${bench}_TESTS=$tests" "${bench}_CI_TESTS=" \
-    "${bench}_KNOWN_FAIL=" "${bench}_TIMEOUT=--verbose ${limit:-300}" "test-$bench"
+    "${bench}_KNOWN_MISS=" "${bench}_TIMEOUT=--verbose ${limit:-300}" "test-$bench"
 }
 
 setup() {

@@ -12,6 +12,5 @@ voq_TESTS := basic pack_rules pack_relaxation posted_pass_np ido_ro_pass continu
   two_cell_host_reinit dbe_bank0_beats dbe_bank1_beats \
   flush_stress flush_mid_cell ur_return ur_return_discard ur_return_many ur_ido cpl_report
 voq_SEED := 1
-voq_KNOWN_FAIL :=
 # the unrolled sub-queue logic of two stores compiles faster in smaller functions
 voq_VFLAGS := --output-split-cfuncs 2000
