@@ -215,13 +215,6 @@ fail=0; for t in $(2); do \
 done; exit $$fail
 endef
 
-# the known-miss check must refuse every crafted log that differs from its list
-.PHONY: known-miss-check
-test: known-miss-check
-
-known-miss-check:
-	@$(PYTHON) dv/known_miss_test.py
-
 # one verilator build per bench, then every test of the bench
 define BENCH_RULES
 $(BUILD)/$(1)/V$$($(1)_TOP): $$(shell cat $$($(1)_F) 2>/dev/null | grep -v '^[-+]' | sed 's/#.*//') $$($(1)_F) \

@@ -21,15 +21,15 @@ a known failure without failing. It must have a line in the README known
 issues and be listed in its bench's ``<bench>_KNOWN_MISS`` with every failure
 line that its log shows. A failure line starts with ``ERROR`` or contains
 ``%Error``, ``%Fatal``, ``%Warning``, ``TEST FAILED`` or ``Assertion failed``,
-and it is compared whole, cycle numbers and figures included, without
-Verilator's time stamp and source location. The test is excused only when the
+and it is compared whole, figures included, without Verilator's time stamp
+and source location and without the cycle at which the bench reported an
+error. The test is excused only when the
 log ends with its own ``TEST FAILED`` verdict, followed by nothing but
 Verilator's ``$stop`` and abort, and its failure lines are exactly the listed
 ones. The run fails on an unlisted line, a missing or changed one, a verdict
 whose error count differs from the ``ERROR`` lines, a watchdog, a time-out or
 a crash, and also when a listed test passes, because its listing is then out
-of date. ``make test`` also feeds the check crafted logs that it must refuse
-(``dv/known_miss_test.py``).
+of date.
 
 The status column says whether a test exists, that is, whether it is listed in
 its bench's ``bench.mk`` or make fragment. Where a bench runs a planned test

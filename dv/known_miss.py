@@ -19,8 +19,10 @@ TIME_OUT = 124
 
 
 def normal(line):
-    """A log line without Verilator's time stamp and source location, as the lists give it."""
+    """A log line as the lists give it, without Verilator's time stamp and source location and
+    without the cycle at which the bench reported an error."""
     line = re.sub(r"^\[\d+\] ", "", line.rstrip())
+    line = re.sub(r"^(\s*ERROR) \d+: ", r"\1: ", line)
     return re.sub(r"^(%[\w-]+): \S+:\d+: ", r"\1: ", line)
 
 

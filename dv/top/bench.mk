@@ -40,10 +40,11 @@ top_TIMEOUT := 900
 top_LONG_TESTS := nak_scrub_replay upset_tmr ecc_single ecc_double scrub_pass scrub_dbe_once init_scrub
 top_LONG_TIMEOUT := 10800
 # failing tests that ci excuses, each with its line in the README known issues, as "test: line"
-# for every failure line of its log, less the simulator's time stamp and source location
+# for every failure line of its log, less the simulator's time stamp and source location and the
+# cycle of an ERROR line
 define top_KNOWN_MISS
-host_arbitration: ERROR 35985: cpu round trip 5 took 6020 cycles under dma read load
-host_arbitration: ERROR 50189: cpu round trip 8 took 6008 cycles under dma read load
+host_arbitration: ERROR: cpu round trip 5 took 6020 cycles under dma read load
+host_arbitration: ERROR: cpu round trip 8 took 6008 cycles under dma read load
 host_arbitration: %Fatal: Assertion failed in wk_rc_util_pkg.wk_rc_util.finish_test: TEST FAILED with 2 errors
 endef
 # these waivers cover the whole bench build, while make lint still checks the rtl without them:

@@ -102,8 +102,7 @@ split into functions of at most 2,000 statements so that its build stays short.
 The top bench's long upset, ECC and scrubbing tests (`top_LONG_TESTS`) have a
 time limit of their own. A failing test that its bench lists in
 `<bench>_KNOWN_MISS` is reported as a known failure and does not fail the run
-only while its log shows exactly the listed failure lines (see the test plan),
-and `make test` also runs that check on crafted logs that it must refuse.
+only while its log shows exactly the listed failure lines (see the test plan).
 `make mutants` applies each row of `dv/mutants/mutants.tsv` to a copy of the
 RTL and runs the test that catches it, and `make formal` runs the SymbiYosys
 proofs under `dv/formal`. `make coverage` rebuilds the benches with line and
@@ -194,7 +193,7 @@ Each line gives an open problem and its reason.
 - No top test flushes a port while its input still holds, or is halfway through sending, a final completion toward it. The voq bench's `flush_free` and the forwarded-request table's unit tests cover that path. A table entry only ever lowers its Byte Count, so a device that sends inconsistent byte counts leaves the entry unchanged.
 - The flush's UR completion gives an AtomicOp a Byte Count from its Length, where the interface specification gives 4. No AtomicOp reaches the store, because the ingress rejects it, so this is not exercised. A UR completion of the ingress that is dropped for lack of a free cell returns its non-posted credit by the same path as one dropped at its blocked port, and no test makes a store run out of cells for it.
 - The top bench checks that the AXI manager stays quiet through initialization only in `init_axi_quiet`, and its reset checks in every test cover only the cycles while `rst_n` is low.
-- The top test host_arbitration fails: under DMA read load the CPU round trips 5 and 8 take 6,020 and 6,008 cycles against the test's bound of 6,000. CI excuses it only while its log holds exactly the three failure lines that `top_KNOWN_MISS` in the top bench's make fragment lists, which are the two round-trip errors with these figures and their cycle numbers, and the verdict `TEST FAILED with 2 errors` at the end of the run. It passes on the design without the 8,192-cycle link hold after a block reset, which starts its traffic later, and fails with the hold at seeds 1 to 3 with the same figures. The test plan derives the bound from input 8's round robin and one reassembly pool of completions ahead of the CPU's requests, but leaves out the DMA read completions already queued in input 8 toward the same port, which the oldest-first head selection of the VOQ also puts ahead of them. The bound has not been settled against the specification, and the cause has not been traced further.
+- The top test host_arbitration fails: under DMA read load the CPU round trips 5 and 8 take 6,020 and 6,008 cycles against the test's bound of 6,000. CI excuses it only while its log holds exactly the three failure lines that `top_KNOWN_MISS` in the top bench's make fragment lists, which are the two round-trip errors with these figures, and the verdict `TEST FAILED with 2 errors` at the end of the run. It passes on the design without the 8,192-cycle link hold after a block reset, which starts its traffic later, and fails with the hold at seeds 1 to 3 with the same figures. The test plan derives the bound from input 8's round robin and one reassembly pool of completions ahead of the CPU's requests, but leaves out the DMA read completions already queued in input 8 toward the same port, which the oldest-first head selection of the VOQ also puts ahead of them. The bound has not been settled against the specification, and the cause has not been traced further.
 - The skid queue of a root port's input is reset by the block reset alone, not by the reinitialization of the input, so beats still held in it when a reinitialization starts would be taken afterwards. No test has shown beats held there at that moment. Its bound assertion is held off while the port is blocked, because the forwarded-request table's UR answers then enter the input through it and wait for ready.
 - random_faults passes at seeds 1 to 3 and fails at seed 4 on a reference-model check: the completion of endpoint 4's peer read reaches the endpoint at cycle 22,094, while its link is still up, in the cycle in which the model records the containment of port 4, and the model counts it as a stale completion because it does not compare the completion's arrival with the closure. The test's CI run is at seed 1.
 - A DMA read that output 8 released before its port closed is dropped only if the host bridge takes it while the port is still blocked. If the bridge takes it after the port has reopened, the read is sent and its completion reaches the new link, so a device that reuses the tag at once would receive old data. No test exercises this.
