@@ -335,7 +335,19 @@ module wk_voq_write
     if (alloc) cell_q <= alloc_cell;
   end
 
-  assign stage = stage_q;
+  // The beats of the next tlp overwrite the staging register while the pieces
+  // commit, so the pieces show a copy of the last piece's header, from which
+  // the tail takes the credit need and the completion report.
+  logic [BEAT_W-1:0] piece_hdr_q;
+
+  always_ff @(posedge clk) begin
+    if (split_commit) piece_hdr_q <= (beat == '0) ? in_data : stage_q[0];
+  end
+
+  always_comb begin
+    stage = stage_q;
+    if (commit_q.valid && commit_q.piece) stage[0] = piece_hdr_q;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || reinit) resync_q <= 1'b1;
