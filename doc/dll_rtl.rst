@@ -287,6 +287,15 @@ DL_Inactive, in its second cycle, with the whole count.
      - 3,000 TLPs of 16 bytes each way, with the egress presenting them back
        to back, keep the Gen3 x4 transmit link busy at least 95% of 5,000
        measured cycles, Acks and UpdateFCs included, with no replay
+   * - ``rx_short_stream``
+     - 2,000 reads of 12 bytes from the partner, back to back at Gen3 x4,
+       must cross the receive stream within the link time of their packets
+       and of the partner's DLLPs (20 and 8 bytes each at 10.256 bytes per
+       cycle), and all must reach the ingress. It fails. Every packet starts
+       a beat, so a 12-byte TLP takes two cycles and a DLLP one, and the 2,000
+       TLPs and 195 UpdateFCs took 4,195 cycles against 4,052 of link time.
+       None was lost, because the physical layer model drops the rate it
+       cannot spend
    * - ``fc_init``
      - Partner limits from InitFC, infinite completion data, our advertised
        values at the partner, InitFC resent, link status

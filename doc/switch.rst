@@ -181,7 +181,9 @@ cycles, and the next one-beat TLP two cycles later, so bank 0 can receive
 words in phases 0, 1 and 3 while the crossbar reads it in phases 1 and 2.
 The depth comes from this analysis and is checked, not proven, by an assertion
 that no write queue is pushed while full, under random small TLPs with
-two-cell grants (voq test ``two_cell_pack_random``).
+two-cell grants (voq test ``two_cell_pack_random``), and with a one-beat TLP
+in a new cell every two cycles, the fastest that the receive stream carries
+them (voq test ``one_beat_fresh_cells``).
 
 The host input admits at most one new TLP every two cycles, drops ``ready``
 for a cycle after a one-beat TLP, and admits a new TLP only while at least 14
@@ -192,6 +194,14 @@ input while the port is blocked and its link is closed. They wait for
 ``ready`` and can fill the skid queue. The write path never starts a TLP in
 the cycle after another one started, even when the skid queue holds them back
 to back.
+
+A one-beat TLP therefore costs the write path two cycles. The receive stream
+also takes at least two cycles for it, because its packet of 18 bytes or more
+fills two beats, so unsplit traffic from the link leaves at most two beats in
+the skid queue by the cycle accounting of the data link layer and the write
+path (voq test ``one_beat_then_two``). A Gen3 x4 link sends a 12-byte TLP in
+1.95 cycles, so the write path would fall behind a receive stream that kept
+up with the link for such TLPs (voq test ``link_rate_12_byte``).
 
 Splitting on entry
 ------------------
@@ -629,7 +639,12 @@ ledgers and port state under test control, and a receiver that reassembles
 each output's TLPs, taking the second cell of a grant after the first. The
 driver sends a beat in every cycle in which ``ready`` is high. Tests that send
 long or split TLPs back to back pace input 3 at the Gen3 x4 rate instead,
-counting the sequence number, LCRC and framing of each TLP. The tests of the
+counting the sequence number, LCRC and framing of each TLP. The pace carries
+over one beat and its framing besides the current cycle's share of the link,
+as the physical layer model does, so one-beat TLPs also arrive at the link
+rate. A test that sends its TLPs one at a time leaves an idle cycle or two
+between them. A test that queues a whole stream has each TLP start in the
+cycle after the one before whenever the pace allows it. The tests of the
 split path ignore ``ready``, as a root port's ingress does, at that rate or at
 one beat per cycle, and fail on any beat not taken. The scoreboard is written from the rules of this chapter
 and the interface specification. It checks contents, loss and duplication,
@@ -895,6 +910,30 @@ to the tracker, and any other TLP is expected on ``discard`` with port 8.
      - Passes
    * - ``dbe_bank1_beats``
      - ``dbe_bank0_beats`` with bank 1
+     - Passes
+   * - ``link_rate_16_byte``
+     - 1,200 one-beat TLPs of 16 bytes (one-DW writes and four-DW reads)
+       toward seven outputs, queued at once and paced at the Gen3 x4 rate of
+       one every 2.34 cycles, ignoring ``ready``. No beat is lost and every
+       TLP leaves
+     - Passes (2,805 cycles against 2,808 of link time)
+   * - ``link_rate_12_byte``
+     - The same with 12-byte TLPs (three-DW reads and completions without
+       data), one every 1.95 cycles
+     - Fails. The write path takes a one-beat TLP every two cycles, so the
+       skid queue gains a beat about every 40 TLPs, and the first beat of TLP
+       274 is lost
+   * - ``one_beat_fresh_cells``
+     - 1,200 completions without data toward one output, one every two
+       cycles, with IDO alternating so that each takes a new cell and writes
+       bank 0, while two-cell grants read bank 0 in phases 1 and 2. No beat is
+       lost and no bank write queue is pushed while full
+     - Passes (599 two-cell grants)
+   * - ``one_beat_then_two``
+     - 1,200 TLPs alternating 12-byte reads and 20-byte writes in the
+       cadence of the receive stream at its full rate (the read, both beats
+       of the write, one idle cycle), ignoring ``ready``. No beat is lost and
+       every TLP leaves
      - Passes
 
 Synthesis

@@ -447,6 +447,10 @@ Data link layer (dll)
    * - ``tx_latency``, ``rx_latency``
      - The data link layer's share of the idle latency, 2 cycles each way
      - Exists
+   * - ``rx_short_stream``
+     - 12-byte TLPs from the partner back to back cross the receive stream in
+       the link time of their packets and the partner's DLLPs
+     - Exists (fails)
    * - ``ack_mid_replay``
      - An Ack during a replay frees packets ahead of the walk, which skips them
        and reads no freed word
@@ -689,6 +693,19 @@ VOQ and ordering engine (voq)
      - Every beat read from a bank word with a double-bit error carries
        ``uerr`` on either lane and no other beat does, and input 8 stops
        counting a request whose header was flagged
+     - Exists
+   * - ``link_rate_16_byte``, ``link_rate_12_byte``
+     - A stream of one-beat TLPs of 16 or 12 bytes at the Gen3 x4 rate, with
+       each TLP started in the cycle after the one before whenever the link
+       allows, loses no beat
+     - Exists (``link_rate_12_byte`` fails)
+   * - ``one_beat_fresh_cells``
+     - One-beat TLPs in new cells every two cycles, with two-cell grants
+       reading bank 0, lose no beat and overflow no bank write queue
+     - Exists
+   * - ``one_beat_then_two``
+     - One-beat reads each followed at once by a two-beat write, in the
+       cadence of the receive stream at its full rate, lose no beat
      - Exists
 
 Cover points: a cell packed full, a packed cell sealed by a grant in the

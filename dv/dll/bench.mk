@@ -6,9 +6,10 @@ dll_TESTS := traffic fc_init rx_bad_lcrc rx_duplicate rx_nullified egress_nullif
   replay_sbe replay_dbe replay_dbe_tail \
   replay_dbe_split_lcrc nak_scrub_replay unacked_limit dllp_priority link_down_replay \
   contain_mid_replay ack_mid_replay scrub_race replay_backpressure buffer_full retrain_width \
-  reset_mid reset_partner_active buffer_full_wrap tx_latency tx_stream rx_latency egress_gaps link_down_none \
+  reset_mid reset_partner_active buffer_full_wrap tx_latency tx_stream rx_latency rx_short_stream egress_gaps link_down_none \
   link_down_one link_down_many
 dll_SEED := 1
+dll_KNOWN_FAIL := rx_short_stream
 # UNUSEDPARAM: the shared package holds constants of every unit
 # UNUSEDSIGNAL: the models keep whole integers for fields of which only some bits are used
 # MULTIDRIVEN: upset injection writes replay buffer cells from the testbench

@@ -282,6 +282,47 @@ task automatic test_tx_stream();
   if (tlps_replayed != 0) fail("replay on a clean link");
 endtask
 
+// 12-byte reads from the partner back to back. On a Gen3 x4 link each takes 20
+// bytes with its framing, and every DLLP 8 bytes, so the receive stream must
+// carry what the partner sent in the time the link took to send it.
+localparam int SHORT_TLPS = 2000;
+
+task automatic test_rx_short_stream();
+  longint first;
+  longint last;
+  int tlps;
+  int dllps;
+  real link_cycles;
+  start();
+  for (int i = 0; i < SHORT_TLPS; i++) send_partner(make_tlp(1, 1, i));
+  first = -1;
+  last  = 0;
+  tlps  = 0;
+  dllps = 0;
+  while (tlps < SHORT_TLPS && cycle < longint'(WATCHDOG_CYCLES) - 64'd1000) begin
+    @(posedge clk);
+    if (rx_valid && rx_sop && rx_type == PKT_TLP && first < 0) first = cycle;
+    if (rx_valid && rx_eop && first >= 0) begin
+      if (rx_type == PKT_TLP) tlps++;
+      else dllps++;
+      last = cycle;
+    end
+  end
+  link_cycles = (20.0 * tlps + 8.0 * dllps) / LINK_BYTES_PER_CYCLE;
+  $display("rx_short_stream: %0d tlps and %0d dllps crossed the receive stream in %0d cycles,",
+           tlps, dllps, last - first + 1, " the link took %0.1f", link_cycles);
+  wait_idle();
+  if (block_delivered != SHORT_TLPS) fail("not every tlp was delivered");
+  // the physical layer model may start the stream with a beat's budget in hand
+  if (real'(last - first + 1) > link_cycles + 4.0) begin
+    fail($sformatf(
+         "the receive stream took %0d cycles for %0.1f cycles of the link",
+         last - first + 1,
+         link_cycles
+         ));
+  end
+endtask
+
 task automatic test_nak_ackd_seq();
   start();
   partner_ack_delay(100_000);
@@ -988,6 +1029,7 @@ initial begin
     "tx_latency": test_tx_latency();
     "tx_stream": test_tx_stream();
     "rx_latency": test_rx_latency();
+    "rx_short_stream": test_rx_short_stream();
     "egress_gaps": test_egress_gaps();
     default: fail($sformatf("unknown test %s", test));
   endcase

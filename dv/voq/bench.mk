@@ -10,8 +10,9 @@ voq_TESTS := basic pack_rules pack_relaxation posted_pass_np ido_ro_pass continu
   two_cell_next_order two_cell_next_posted two_cell_pack_random host_reinit_link \
   host_reinit_desc host_reinit_free host_scrub_link host_scrub_desc host_scrub_free \
   two_cell_host_reinit dbe_bank0_beats dbe_bank1_beats \
-  flush_stress flush_mid_cell ur_return ur_return_discard ur_return_many ur_ido cpl_report
+  flush_stress flush_mid_cell ur_return ur_return_discard ur_return_many ur_ido cpl_report \
+  link_rate_12_byte link_rate_16_byte one_beat_fresh_cells one_beat_then_two
 voq_SEED := 1
-voq_KNOWN_FAIL :=
+voq_KNOWN_FAIL := link_rate_12_byte
 # the unrolled sub-queue logic of two stores compiles faster in smaller functions
 voq_VFLAGS := --output-split-cfuncs 2000

@@ -374,6 +374,7 @@ module wk_voq_harness
   // the stream ignores ready, and a beat that is not taken is lost.
   feed_e feed = FEED_READY;
   int lost_beats = 0;
+  int tlp_starts = 0;
 
   // the store takes beats once its free list is built
   task automatic set_feed(feed_e how);
@@ -393,9 +394,12 @@ module wk_voq_harness
     forever begin
       link_budget += LINK_MILLI * (cycle - budget_cycle);
       budget_cycle = cycle;
-      // the link carries over at most one beat and its framing
-      if (link_budget > 1000 * (BEAT_BYTES + LINK_EXTRA))
-        link_budget = 1000 * (BEAT_BYTES + LINK_EXTRA);
+      // An idle link carries over one beat and its framing besides the
+      // current cycle's share. A cap at the cost of a first beat would drop
+      // the remainder at every tlp start and pace one-beat tlps at 2 or 3
+      // cycles, below the link rate.
+      if (link_budget > 1000 * (BEAT_BYTES + LINK_EXTRA) + LINK_MILLI)
+        link_budget = 1000 * (BEAT_BYTES + LINK_EXTRA) + LINK_MILLI;
       if (link_budget >= cost) break;
       tlp_in.valid = 1'b0;
       @(negedge clk);
@@ -473,6 +477,7 @@ module wk_voq_harness
         return;
       end
       if (k == 0) purge_mark = purges;
+      if (k == 0) tlp_starts++;
       if (k == n - 1 && purges != purge_mark)
         fail($sformatf("serial %0d cut by a purge", t.serial));
       if (k == n - 1) settle(t);

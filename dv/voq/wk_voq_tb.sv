@@ -1824,6 +1824,112 @@ module wk_voq_tb;
     next_pairs_done(50);
   endtask
 
+  // A stream is queued whole, so the driver starts each tlp in the cycle after
+  // the one before when its feed allows. A send waits for its tlp to leave,
+  // which puts an idle cycle or two between tlps.
+  task automatic send_stream(voq_tlp stream[$], int gap);
+    int first;
+    int starts = h.tlp_starts;
+    foreach (stream[n]) begin
+      h.tx_q.push_back(stream[n]);
+      h.tx_gap.push_back(gap);
+    end
+    while (h.tlp_starts == starts) @(posedge clk);
+    first = h.cycle;
+    while (!stream[stream.size()-1].sent) @(posedge clk);
+    $display("%0d tlps started in %0d cycles, %0d beats lost", stream.size(), h.cycle - first,
+             h.lost_beats);
+  endtask
+
+  // One-beat tlps of 12 or 16 bytes toward the outputs in turn, each taking
+  // 20 or 24 bytes of a Gen3 x4 link (1.95 or 2.34 cycles). The store must
+  // take every beat, and every tlp must leave.
+  task automatic stream_one_beat(int tlp_bytes, int count);
+    int outputs[7] = '{0, 1, 2, 4, 5, 6, 7};
+    voq_tlp stream[$];
+    two_cell_on();
+    h.set_feed(FEED_LINK);
+    for (int n = 0; n < count; n++) begin
+      voq_tlp t;
+      int s = h.next_serial();
+      if (tlp_bytes == 12) begin
+        t = (n % 2 == 0) ? make_mrd(s, addr_of(s), 1) : make_cpl(s, 0, 7'h00, 4);
+        t.relaxed = t.cls == CLS_CPL;
+      end else begin
+        t = (n % 2 == 0) ? make_mwr(s, addr_of(s), 1) :
+            make_mrd(s, 64'h0000_0001_0000_0000 + addr_of(s), 1);
+      end
+      if (t.bytes.size() != tlp_bytes) h.fail($sformatf("%0d-byte tlp made", t.bytes.size()));
+      t.dest = outputs[n%7];
+      stream.push_back(t);
+    end
+    $display("the link takes %0.1f cycles for %0d tlps of %0d bytes",
+             count * (tlp_bytes + 8) / 10.256, count, tlp_bytes);
+    send_stream(stream, 0);
+    h.feed = FEED_READY;
+    h.wait_drained(40000);
+    h.check_returns();
+  endtask
+
+  // Completions without data toward one output, one every two cycles, which
+  // is as fast as a 12-byte tlp crosses the receive stream. IDO alternates, so
+  // none packs with the one before and each takes a cell of its own whose
+  // first beat is written to bank 0, while two-cell grants hold bank 0 in
+  // phases 1 and 2 of every timeslot.
+  task automatic t_one_beat_fresh_cells();
+    voq_tlp stream[$];
+    two_cell_on();
+    h.set_feed(FEED_BEAT);
+    for (int n = 0; n < 1200; n++) begin
+      voq_tlp t;
+      int s = h.next_serial();
+      t = make_cpl(s, 0, 7'h00, 4, 0, n[0]);
+      t.ido = n[0];
+      t.relaxed = 1;
+      t.dest = 2;
+      stream.push_back(t);
+    end
+    send_stream(stream, 1);
+    h.feed = FEED_READY;
+    h.wait_drained(40000);
+    h.check_returns();
+    if (h.packed_cells != 0) h.fail($sformatf("%0d cells were packed", h.packed_cells));
+    two_cell_done();
+  endtask
+
+  // Alternating 12-byte reads and 20-byte writes with the cadence that the
+  // receive stream gives them at its full rate: the read, the two beats of
+  // the write in the next two cycles, then one idle cycle. The cycle after
+  // each read takes no beat, so the first beat of each write waits in the
+  // skid queue, and the idle cycle lets it catch up.
+  task automatic t_one_beat_then_two();
+    int outputs[7] = '{0, 1, 2, 4, 5, 6, 7};
+    int most = 0;
+    voq_tlp stream[$];
+    two_cell_on();
+    h.set_feed(FEED_BEAT);
+    for (int n = 0; n < 1200; n++) begin
+      voq_tlp t;
+      int s = h.next_serial();
+      t = (n % 2 == 0) ? make_mrd(s, addr_of(s), 1) : make_mwr(s, addr_of(s), 2);
+      t.dest = outputs[(n/2)%7];
+      stream.push_back(t);
+    end
+    foreach (stream[n]) begin
+      h.tx_q.push_back(stream[n]);
+      h.tx_gap.push_back(n % 2);
+    end
+    while (!stream[stream.size()-1].sent) begin
+      @(posedge clk);
+      if (int'(h.dut.u_write.g_port_ready.skid_count) > most)
+        most = h.dut.u_write.g_port_ready.skid_count;
+    end
+    $display("%0d beats lost, at most %0d beats in the skid queue", h.lost_beats, most);
+    h.feed = FEED_READY;
+    h.wait_drained(40000);
+    h.check_returns();
+  endtask
+
   initial begin
     if ($test$plusargs("trace")) begin
       $dumpfile("voq.fst");
@@ -1932,6 +2038,10 @@ module wk_voq_tb;
       "two_cell_next_order": t_two_cell_next_order();
       "two_cell_next_posted": t_two_cell_next_posted();
       "two_cell_pack_random": t_two_cell_pack_random();
+      "link_rate_12_byte": stream_one_beat(12, 1200);
+      "link_rate_16_byte": stream_one_beat(16, 1200);
+      "one_beat_fresh_cells": t_one_beat_fresh_cells();
+      "one_beat_then_two": t_one_beat_then_two();
       default: h.fail($sformatf("unknown test %s", test));
     endcase
     $display("test %s: %0d tlps delivered, %0d cells, %0d packed cells, %0d discards", test,

@@ -180,7 +180,9 @@ Each line gives an open problem and its reason.
 - The coverage target is missed for the test plan's cover points: most of them have no cover property yet, so `make coverage` measures only those that have one. `make coverage` fails on any miss of what it measures. `c_peer_pair` counts the 56 peer pairs as one point, because Verilator merges the cover properties of a generate loop.
 - Not proved formally: the IDO relaxation of the ordering engine (the proof would need the per-hash posted counts), the scheduler's merge and fill stages (a bounded run over three timeslots did not finish within its time bound), the tracker's bound of timeout plus one sweep (it needs the prescaler's depth), and the bound on a whole containment sequence, which is asserted only in simulation (`a_sequence_bound`). The tracker's exactly-once proof is bounded to 16 cycles and the containment turns proof to 26 cycles. Each proof rests on assumptions stated in the test plan.
 - A grant takes the first cell of the unit behind a head with one cell left only when that unit is eligible, its class stays selected and, for a one-cell unit, at most one more unit follows it, so a deep queue of one-cell TLPs moves one cell per grant until three units are left.
-- The three-entry bank write queues of a VOQ store are checked by an assertion under a random voq test (`two_cell_pack_random`), not proven for the worst case.
+- The three-entry bank write queues of a VOQ store are checked by an assertion under a random voq test (`two_cell_pack_random`) and with a one-beat TLP in a new cell every two cycles (`one_beat_fresh_cells`), not proven for the worst case.
+- The receive stream of a root port is slower than a Gen3 x4 link for 12-byte TLPs (three-DW reads and completions without data) and for DLLPs. Every packet starts a beat, so a 12-byte TLP takes two cycles against 1.95 of link time (20 bytes) and a DLLP one cycle against 0.78 (8 bytes). The dll test `rx_short_stream`, listed in `dll_KNOWN_FAIL`, took 4,195 cycles for 2,000 such TLPs and 195 UpdateFCs that the link carries in 4,052. Nothing is lost in simulation, because the physical layer model drops the rate it cannot spend and so holds the partner back, which a real link does not do. Every TLP of 16 bytes or more takes no more cycles on the stream than on the link.
+- A root port's input store takes a one-beat TLP every two cycles, because its write path takes no beat in the cycle after one, so it keeps up with the receive stream but not with the link for 12-byte TLPs. The voq test `link_rate_12_byte`, listed in `voq_KNOWN_FAIL`, feeds 12-byte TLPs at the link rate of one every 1.95 cycles, and the skid queue gains a beat about every 40 TLPs and loses the first beat of TLP 274. The same stream of 16-byte TLPs (`link_rate_16_byte`) loses nothing. The store would lose beats only if the receive stream carried 12-byte TLPs faster than it does.
 - If both cells of one grant break the reassembly cell rules, the first one's chain is not recovered until the pool is reinitialized, and a stream of corrupted packed cells on both lanes can outrun the reassembly's discard-record queue. Both are reported as internal errors.
 - The data link layer still cuts a new packet short with a nullified closing beat when the egress leaves a gap inside it. The egress checker asserts that a started TLP never gaps while its port is unblocked, which holds in every output bench test.
 - A root port's input holds the beats of its link in an 8-beat skid queue while the splitter sends the last piece of a TLP, and its depth is shown by voq bench simulation over every split alignment at the Gen3 x4 rate, not proved. A 512-byte split TLP followed at once by another long TLP, both at one beat per cycle, overflows it, which the bound assertion `a_skid_takes_every_beat` reports. A Gen3 x4 link cannot deliver that rate.
