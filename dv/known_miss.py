@@ -22,7 +22,7 @@ def normal(line):
     """A log line as the lists give it, without Verilator's time stamp and source location and
     without the cycle at which the bench reported an error."""
     line = re.sub(r"^\[\d+\] ", "", line.rstrip())
-    line = re.sub(r"^(\s*ERROR) \d+: ", r"\1: ", line)
+    line = re.sub(r"^(\s*ERROR) \d+(:?) ", r"\1\2 ", line)
     return re.sub(r"^(%[\w-]+): \S+:\d+: ", r"\1: ", line)
 
 
@@ -51,19 +51,22 @@ def check(listed, log, status=None):
     while lines and not lines[-1].strip():
         lines.pop()
 
-    # the run must end at the test's own verdict
-    ended = (len(lines) >= 3 and VERDICT.match(lines[-3]) and STOP.match(lines[-2])
-             and lines[-1] == ABORT)
+    # the run must end at the test's own verdict, or at a listed assertion, which stops it
+    stopped = len(lines) >= 3 and STOP.match(lines[-2]) and lines[-1] == ABORT
+    verdict = stopped and VERDICT.match(lines[-3])
+    listed_stop = (stopped and not verdict and "Assertion failed" in lines[-3]
+                   and normal(lines[-3]) in listed)
+    ended = verdict or listed_stop
     if not ended:
         last = lines[-1] if lines else "(empty log)"
-        problems.append(f"the log does not end with the test's TEST FAILED verdict, so the test "
-                        f"did not run to its end (last line: {last})")
+        problems.append(f"the log does not end with the test's TEST FAILED verdict or a listed "
+                        f"assertion, so the test did not run to its end (last line: {last})")
         body = lines
     else:
         body = lines[:-2]
 
     seen = [normal(line) for line in body if FAILING.search(line)]
-    count = ERROR_COUNT.search(lines[-3]) if ended else None
+    count = ERROR_COUNT.search(lines[-3]) if verdict else None
     errors = sum(line.startswith("ERROR") for line in seen)
     if count and int(count.group(1)) != errors:
         problems.append(f"the verdict counts {count.group(1)} errors, and the log has {errors} ERROR lines")
