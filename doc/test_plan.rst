@@ -16,6 +16,21 @@ specification <interface.rst>`_, `Errors and containment <errors.rst>`_), not
 from the design. ``make test-NAME`` runs one bench and ``make test`` runs them
 all.
 
+A failing test can be excused as a known miss, which ``make test`` reports as
+a known failure without failing. It must have a line in the README known
+issues and be listed in its bench's ``<bench>_KNOWN_MISS`` with every failure
+line that its log shows. A failure line starts with ``ERROR`` or contains
+``%Error``, ``%Fatal``, ``%Warning``, ``TEST FAILED`` or ``Assertion failed``,
+and it is compared whole, figures included, without Verilator's time stamp
+and source location and without the cycle at which the bench reported an
+error. The test is excused only when the
+log ends with its own ``TEST FAILED`` verdict, followed by nothing but
+Verilator's ``$stop`` and abort, and its failure lines are exactly the listed
+ones. The run fails on an unlisted line, a missing or changed one, a verdict
+whose error count differs from the ``ERROR`` lines, a watchdog, a time-out or
+a crash, and also when a listed test passes, because its listing is then out
+of date.
+
 The status column says whether a test exists, that is, whether it is listed in
 its bench's ``bench.mk`` or make fragment. Where a bench runs a planned test
 under another name, the status gives that name. Tests that a bench runs beyond
@@ -447,6 +462,10 @@ Data link layer (dll)
    * - ``tx_latency``, ``rx_latency``
      - The data link layer's share of the idle latency, 2 cycles each way
      - Exists
+   * - ``rx_short_stream``
+     - 12-byte TLPs from the partner back to back cross the receive stream in
+       the link time of their packets and the partner's DLLPs
+     - Exists (fails)
    * - ``ack_mid_replay``
      - An Ack during a replay frees packets ahead of the walk, which skips them
        and reads no freed word
@@ -689,6 +708,19 @@ VOQ and ordering engine (voq)
      - Every beat read from a bank word with a double-bit error carries
        ``uerr`` on either lane and no other beat does, and input 8 stops
        counting a request whose header was flagged
+     - Exists
+   * - ``link_rate_16_byte``, ``link_rate_12_byte``
+     - A stream of one-beat TLPs of 16 or 12 bytes at the Gen3 x4 rate, with
+       each TLP started in the cycle after the one before whenever the link
+       allows, loses no beat
+     - Exists (``link_rate_12_byte`` fails)
+   * - ``one_beat_fresh_cells``
+     - One-beat TLPs in new cells every two cycles, with two-cell grants
+       reading bank 0, lose no beat and overflow no bank write queue
+     - Exists
+   * - ``one_beat_then_two``
+     - One-beat reads each followed at once by a two-beat write, in the
+       cadence of the receive stream at its full rate, lose no beat
      - Exists
 
 Cover points: a cell packed full, a packed cell sealed by a grant in the
