@@ -2029,19 +2029,22 @@ copy, at the next falling clock edge.
        header, 136, 140 and 160 bytes at 7Ch with a three-DW header, and
        140 bytes at 78h and 144 bytes at 74h with a four-DW header. Each
        stream is sent four times, starting once at each value of the cycle
-       count modulo 4, and must reach port 7 within 2% of its link time.
+       count modulo 4. Port 7's partner sends its UpdateFC DLLPs only once in
+       4,096 cycles, and each stream must reach port 7 within 2% of its link
+       time.
        Every write must arrive as three pieces whose Length, address and
        byte enables follow the splitting rule, in address order and with its
        own bytes, and nothing else may reach port 2. ERR_STATUS,
        HDR_LOG_STATUS and the discard counters of ports 2 and 7 must stay 0,
        and port 7's partner must get back exactly the credits it used
-     - Fails (seed 1) on the split path before the change that lets the
-       splitter take a header beat while the write path is busy.
-       ``a_skid_takes_every_beat`` fires in the first run of every stream.
-       With the assertion's stop ignored, the eighth write of the first
-       stream never reaches port 2 and later pieces carry wrong bytes, and
-       in the 160-byte stream write 19 is lost without an error or a
-       discard and port 7's partner stays 1 header and 10 data credits short
+     - Passes (seeds 1 to 3, 40,402 cycles). On the split path before the
+       splitter planned the first piece from the header beat, it failed at
+       seed 1 in the first run of every stream, where
+       ``a_skid_takes_every_beat`` fired. With the assertion's stop ignored,
+       the eighth write of the first stream never reached port 2 and later
+       pieces carried wrong bytes, and in the 160-byte stream write 19 was
+       lost without an error or a discard and port 7's partner stayed 1
+       header and 10 data credits short
 
 Cover points of the top level:
 
