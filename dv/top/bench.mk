@@ -15,6 +15,7 @@ top_TESTS := reset_first_access smoke enumerate cpu_mem cpu_cfg dma peer reset_m
   reset_block_kept reset_port_kept reset_blocked_write random_faults peer_requester_reset \
   cpu_read_records cpl_digest contain_late_tag init_axi_quiet dma_read_ca_error \
   split_link_rate ur_credit_return peer_cpl_blocked_requester reset_block_links_up \
+  split_cpl_stream_link_rate \
   peer_ur_partial ur_ido_enable split_cut_short err_fatal_32h
 # ci runs every top test that has passed, the two longest first
 top_CI_TESTS := init_scrub scrub_dbe_once reset_first_access smoke enumerate cpu_cfg peer intx_msg link_faults \
@@ -30,6 +31,7 @@ top_CI_TESTS := init_scrub scrub_dbe_once reset_first_access smoke enumerate cpu
   cpu_read_buffer ecc_dma_buffer ecc_double ecc_pool_scrub_one reset_blocked_write \
   contain_split_held replay_discard_link_down replay_discard_contain reset_block_kept reset_port_kept \
   random_faults peer_requester_reset split_link_rate ur_credit_return reset_block_links_up \
+  split_cpl_stream_link_rate \
   peer_ur_partial ur_ido_enable split_cut_short err_fatal_32h cpu_read_records cpl_digest \
   contain_late_tag init_axi_quiet dma_read_ca_error peer_cpl_blocked_requester
 top_SEED := 1

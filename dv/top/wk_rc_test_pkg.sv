@@ -1656,6 +1656,7 @@ package wk_rc_test_pkg;
         return 600_000;
         "cpu_read_records", "contain_late_tag": return 900_000;
         "split_link_rate", "ur_credit_return", "reset_block_links_up": return 300_000;
+        "split_cpl_stream_link_rate": return 300_000;
         "peer_cpl_blocked_requester", "peer_ur_partial", "ur_ido_enable", "split_cut_short",
             "err_fatal_32h":
         return 150_000;
@@ -1750,6 +1751,8 @@ package wk_rc_test_pkg;
         "peer_requester_reset": wk_rc_reset::test_peer_requester_reset();
         "random_faults": wk_rc_stress_pkg::wk_rc_stress::test_random_faults();
         "split_link_rate": wk_rc_link_case::test_split_link_rate();
+        "split_cpl_stream_link_rate":
+        wk_rc_split_cpl_case_pkg::wk_rc_split_cpl_case::test_split_cpl_stream_link_rate();
         "ur_credit_return": wk_rc_link_case::test_ur_credit_return();
         "peer_cpl_blocked_requester": wk_rc_link_case::test_peer_cpl_blocked_requester();
         "reset_block_links_up": wk_rc_link_case::test_reset_block_links_up();
