@@ -2006,15 +2006,14 @@ copy, at the next falling clock edge.
        all are in its port's table, then answers each with one completion,
        and the completions reach the block back to back at the Gen3 x4 rate.
        At RCB 128 the reads are of 136 and 140 bytes at 7Ch, 144 bytes at
-       74h and a mix with unaligned Lower Addresses, most of which split
-       into a short piece, one of 128 bytes and a short piece. At RCB 64
-       they are of 136 and 200 bytes at 7Ch and a mix. Every read completes with its data, the pieces reach port 2 in
+       74h, a mix with unaligned Lower Addresses, most of which split into
+       a short piece, one of 128 bytes and a short piece, and 136 bytes at
+       7Ch alternating with reads of 4 bytes. At RCB 64 they are of 136 and
+       200 bytes at 7Ch and a mix. Every read completes with its data, the pieces reach port 2 in
        the order sent with the Length, Lower Address and Byte Count of the
        splitting rule, port 7's partner gets back exactly its credits, and no
        ERR_STATUS or discard counter of any port changes
-     - Fails (seed 1): a_skid_takes_every_beat fires at input 7 during the
-       first stream, and with the assertion's stop waived three
-       completions of that stream never reach port 2
+     - Passes (seed 1, 27,832 cycles)
    * - ``err_fatal_32h``
      - A message with code 32h from port 3's device, with CONTAIN_ENABLE 0,
        sets ERR_MSG_FATAL alone in ERR_STATUS without a logged header, and

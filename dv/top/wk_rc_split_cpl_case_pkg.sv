@@ -324,6 +324,9 @@ package wk_rc_split_cpl_case_pkg;
       if (usable)
         completion_wave("mixed sizes, RCB 128", 'h30000, '{'h7D, 'h7E, 'h7F, 'h7C, 'h78},
                         '{135, 138, 133, 132, 160}, usable);
+      if (usable)
+        completion_wave("136 bytes at 7Ch between reads of 4 bytes, RCB 128", 'h70000,
+                        '{'h7C, 'h10}, '{136, 4}, usable);
 
       // RCB 64: the first piece runs to the second 64-byte boundary
       if (usable) set_rcb(requester, 1'b0);
