@@ -2016,6 +2016,21 @@ copy, at the next falling clock edge.
        packet and replayed after the Nak. Each arrives once in two pieces
        with its data, and port 7's partner gets back exactly its credits
      - Exists
+   * - ``split_cpl_stream_link_rate``
+     - The device behind port 2 (MPS 128) reads from the device behind port
+       7 (MPS 512), 32 reads at a time, or 24 of 200 bytes to stay within
+       port 7's completion credits. Port 7's device holds the reads until
+       all are in its port's table, then answers each with one completion,
+       and the completions reach the block back to back at the Gen3 x4 rate.
+       At RCB 128 the reads are of 136 and 140 bytes at 7Ch, 144 bytes at
+       74h, a mix with unaligned Lower Addresses, most of which split into
+       a short piece, one of 128 bytes and a short piece, and 136 bytes at
+       7Ch alternating with reads of 4 bytes. At RCB 64 they are of 136 and
+       200 bytes at 7Ch and a mix. Every read completes with its data, the pieces reach port 2 in
+       the order sent with the Length, Lower Address and Byte Count of the
+       splitting rule, port 7's partner gets back exactly its credits, and no
+       ERR_STATUS or discard counter of any port changes
+     - Passes (seed 1, 27,832 cycles)
    * - ``err_fatal_32h``
      - A message with code 32h from port 3's device, with CONTAIN_ENABLE 0,
        sets ERR_MSG_FATAL alone in ERR_STATUS without a logged header, and

@@ -137,8 +137,8 @@ not been measured.
 | Idle latency of a 64-byte posted write, 48 cycles or fewer | 35 cycles (met), 2 of them in the data link layer's write-through transmit path | `make latency` |
 | Link utilization at least 95% of the cycles with credits and traffic, every link, full peer-to-peer load | 16, 32, 64 and 128-byte TLPs 100%, 76, 140 and 268-byte TLPs 99.9%, 524-byte TLPs 99.8%, alternating 76 and 16-byte TLPs 99.8%, alternating 20 and 36-byte TLPs 100%, 68-byte TLPs 95.9% (met), 12-byte reads with alternating RO from three ports 44.3% (missed), each the worst link of its run | `make link-util` |
 | 384 MHz at the ASAP7 slow corner, `wk_sched` alone | 117,552 cells, 14,418 um2, worst setup slack +636 ps before placement (A1 to A3 iteration path +715 ps), no failing path | `make synth SYNTH_TOP=wk_sched` |
-| Same, `wk_voq` for a root-port input alone | 224,596 cells, 45,999 um2, worst setup slack +261.6 ps (port to flop, from `sched.grant_valid` into the ordering engine's posted departure count), +627.1 ps between flops (the write stage's commit into the count of stored TLPs), hold +61.7 ps, no failing path, with four reported words in each SECDED memory, on the RTL with the split path change and the completion reports | `make synth SYNTH_TOP=wk_voq SYNTH_PARAMS="INPUT 0"` |
-| Same, `wk_voq` for input 8 alone | 218,154 cells, 44,942 um2, worst setup slack +227.0 ps (from `sched.grant_valid` into the ordering engine's posted departure count), +306.0 ps between flops (the write stage's commit into the count of TLPs lost at a reinitialization), hold +61.7 ps, no failing path, with four reported words in each SECDED memory, on the RTL with the split path change and the completion reports | `make synth SYNTH_TOP=wk_voq SYNTH_PARAMS="INPUT 8"` |
+| Same, `wk_voq` for a root-port input alone | 225,323 cells, 46,054 um2, worst setup slack +277.4 ps (port to flop, from `sched.grant_valid` into the link memory), +569.1 ps between flops (the link memory's read pipeline into the discard count), hold +61.7 ps, no failing path, with four reported words in each SECDED memory, on the RTL with the split path kept within the link rate | `make synth SYNTH_TOP=wk_voq SYNTH_PARAMS="INPUT 0"` |
+| Same, `wk_voq` for input 8 alone | 217,911 cells, 44,966 um2, worst setup slack +215.4 ps (from `sched.grant_valid` into the link memory), +350.8 ps between flops (the write stage's commit into the count of TLPs lost at a reinitialization), hold +61.7 ps, no failing path, with four reported words in each SECDED memory, on the RTL with the split path kept within the link rate but before the pieces read a held copy of their header | `make synth SYNTH_TOP=wk_voq SYNTH_PARAMS="INPUT 8"` |
 | Same, `wk_reasm` for a root-port output alone | 97,246 cells, 15,621 um2, worst setup slack +533.7 ps with the pool scan (port to flop, from `reasm_valid` through the moved counts into the class discard count), +1,500 ps between flops, hold +61.7 ps, no failing path | `make synth SYNTH_TOP=wk_reasm SYNTH_PARAMS="OUTPUT 0"` |
 | Same, `wk_reasm` for output 8 alone | 103,914 cells, 16,437 um2, worst setup slack +693.0 ps with the pool scan (from the `contain.blocked` input to `dropped_q`), +1,030 ps from a register (the list head into the pool macros' write enable), hold +61.7 ps, no failing path | `make synth SYNTH_TOP=wk_reasm SYNTH_PARAMS="OUTPUT 8"` |
 | Same, `wk_host_bridge` alone | 282,559 cells, 50,492 um2, worst setup slack +482.9 ps (port to port through the AR room check), +624.5 ps between flops (the CPU read splitter's burst length into its request queue), hold +61.7 ps, no failing path, with each CPU write to a blocked port walked and counted | `make synth SYNTH_TOP=wk_host_bridge` |
@@ -188,7 +188,7 @@ Each line gives an open problem and its reason.
 - A root port's input store takes a one-beat TLP every two cycles, because its write path takes no beat in the cycle after one, so it keeps up with the receive stream but not with the link for 12-byte TLPs. The voq test `link_rate_12_byte`, which CI excuses by its two failure lines in `voq_KNOWN_MISS`, feeds 12-byte TLPs at the link rate of one every 1.95 cycles, and the skid queue gains a beat about every 40 TLPs and loses the first beat of TLP 274. The same stream of 16-byte TLPs (`link_rate_16_byte`) loses nothing. The store would lose beats only if the receive stream carried 12-byte TLPs faster than it does.
 - If both cells of one grant break the reassembly cell rules, the first one's chain is not recovered until the pool is reinitialized, and a stream of corrupted packed cells on both lanes can outrun the reassembly's discard-record queue. Both are reported as internal errors.
 - The data link layer still cuts a new packet short with a nullified closing beat when the egress leaves a gap inside it. The egress checker asserts that a started TLP never gaps while its port is unblocked, which holds in every output bench test.
-- A root port's input holds the beats of its link in an 8-beat skid queue while the splitter sends the last piece of a TLP, and its depth is shown by voq bench simulation over every split alignment at the Gen3 x4 rate, not proved. A 512-byte split TLP followed at once by another long TLP, both at one beat per cycle, overflows it, which the bound assertion `a_skid_takes_every_beat` reports. A Gen3 x4 link cannot deliver that rate.
+- A root port's input holds the beats of its link in an 8-beat skid queue while the splitter adds the header beats of a split TLP's pieces. That the split path needs fewer cycles than the link for every size and alignment comes from a count of the write path's cycle rules (the switch chapter, Splitting on entry), and is shown by simulation at the Gen3 x4 rate, not proved: the voq tests `split_align_link` and `split_follow_link` and the top tests `split_stream_link_rate` and `split_cpl_stream_link_rate`. The worst stream, three-DW writes of 140 bytes starting 4 bytes before a 128-byte boundary, leaves 0.6 cycles per TLP. Unit tests of streams over every length and alignment were written but are not in the project yet. Whether a 512-byte split TLP followed at once by another long TLP, both at one beat per cycle (faster than a Gen3 x4 link), still overflows the queue has not been run since the change.
 - A buffered CPU read also waits while the read buffer's 64 reservation records are held, even with buffer words free, because the records are reclaimed in allocation order.
 - A root port in FC_INIT1 has no time-out. The block takes every link down for 8,192 cycles after a block reset, so a partner never stays in DL_Active across it, but a fault that restarts one port's link state while its partner stays in DL_Active (an upset in the unprotected state register of the flow-control initialization) holds that port until software sets Link Disable or Secondary Bus Reset. A physical layer that takes longer than the hold to drop `link_up` leaves the same state, and a `link_up` that falls inside the hold after initialization starts an empty port-reset flush, which no test exercises because the testbench's physical layer drops `link_up` at once.
 - The CA completion of a DMA read raises its error event when it is formatted. If its port closes and reopens before the completion enters input 8, the completion is dropped but the error stays logged. No test covers it, and the tracker bench's random test does not mix dropped requests into its traffic.
