@@ -2026,10 +2026,11 @@ copy, at the next falling clock edge.
        74h, a mix with unaligned Lower Addresses, most of which split into
        a short piece, one of 128 bytes and a short piece, and 136 bytes at
        7Ch alternating with reads of 4 bytes. At RCB 64 they are of 136 and
-       200 bytes at 7Ch and a mix. Every read completes with its data, the pieces reach port 2 in
-       the order sent with the Length, Lower Address and Byte Count of the
-       splitting rule, port 7's partner gets back exactly its credits, and no
-       ERR_STATUS or discard counter of any port changes
+       200 bytes at 7Ch and a mix. Every read completes with its data, the
+       pieces reach port 2 in the order sent with the Length, Lower Address
+       and Byte Count of the splitting rule, port 7's partner gets back
+       exactly its credits, and no ERR_STATUS or discard counter of any port
+       changes
      - Passes (seed 1, 27,832 cycles)
    * - ``err_fatal_32h``
      - A message with code 32h from port 3's device, with CONTAIN_ENABLE 0,
