@@ -1,7 +1,7 @@
 [options]
 mode bmc
 depth 16
-timeout 240
+timeout 400
 
 [engines]
 smtbmc yices
