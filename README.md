@@ -181,7 +181,7 @@ Each line gives an open problem and its reason.
 - The root port is synthesized flat in `make synth`. With its submodules kept, the modport outputs that its ingress and egress leave unassigned become undriven output ports, which Yosys reports as 43 second drivers. None is a real driver, and `make synth SYNTH_TOP=wk_root_port` with the hierarchical unit configuration still stops at that check.
 - `make coverage` is not part of CI and was not run on the current RTL. Its last run (every unit bench and the top bench's CI tests) was on the RTL before the last merges, and the tracker bench's cover properties were bound after it, so their hits come from a coverage build of that bench alone.
 - The coverage target is missed for the test plan's cover points: most of them have no cover property yet, so `make coverage` measures only those that have one. `make coverage` fails on any miss of what it measures. `c_peer_pair` counts the 56 peer pairs as one point, because Verilator merges the cover properties of a generate loop.
-- Not proved formally: the IDO relaxation of the ordering engine (the proof would need the per-hash posted counts), the scheduler's merge and fill stages (a bounded run over three timeslots did not finish within its time bound), the tracker's bound of timeout plus one sweep (it needs the prescaler's depth), and the bound on a whole containment sequence, which is asserted only in simulation (`a_sequence_bound`). The tracker's exactly-once proof is bounded to 16 cycles and the containment turns proof to 26 cycles. Each proof rests on assumptions stated in the test plan. The tracker's proof ran past its former limit of 240 seconds in the last `.ci/run`, on a machine busy with other builds, with the same RTL and proof that finished within it in the run before. Run again there with a longer limit, it passed at depth 16 in 330 seconds, so its limit is now 400 seconds, below the 420 seconds that `make formal` allows any proof.
+- Not proved formally: the IDO relaxation of the ordering engine (the proof would need the per-hash posted counts), the scheduler's merge and fill stages (a bounded run over three timeslots did not finish within its time bound), the tracker's bound of timeout plus one sweep (it needs the prescaler's depth), and the bound on a whole containment sequence, which is asserted only in simulation (`a_sequence_bound`). The tracker's exactly-once proof is bounded to 16 cycles and the containment turns proof to 26 cycles. Each proof rests on assumptions stated in the test plan. The tracker's proof ran past its former limit of 240 seconds in the last `.ci/run`, on a machine busy with other builds, with the same RTL and proof that finished within it in the run before. Run again there with a longer limit, it passed at depth 16 in 330 and 389 seconds, so its limit is now 400 seconds, below the 420 seconds that `make formal` allows any proof.
 - A grant takes the first cell of the unit behind a head with one cell left only when that unit is eligible, its class stays selected and, for a one-cell unit, at most one more unit follows it, so a deep queue of one-cell TLPs moves one cell per grant until three units are left.
 - The three-entry bank write queues of a VOQ store are checked by an assertion under a random voq test (`two_cell_pack_random`) and with a one-beat TLP in a new cell every two cycles (`one_beat_fresh_cells`), not proven for the worst case.
 - The receive stream of a root port is slower than a Gen3 x4 link for 12-byte TLPs (three-DW reads and completions without data) and for DLLPs. Every packet starts a beat, so a 12-byte TLP takes two cycles against 1.95 of link time (20 bytes) and a DLLP one cycle against 0.78 (8 bytes). The dll test `rx_short_stream`, which CI excuses by its two failure lines in `dll_KNOWN_MISS`, took 4,195 cycles for 2,000 such TLPs and 195 UpdateFCs that the link carries in 4,052. Nothing is lost in simulation, because the physical layer model drops the rate it cannot spend and so holds the partner back, which a real link does not do. Every TLP of 16 bytes or more takes no more cycles on the stream than on the link.
