@@ -761,6 +761,39 @@ to the tracker, and any other TLP is expected on ``discard`` with port 8.
        short by a new start and then replayed. The cut copy returns nothing,
        and the replay returns PH 1 and its own data credits
      - Passes
+   * - ``split_stream_link``
+     - Streams of 30 back-to-back TLPs at the Gen3 x4 rate toward MPS 128:
+       writes at 7Ch of 136 bytes with a four-DW header and of 136, 140 and
+       160 bytes with a three-DW header, four-DW writes of 140 bytes at 78h
+       and 144 bytes at 74h, completions at Lower Address 7Ch of 136, 140 and
+       160 bytes at RCB 128 and of 136, 160, 200 and 204 bytes at RCB 64.
+       Then the 140-byte three-DW write alternating with a one-beat read
+       toward the same output, with a two-beat write toward another output,
+       or with both, and the 136-byte four-DW write and the 140-byte
+       completion at RCB 128 with both. Every TLP arrives in the pieces
+       expected (two or three), no beat is lost, and the credits return
+     - Passes (largest skid queue occupancy 3 of 8 beats, in the streams
+       with reads). Before the splitter planned the first piece from the
+       header beat, ``a_skid_takes_every_beat`` fired at the eighth write of
+       the first stream
+   * - ``split_stream_sweep``
+     - Streams of six identical back-to-back TLPs at the Gen3 x4 rate, each
+       started while the store holds 24 pieces or fewer, of writes with
+       three- and four-DW headers and of completions at RCB 64 and 128. At
+       MPS 128 they take every length from 33 to 72 DW at every DW offset
+       within the MPS (every Lower Address for completions). At MPS 256 they
+       take every length from 65 to 128 DW at a quarter of the offsets, those
+       equal modulo 4 to the length in DW divided by 4, so every offset and
+       every pairing of offset and length modulo 4 occurs. Then come 200
+       streams at MPS 128 of random kind, offset and length from 73 to 128
+       DW. MPS 512 is left out, because the ingress accepts no payload above
+       512 bytes. The pieces delivered equal the count from the splitting
+       rules, no beat is lost, and the credits return. The largest skid queue
+       occupancy is printed
+     - Passes (8,392 streams, 127,368 pieces, largest skid queue occupancy
+       2 of 8 beats). Before the splitter planned the first piece from the
+       header beat, ``a_skid_takes_every_beat`` fired at the fifth copy of a
+       144-byte three-DW write at 7Ch
    * - ``flush_ur``
      - Flush with each class queued, UR completion contents, arrivals for
        the blocked port

@@ -615,6 +615,18 @@ VOQ and ordering engine (voq)
      - A split write cut short by the link returns nothing, and its replay
        returns the credits of its own length
      - Exists
+   * - ``split_stream_link``
+     - Streams of 30 of the shortest TLPs that split into three pieces at MPS
+       128, alone and between one-beat reads and two-beat writes, at the Gen3
+       x4 rate, lose no beat and arrive in their pieces
+     - Exists
+   * - ``split_stream_sweep``
+     - Streams of six identical split TLPs at the Gen3 x4 rate, writes with
+       both header sizes and completions at both RCBs, every length from MPS
+       + 1 DW to 2 x MPS + 8 DW up to 128 DW, at every DW offset at MPS 128
+       and a quarter of them at MPS 256, lose no beat and arrive in their
+       pieces
+     - Exists
    * - ``credit_stall``
      - A head waiting STALL_LIMIT timeslots raises the stall event
      - Exists

@@ -4,6 +4,7 @@ voq_F := dv/voq/voq.f
 voq_TESTS := basic pack_rules pack_relaxation posted_pass_np ido_ro_pass continuation_credits \
   claim claim_until_grant credit_stall head_split split_write split_completion split_digest split_credit_burst \
   split_align_link split_align_beat split_follow_link split_follow_beat split_cut_replay \
+  split_stream_link split_stream_sweep \
   flush_ur reinit reinit_grant reject_release dbe_uerr host_admit_rate credit_return_idle mps_change \
   throughput scrub reset_mid random depart_kill two_cell_throughput two_cell_continuation \
   two_cell_flush two_cell_random two_cell_dbe two_cell_next_throughput two_cell_next_credits \

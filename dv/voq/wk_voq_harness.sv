@@ -376,6 +376,16 @@ module wk_voq_harness
   int lost_beats = 0;
   int tlp_starts = 0;
 
+  // largest skid queue occupancy of a root-port input, cleared by tests
+  int skid_peak = 0;
+
+  if (INPUT != HOST_PORT) begin : g_skid_peak
+    always @(posedge clk) begin
+      if (rst_n && int'(dut.u_write.g_port_ready.skid_count) > skid_peak)
+        skid_peak <= int'(dut.u_write.g_port_ready.skid_count);
+    end
+  end
+
   // the store takes beats once its free list is built
   task automatic set_feed(feed_e how);
     while (!tlp_in.ready) @(posedge clk);

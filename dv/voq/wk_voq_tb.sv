@@ -43,10 +43,12 @@ module wk_voq_tb;
       .WIDTH(WIDTH)
   ) u_upset ();
 
-  // watchdog
+  // watchdog, which a long test may extend
+  int watchdog_cycles = WATCHDOG;
+
   initial begin
-    repeat (WATCHDOG) @(posedge clk);
-    $fatal(1, "watchdog: test %s still running after %0d cycles", test, WATCHDOG);
+    while (h.cycle < watchdog_cycles) @(posedge clk);
+    $fatal(1, "watchdog: test %s still running after %0d cycles", test, watchdog_cycles);
   end
 
   function automatic longint addr_of(int serial);
@@ -686,6 +688,209 @@ module wk_voq_tb;
         end
       end
     end
+    h.check_discards();
+  endtask
+
+  // A split tlp in a stream is a write with a three- or four-dword header or
+  // a completion. Its offset is the dword of its start past a 4 KB boundary,
+  // or for a completion the dword of its lower address.
+  typedef enum int {
+    SPLIT_WRITE3,
+    SPLIT_WRITE4,
+    SPLIT_CPL
+  } split_kind_e;
+
+  function automatic voq_tlp split_copy(split_kind_e kind, int j, int dw, int len);
+    if (kind == SPLIT_CPL) return cpl_at(j, 7'(4 * dw), len);
+    return write_at(j, dw, len, kind == SPLIT_WRITE4);
+  endfunction
+
+  // Pieces of a split tlp counted apart from the scoreboard's model. The
+  // first piece of a write ends at a multiple of the mps, that of a
+  // completion at the last boundary within one mps of its start.
+  function automatic int piece_count(split_kind_e kind, int mps_dw, int rcb_dw, int dw, int len);
+    int first = mps_dw - dw % ((kind == SPLIT_CPL) ? rcb_dw : mps_dw);
+    if (len <= mps_dw) return 1;
+    return 1 + (len - first + mps_dw - 1) / mps_dw;
+  endfunction
+
+  // outputs at MPS 128 of the split streams, and a third one
+  localparam int STREAM_RCB64 = 5;
+  localparam int STREAM_RCB128 = 6;
+  localparam int STREAM_OTHER = 2;
+
+  // Copies of one split tlp back to back at the Gen3 x4 rate, optionally each
+  // followed by a one-beat read toward the same output and a two-beat write
+  // toward another. Every copy must arrive as the given number of pieces.
+  task automatic split_stream(split_kind_e kind, int j, int dw, int len, int pieces, bit read = 0,
+                              bit write = 0);
+    voq_tlp stream[$];
+    int delivered = h.delivered;
+    int copies = 30;
+    string between = "";
+    if (read) between = {between, ", reads"};
+    if (write) between = {between, ", writes"};
+    for (int n = 0; n < copies; n++) begin
+      stream.push_back(split_copy(kind, j, dw, len));
+      if (read) begin
+        int s = h.next_serial();
+        voq_tlp r = make_mrd(s, addr_of(s), 1 + s % 8);
+        r.dest = j;
+        stream.push_back(r);
+      end
+      if (write) stream.push_back(write_at(STREAM_OTHER, 0, 5, 0));
+    end
+    h.skid_peak = 0;
+    send_stream(stream, 0);
+    h.wait_drained();
+    $display("%s of %0d bytes at %0h toward %0d%s: %0d tlps and pieces delivered, skid peak %0d",
+             kind.name(), 4 * len, 4 * dw, j, between, h.delivered - delivered, h.skid_peak);
+    if (h.delivered - delivered != copies * (pieces + int'(read) + int'(write))) begin
+      h.fail($sformatf(
+             "%0d tlps delivered, %0d expected",
+             h.delivered - delivered,
+             copies * (pieces + int'(read) + int'(write))
+             ));
+    end
+  endtask
+
+  // Streams of the shortest tlps that split into three pieces at MPS 128,
+  // whose split path comes closest to the link rate.
+  task automatic t_split_stream_link();
+    h.set_feed(FEED_LINK);
+    h.mps[STREAM_RCB64] = MPS_128;
+    h.rcb128[STREAM_RCB64] = 0;
+    h.mps[STREAM_RCB128] = MPS_128;
+    h.rcb128[STREAM_RCB128] = 1;
+
+    // writes at 7Ch, 78h and 74h in pieces of 4 to 12 bytes, 128 and the rest
+    split_stream(SPLIT_WRITE4, STREAM_RCB64, 31, 34, 3);
+    split_stream(SPLIT_WRITE3, STREAM_RCB64, 31, 34, 3);
+    split_stream(SPLIT_WRITE3, STREAM_RCB64, 31, 35, 3);
+    split_stream(SPLIT_WRITE3, STREAM_RCB64, 31, 40, 3);
+    split_stream(SPLIT_WRITE4, STREAM_RCB64, 30, 35, 3);
+    split_stream(SPLIT_WRITE4, STREAM_RCB64, 29, 36, 3);
+
+    // Completions at lower address 7Ch. RCB 128 cuts them as the writes, and
+    // RCB 64 ends the first piece 68 bytes in.
+    split_stream(SPLIT_CPL, STREAM_RCB128, 31, 34, 3);
+    split_stream(SPLIT_CPL, STREAM_RCB128, 31, 35, 3);
+    split_stream(SPLIT_CPL, STREAM_RCB128, 31, 40, 3);
+    split_stream(SPLIT_CPL, STREAM_RCB64, 31, 34, 2);
+    split_stream(SPLIT_CPL, STREAM_RCB64, 31, 40, 2);
+    split_stream(SPLIT_CPL, STREAM_RCB64, 31, 50, 3);
+    split_stream(SPLIT_CPL, STREAM_RCB64, 31, 51, 3);
+
+    // split tlps between short unsplit ones
+    split_stream(SPLIT_WRITE3, STREAM_RCB64, 31, 35, 3, 1, 0);
+    split_stream(SPLIT_WRITE3, STREAM_RCB64, 31, 35, 3, 0, 1);
+    split_stream(SPLIT_WRITE3, STREAM_RCB64, 31, 35, 3, 1, 1);
+    split_stream(SPLIT_WRITE4, STREAM_RCB64, 31, 34, 3, 1, 1);
+    split_stream(SPLIT_CPL, STREAM_RCB128, 31, 35, 3, 1, 1);
+    h.check_returns();
+    h.check_discards();
+  endtask
+
+  // The sweep streams six copies of each tlp and starts a stream only while
+  // the store holds 24 pieces or fewer, as the ingress credits would hold the
+  // link partner back.
+  localparam int SWEEP_COPIES = 6;
+  localparam int SWEEP_BACKLOG = 24;
+  localparam int SWEEP_LONG = 200;
+  localparam int SWEEP_WATCHDOG = 4000000;
+
+  // outputs by mps (128, 256) and completion boundary (64, 128)
+  localparam int SWEEP_OUTPUT[2][2] = '{'{5, 6}, '{1, 2}};
+
+  int sweep_streams = 0;
+  int sweep_pieces = 0;
+  int sweep_peak = 0;
+  string sweep_worst = "";
+
+  task automatic sweep_stream(split_kind_e kind, int mps_dw, int rcb_dw, int dw, int len);
+    int j = SWEEP_OUTPUT[mps_dw/64][rcb_dw/32];
+    voq_tlp stream[$];
+    for (int n = 0; n < SWEEP_COPIES; n++) stream.push_back(split_copy(kind, j, dw, len));
+    while (h.pending_total() > SWEEP_BACKLOG) @(posedge clk);
+    h.skid_peak = 0;
+    send_stream(stream, 0, 0);
+    repeat (2) @(posedge clk);
+    sweep_streams++;
+    sweep_pieces += SWEEP_COPIES * piece_count(kind, mps_dw, rcb_dw, dw, len);
+    if (h.skid_peak > sweep_peak) begin
+      sweep_peak  = h.skid_peak;
+      sweep_worst = $sformatf("%s of %0d bytes at %0h", kind.name(), 4 * len, 4 * dw);
+    end
+  endtask
+
+  // Every length from MPS + 1 DW to 2 x MPS + 8 DW that the ingress accepts
+  // (512 bytes at most), at MPS 128 and 256, as writes with both header
+  // sizes and completions at both boundaries. Every offset within the mps
+  // is taken at MPS 128 (every lower address for completions). At MPS 256 a
+  // quarter of them are, those equal modulo 4 to the length in dwords over
+  // 4, so every offset and every pairing of offset and length modulo 4
+  // occurs. Random longer tlps at MPS 128 follow. No length splits at MPS 512.
+  task automatic t_split_stream_sweep();
+    int made = h.pieces_made;
+    int delivered = h.delivered;
+    int largest = 0;
+    watchdog_cycles = SWEEP_WATCHDOG;
+    h.set_feed(FEED_LINK);
+    for (int m = 0; m < 2; m++) begin
+      for (int r = 0; r < 2; r++) begin
+        h.mps[SWEEP_OUTPUT[m][r]] = (m == 0) ? MPS_128 : MPS_256;
+        h.rcb128[SWEEP_OUTPUT[m][r]] = 1'(r);
+      end
+    end
+
+    for (int m = 0; m < 2; m++) begin
+      int mps_dw = 32 << m;
+      for (int group = 0; group < 4; group++) begin
+        split_kind_e kind = (group < 2) ? split_kind_e'(group) : SPLIT_CPL;
+        int rcb_dw = (group == 3) ? 32 : 16;
+        int offsets = (kind == SPLIT_CPL) ? 32 : mps_dw;
+        int first_stream = sweep_streams;
+        sweep_peak  = 0;
+        sweep_worst = "";
+        for (
+            int len = mps_dw + 1; len <= 2 * mps_dw + 8 && len <= MAX_PAYLOAD_BYTES / 4; len++
+        ) begin
+          for (int dw = 0; dw < offsets; dw++) begin
+            if (m == 1 && dw % 4 != len / 4 % 4) continue;
+            sweep_stream(kind, mps_dw, rcb_dw, dw, len);
+          end
+        end
+        $display("MPS %0d %s%s: %0d streams, skid peak %0d, first reached by %s", 4 * mps_dw,
+                 kind.name(), (kind == SPLIT_CPL) ? $sformatf(" RCB %0d", 4 * rcb_dw) : "",
+                 sweep_streams - first_stream, sweep_peak, sweep_worst);
+        if (sweep_peak > largest) largest = sweep_peak;
+      end
+    end
+
+    begin
+      int first_stream = sweep_streams;
+      sweep_peak  = 0;
+      sweep_worst = "";
+      for (int n = 0; n < SWEEP_LONG; n++) begin
+        int group = $urandom % 4;
+        split_kind_e kind = (group < 2) ? split_kind_e'(group) : SPLIT_CPL;
+        sweep_stream(kind, 32, (group == 3) ? 32 : 16, $urandom % 32,
+                     73 + $urandom % (MAX_PAYLOAD_BYTES / 4 - 72));
+      end
+      $display("MPS 128 random longer: %0d streams, skid peak %0d, first reached by %s",
+               sweep_streams - first_stream, sweep_peak, sweep_worst);
+      if (sweep_peak > largest) largest = sweep_peak;
+    end
+
+    h.wait_drained(100000);
+    $display(
+        "%0d streams, %0d pieces expected, %0d made by the model, %0d delivered, %0d beats lost, skid peak %0d of 8",
+        sweep_streams, sweep_pieces, h.pieces_made - made, h.delivered - delivered, h.lost_beats,
+        largest);
+    if (h.pieces_made - made != sweep_pieces || h.delivered - delivered != sweep_pieces) begin
+      h.fail("pieces delivered differ from the count of the splitting rules");
+    end
+    h.check_returns();
     h.check_discards();
   endtask
 
@@ -1828,7 +2033,7 @@ module wk_voq_tb;
   // A stream is queued whole, so the driver starts each tlp in the cycle after
   // the one before when its feed allows. A send waits for its tlp to leave,
   // which puts an idle cycle or two between tlps.
-  task automatic send_stream(voq_tlp stream[$], int gap);
+  task automatic send_stream(voq_tlp stream[$], int gap, bit report = 1);
     int first;
     int starts = h.tlp_starts;
     foreach (stream[n]) begin
@@ -1838,8 +2043,10 @@ module wk_voq_tb;
     while (h.tlp_starts == starts) @(posedge clk);
     first = h.cycle;
     while (!stream[stream.size()-1].sent) @(posedge clk);
-    $display("%0d tlps started in %0d cycles, %0d beats lost", stream.size(), h.cycle - first,
-             h.lost_beats);
+    if (report) begin
+      $display("%0d tlps started in %0d cycles, %0d beats lost", stream.size(), h.cycle - first,
+               h.lost_beats);
+    end
   endtask
 
   // One-beat tlps of 12 or 16 bytes toward the outputs in turn, each taking
@@ -1965,6 +2172,8 @@ module wk_voq_tb;
       "split_follow_link": t_split_follow_link();
       "split_follow_beat": t_split_follow_beat();
       "split_cut_replay": t_split_cut_replay();
+      "split_stream_link": t_split_stream_link();
+      "split_stream_sweep": t_split_stream_sweep();
       "credit_return_idle": t_credit_return_idle();
       "flush_ur": t_flush();
       "ur_ido": t_ur_ido();
