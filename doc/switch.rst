@@ -269,7 +269,8 @@ The split path therefore needs fewer cycles than the link for every TLP of a
 stream, and the skid queue holds only the beats that arrive while the splitter
 sends header beats within one TLP. The same holds when split TLPs alternate
 with short unsplit ones, which wait for the pieces to commit but take fewer
-cycles than the link needs for them.
+cycles than the link needs for them. The voq tests ``split_stream_link`` and
+``split_stream_sweep`` send such streams at the Gen3 x4 rate.
 
 Packing
 -------
@@ -1028,6 +1029,8 @@ Limits
   link delivering beats no faster than Gen3 x4 allows, because the ingress
   cannot be held back. Each piece of a split TLP adds a header beat, so split
   TLPs that arrive faster than a Gen3 x4 link delivers them can overflow it.
+  At one beat per cycle, two split 512-byte writes back to back overflow it,
+  while one followed by an unsplit 512-byte write fills seven beats.
 * The index of a host request whose header beat had a double-bit error at
   input 8 stays out of allocation until input 8 next holds no host request.
   The request itself ends at its timeout.

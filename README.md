@@ -188,7 +188,7 @@ Each line gives an open problem and its reason.
 - A root port's input store takes a one-beat TLP every two cycles, because its write path takes no beat in the cycle after one, so it keeps up with the receive stream but not with the link for 12-byte TLPs. The voq test `link_rate_12_byte`, which CI excuses by its two failure lines in `voq_KNOWN_MISS`, feeds 12-byte TLPs at the link rate of one every 1.95 cycles, and the skid queue gains a beat about every 40 TLPs and loses the first beat of TLP 274. The same stream of 16-byte TLPs (`link_rate_16_byte`) loses nothing. The store would lose beats only if the receive stream carried 12-byte TLPs faster than it does.
 - If both cells of one grant break the reassembly cell rules, the first one's chain is not recovered until the pool is reinitialized, and a stream of corrupted packed cells on both lanes can outrun the reassembly's discard-record queue. Both are reported as internal errors.
 - The data link layer still cuts a new packet short with a nullified closing beat when the egress leaves a gap inside it. The egress checker asserts that a started TLP never gaps while its port is unblocked, which holds in every output bench test.
-- A root port's input holds the beats of its link in an 8-beat skid queue while the splitter adds the header beats of a split TLP's pieces. That the split path needs fewer cycles than the link for every size and alignment comes from a count of the write path's cycle rules (the switch chapter, Splitting on entry), and is shown by simulation at the Gen3 x4 rate, not proved: the voq tests `split_align_link` and `split_follow_link` and the top tests `split_stream_link_rate` and `split_cpl_stream_link_rate`. The worst stream, three-DW writes of 140 bytes starting 4 bytes before a 128-byte boundary, leaves 0.6 cycles per TLP. No test sends a stream of every length at every alignment. Whether a 512-byte split TLP followed at once by another long TLP, both at one beat per cycle (faster than a Gen3 x4 link), still overflows the queue has not been run since the change.
+- A root port's input holds the beats of its link in an 8-beat skid queue while the splitter adds the header beats of a split TLP's pieces. That the split path needs fewer cycles than the link for every size and alignment comes from a count of the write path's cycle rules (the switch chapter, Splitting on entry), and is shown by simulation at the Gen3 x4 rate, not proved: the voq test `split_stream_sweep` sends streams of six identical TLPs of every length from 33 to 72 DW at every offset at MPS 128, of 65 to 128 DW at a quarter of the offsets at MPS 256, and 200 random longer ones at MPS 128, with at most 2 of the 8 beats held, and `split_stream_link` and the top tests `split_stream_link_rate` and `split_cpl_stream_link_rate` send streams of 30 of the shortest three-piece TLPs. The worst stream, three-DW writes of 140 bytes starting 4 bytes before a 128-byte boundary, leaves 0.6 cycles per TLP. At one beat per cycle, faster than a Gen3 x4 link delivers, a 512-byte split TLP followed at once by a 512-byte unsplit one fills 7 of the 8 beats, and two split 512-byte TLPs back to back, or a split TLP followed by a short and a long one, overflow the queue and lose beats, which the bound assertion `a_skid_takes_every_beat` reports. These cases were run in a copy of the voq bench and are not tests of the project.
 - A buffered CPU read also waits while the read buffer's 64 reservation records are held, even with buffer words free, because the records are reclaimed in allocation order.
 - A root port in FC_INIT1 has no time-out. The block takes every link down for 8,192 cycles after a block reset, so a partner never stays in DL_Active across it, but a fault that restarts one port's link state while its partner stays in DL_Active (an upset in the unprotected state register of the flow-control initialization) holds that port until software sets Link Disable or Secondary Bus Reset. A physical layer that takes longer than the hold to drop `link_up` leaves the same state, and a `link_up` that falls inside the hold after initialization starts an empty port-reset flush, which no test exercises because the testbench's physical layer drops `link_up` at once.
 - The CA completion of a DMA read raises its error event when it is formatted. If its port closes and reopens before the completion enters input 8, the completion is dropped but the error stays logged. No test covers it, and the tracker bench's random test does not mix dropped requests into its traffic.
