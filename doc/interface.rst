@@ -299,9 +299,28 @@ sequence number 0 (bytes 00h 00h 00h 00h) has CRC bytes B3h 62h.
 Receive and transmit streams
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``rx_valid`` marks a beat, and the block takes each beat presented.
-Idle cycles may appear between the beats of one packet, because the physical
-layer model delivers beats at the link rate. A beat with ``rx_sop`` set while a
+``rx_valid`` marks a beat, and the block takes each beat presented, in every
+cycle if need be. The physical layer passes on what the link delivers and
+cannot hold its link partner back. Because each packet starts a beat, the
+stream carries a DLLP in one cycle and a 12-byte TLP in two, while a Gen3 x4
+link delivers them in 0.78 and 1.95 cycles (8 and 20 bytes at 10.26 bytes per
+cycle). The physical layer therefore holds the link data that it has received
+and not yet presented, at most 384 bytes counted with 2 bytes of framing per
+packet, and presents a beat in every cycle while it holds a whole beat or the
+end of a packet. Idle cycles, also between the beats of one packet, appear only
+when it holds neither. A run of packets back to back at Gen3 x4 fills the hold
+by about 2.3 bytes for each DLLP and 0.5 bytes for each 12-byte TLP, and every
+longer packet empties it, so the hold reaches its bound only after about 170
+DLLPs or 740 TLPs of 12 bytes with nothing longer between them.
+
+The packet that would take the hold past 384 bytes is lost, with every packet
+after it that the link delivers before the physical layer has retrained the
+link, as after a receiver error. The packets held whole are still presented.
+The data link layer then finds the next TLP ahead of NEXT_RCV_SEQ and sends a
+Nak, so the partner replays the lost TLPs, and the partner sends its DLLPs
+again in its own time.
+
+A beat with ``rx_sop`` set while a
 packet is still open ends the open packet, which is dropped as a bad TLP or a
 bad DLLP. The receive stream of a port is ignored while the port is in
 DL_Inactive.

@@ -36,6 +36,9 @@ module wk_lp_phy
   localparam int LANE_RATE[3] = '{651, 1302, 2564};
   localparam int FRAMING = 2;
   localparam int RETRAIN_CYCLES = 24;
+  // link data, framing included, that the physical layer may hold behind the
+  // receive stream (interface specification, Receive and transmit streams)
+  localparam int RX_HOLD_BYTES = 384;
 
   typedef enum int {
     PHY_DOWN,
@@ -48,9 +51,11 @@ module wk_lp_phy
   int count;
   int rx_budget;
   int tx_budget;
-  packet_t rx_packet;
+  packet_t rx_pending[$];
+  int rx_pending_bytes;
+  int rx_overflow_count;
+  int rx_overflow_handled;
   int rx_offset;
-  bit rx_open;
   bytes_t tx_bytes;
   bit tx_open;
   wk_pkt_e tx_open_type;
@@ -75,6 +80,7 @@ module wk_lp_phy
     if (!rst_n) begin
       state <= PHY_DOWN;
       count <= 0;
+      rx_overflow_handled <= 0;
       link_up <= 1'b0;
       link_rate <= RATE_GEN3;
       link_width <= WIDTH_X4;
@@ -83,6 +89,7 @@ module wk_lp_phy
       port_state.phy_up = state == PHY_UP || state == PHY_RETRAINING;
       case (state)
         PHY_DOWN: begin
+          rx_overflow_handled <= rx_overflow_count;
           if (port_state.train && !link_disable) begin
             state <= PHY_TRAINING;
             count <= port_state.train_cycles;
@@ -102,9 +109,11 @@ module wk_lp_phy
             state   <= PHY_DOWN;
             link_up <= 1'b0;
             port_state.link_downs++;
-          end else if (state == PHY_UP && (link_retrain || port_state.retrain_request)) begin
+          end else if (state == PHY_UP && (link_retrain || port_state.retrain_request ||
+                                           rx_overflow_count != rx_overflow_handled)) begin
             state <= PHY_RETRAINING;
             count <= RETRAIN_CYCLES;
+            rx_overflow_handled <= rx_overflow_count;
             port_state.retrain_request = 1'b0;
             port_state.retrains++;
           end else if (state == PHY_RETRAINING) begin
@@ -120,54 +129,110 @@ module wk_lp_phy
     end
   end
 
-  // partner to block, paced by the link rate
+  function automatic void take_packet(packet_t packet);
+    rx_pending.push_back(packet);
+    rx_pending_bytes += packet.bytes.size() + FRAMING;
+  endfunction
+
+  // Partner to block. The link carries the partner's packets back to back at
+  // its rate and is never held back. What it has carried and the stream has not
+  // yet presented is the hold, which the interface specification bounds at
+  // RX_HOLD_BYTES. A beat is presented once the link has carried its bytes, so
+  // behind a run of packets that the stream carries slower than the link, beats
+  // follow one per cycle until the hold is empty. A packet that would fill the
+  // hold past its bound is lost with every packet after it on the link, and the
+  // link retrains, as after a receiver error.
   always @(posedge clk) begin
     wk_lp_port port_state;
     port_state = lp[port];
     rx_valid <= 1'b0;
     rx_sop   <= 1'b0;
     rx_eop   <= 1'b0;
+    if (!rst_n) begin
+      rx_overflow_count <= 0;
+    end
     if (!rst_n || state == PHY_DOWN || state == PHY_TRAINING) begin
       rx_budget <= 0;
-      rx_open = 1'b0;
+      rx_pending.delete();
+      rx_pending_bytes = 0;
+      rx_offset = 0;
       port_state.clear_queues();
     end else begin
-      int cost;
       int budget;
-      budget = rx_budget + rate_milli();
-      if (!rx_open && state == PHY_UP && port_state.to_block.size() != 0) begin
-        rx_packet = port_state.to_block.pop_front();
-        rx_offset = 0;
-        rx_open   = 1'b1;
-      end
-      port_state.tx_busy = rx_open;
-      if (rx_open && state == PHY_UP) begin
-        automatic int remaining = rx_packet.bytes.size() - rx_offset;
+      int hold;
+      bit link_carries;
+
+      // the link carries nothing while it retrains, and what it holds still leaves
+      link_carries = state == PHY_UP && rx_overflow_count == rx_overflow_handled;
+      budget = rx_budget + (link_carries ? rate_milli() : 0);
+
+      // the next packet goes onto the link once the last has left the stream
+      if (link_carries && rx_pending.size() == 0 && port_state.to_block.size() != 0)
+        take_packet(port_state.to_block.pop_front());
+
+      if (rx_pending.size() != 0) begin
+        automatic int remaining = rx_pending[0].bytes.size() - rx_offset;
         automatic int beat_bytes = remaining > BEAT_BYTES ? BEAT_BYTES : remaining;
-        cost = 1000 * (beat_bytes + (rx_offset == 0 ? FRAMING : 0));
-        if (budget >= cost) begin
+        automatic int cost = beat_bytes + (rx_offset == 0 ? FRAMING : 0);
+        if (budget >= 1000 * cost) begin
           logic [BEAT_W-1:0] beat;
           beat = '0;
-          for (int k = 0; k < beat_bytes; k++) beat[8*k+:8] = rx_packet.bytes[rx_offset+k];
+          for (int k = 0; k < beat_bytes; k++) beat[8*k+:8] = rx_pending[0].bytes[rx_offset+k];
           rx_valid <= 1'b1;
           rx_data <= beat;
           rx_sop <= rx_offset == 0;
-          rx_eop <= remaining <= BEAT_BYTES && !rx_packet.cut;
-          rx_type <= rx_packet.dllp ? PKT_DLLP : PKT_TLP;
+          rx_eop <= remaining <= BEAT_BYTES && !rx_pending[0].cut;
+          rx_type <= rx_pending[0].dllp ? PKT_DLLP : PKT_TLP;
           rx_nbytes <= NBYTES_W'(beat_bytes);
-          budget -= cost;
+          budget -= 1000 * cost;
+          rx_pending_bytes -= cost;
           rx_offset += beat_bytes;
-          if (rx_offset >= rx_packet.bytes.size()) begin
-            rx_open = 1'b0;
-            if (!rx_packet.dllp && !rx_packet.cut) port_state.last_rx_eop_cycle = cycle + 1;
-            if (rx_packet.tlp != null) rx_packet.tlp.rx_done = cycle + 1;
+          if (rx_offset >= rx_pending[0].bytes.size()) begin
+            if (!rx_pending[0].dllp && !rx_pending[0].cut)
+              port_state.last_rx_eop_cycle = cycle + 1;
+            if (rx_pending[0].tlp != null) rx_pending[0].tlp.rx_done = cycle + 1;
+            void'(rx_pending.pop_front());
+            rx_offset = 0;
           end
         end
       end
-      port_state.tx_busy = rx_open;
 
-      // cap what is carried, not what is spent, so a beat every cycle keeps the full rate
-      if (budget > 1000 * (BEAT_BYTES + FRAMING)) budget = 1000 * (BEAT_BYTES + FRAMING);
+      // Link time beyond a one-beat start carries the packets that the partner
+      // has sent, back to back, and an idle link banks no more than that start.
+      while (link_carries && port_state.to_block.size() != 0 &&
+             budget > 1000 * (BEAT_BYTES + FRAMING) && budget >= 1000 * rx_pending_bytes)
+        take_packet(port_state.to_block.pop_front());
+      if (budget > 1000 * (BEAT_BYTES + FRAMING) && budget > 1000 * rx_pending_bytes)
+        budget = 1000 * (BEAT_BYTES + FRAMING) > 1000 * rx_pending_bytes ?
+            1000 * (BEAT_BYTES + FRAMING) : 1000 * rx_pending_bytes;
+
+      hold = budget < 1000 * rx_pending_bytes ? budget : 1000 * rx_pending_bytes;
+      if (hold > port_state.rx_hold_peak) port_state.rx_hold_peak = hold;
+      if (hold > 1000 * RX_HOLD_BYTES) begin
+        // keep the packets that fit the hold whole, lose the one that crosses it
+        int kept = 0;
+        int carried = 1000 * RX_HOLD_BYTES;
+        int index = 0;
+        while (index < rx_pending.size()) begin
+          automatic int size = rx_pending[index].bytes.size() + FRAMING -
+              (index == 0 && rx_offset != 0 ? rx_offset + FRAMING : 0);
+          if (1000 * size > carried) break;
+          carried -= 1000 * size;
+          kept += size;
+          index++;
+        end
+        while (rx_pending.size() > index) begin
+          if (rx_pending[$].dllp) port_state.rx_lost_dllps++;
+          else port_state.rx_lost_tlps++;
+          void'(rx_pending.pop_back());
+        end
+        if (index == 0) rx_offset = 0;
+        rx_pending_bytes = kept;
+        budget = 1000 * kept;
+        port_state.rx_overflows++;
+        rx_overflow_count <= rx_overflow_count + 1;
+      end
+      port_state.tx_busy = rx_pending.size() != 0;
       rx_budget <= budget;
     end
   end

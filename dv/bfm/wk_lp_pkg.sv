@@ -25,6 +25,13 @@ package wk_lp_pkg;
     int link_downs;
     int retrains;
     packet_t to_block[$];
+
+    // the most link data, in thousandths of a byte, held behind the receive
+    // stream, and the times the hold would have passed its bound
+    int rx_hold_peak;
+    int rx_overflows;
+    int rx_lost_tlps;
+    int rx_lost_dllps;
     packet_t from_block[$];
     bit tx_busy;
 
