@@ -310,15 +310,15 @@ packet, and presents a beat in every cycle while it holds a whole beat or the
 end of a packet. Idle cycles, also between the beats of one packet, appear only
 when it holds neither. A run of packets back to back at Gen3 x4 fills the hold
 by about 2.3 bytes for each DLLP and 0.5 bytes for each 12-byte TLP, and every
-longer packet empties it, so the hold reaches its bound only after about 170
-DLLPs or 740 TLPs of 12 bytes with nothing longer between them.
+TLP of 16 bytes or more drains it, so the hold reaches its bound only after
+about 160 DLLPs or 700 TLPs of 12 bytes with nothing longer between them.
 
 The packet that would take the hold past 384 bytes is lost, with every packet
 after it that the link delivers before the physical layer has retrained the
 link, as after a receiver error. The packets held whole are still presented.
 The data link layer then finds the next TLP ahead of NEXT_RCV_SEQ and sends a
-Nak, so the partner replays the lost TLPs, and the partner sends its DLLPs
-again in its own time.
+Nak, or the partner's replay timer expires when no TLP follows, so the partner
+replays the lost TLPs. It sends lost DLLPs again in its own time.
 
 A beat with ``rx_sop`` set while a
 packet is still open ends the open packet, which is dropped as a bad TLP or a

@@ -117,6 +117,8 @@ module wk_lp_phy
             port_state.retrain_request = 1'b0;
             port_state.retrains++;
           end else if (state == PHY_RETRAINING) begin
+            // an overflow found as the retrain began needs no second one
+            rx_overflow_handled <= rx_overflow_count;
             if (count == 0) begin
               state <= PHY_UP;
               link_rate <= port_state.rate;
@@ -210,9 +212,9 @@ module wk_lp_phy
       if (hold > port_state.rx_hold_peak) port_state.rx_hold_peak = hold;
       if (hold > 1000 * RX_HOLD_BYTES) begin
         // keep the packets that fit the hold whole, lose the one that crosses it
-        int kept = 0;
-        int carried = 1000 * RX_HOLD_BYTES;
-        int index = 0;
+        automatic int kept = 0;
+        automatic int carried = 1000 * RX_HOLD_BYTES;
+        automatic int index = 0;
         while (index < rx_pending.size()) begin
           automatic int size = rx_pending[index].bytes.size() + FRAMING -
               (index == 0 && rx_offset != 0 ? rx_offset + FRAMING : 0);
@@ -244,7 +246,7 @@ module wk_lp_phy
     if (!rst_n || state == PHY_DOWN || state == PHY_TRAINING) begin
       // a tlp cut off by the link going down is reported with the header bytes that arrived
       if (rst_n && tx_open && tx_open_type == PKT_TLP && tx_bytes.size() >= BEAT_BYTES) begin
-        wk_tlp cut = new();
+        automatic wk_tlp cut = new();
         for (int k = 2; k < tx_bytes.size(); k++) cut.b.push_back(tx_bytes[k]);
         cut.port = port;
         cut.seen = cycle;
