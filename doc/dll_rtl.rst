@@ -263,7 +263,9 @@ that every replayed packet is bit for bit its first whole transmission, checks
 the LCRC and CRC of everything the block sends against the bit-serial
 CRCs of ``wk_tb_pkg``, which the partner bench checks against the
 specification's examples, checks that no whole nullified packet carries a
-good LCRC, and can inject Ack and Nak DLLPs between the partner's packets.
+good LCRC, and can inject Ack and Nak DLLPs between the partner's packets. It
+also applies the receive rules of the interface specification to the stream
+presented to the block, which gives the Naks and ERR_BAD_TLP events to expect.
 ``dv/chk/wk_dll_chk.sv`` holds the assertions on the transmit handshake, the
 packet structure of both streams, the buffer and unacknowledged limits, the
 replay rules and the drop report, which must come exactly once per entry to
@@ -291,11 +293,34 @@ DL_Inactive, in its second cycle, with the whole count.
      - 2,000 reads of 12 bytes from the partner, back to back at Gen3 x4,
        must cross the receive stream within the link time of their packets
        and of the partner's DLLPs (20 and 8 bytes each at 10.256 bytes per
-       cycle), and all must reach the ingress. It fails. Every packet starts
-       a beat, so a 12-byte TLP takes two cycles and a DLLP one, and the 2,000
-       TLPs and 195 UpdateFCs took 4,195 cycles against 4,052 of link time.
-       None was lost, because the physical layer model drops the rate it
-       cannot spend
+       cycle), and all must reach the ingress once and in order, with the
+       Naks and ERR_BAD_TLP events that the receive rules give. It fails.
+       Every packet starts a beat, so a 12-byte TLP takes two cycles and a
+       DLLP one, and the first 2,000 TLP packets and 195 UpdateFCs on the
+       stream took 4,195 cycles against 4,052 of link time. The physical
+       layer holds the difference and passes its bound five times. It loses
+       7 TLPs there, the block discards the 50 that arrive ahead of them
+       with five Naks, and the partner's 57 replays deliver every read
+   * - ``rx_hold_catch_up``
+     - 64 UpdateFC-P DLLPs, each raising the posted data limit by 4 credits,
+       followed at once by 60 TLPs (a 12-byte read and writes of 1, 8, 35, 16
+       and 3 DW in turn). The physical layer's hold must reach 120 bytes and
+       stay within its bound, and the beats must follow in consecutive cycles
+       until the stream, counted from its first DLLP, is less than a beat and
+       its framing behind the link. Every TLP reaches the ingress once and in
+       order, the 64 limits are taken in order, and no Nak, replay or error
+       occurs
+   * - ``rx_hold_overflow``
+     - 150 UpdateFC-P DLLPs that repeat the granted limit, then 200 reads of
+       12 bytes and 30 TLPs of the sizes above, take the hold past its bound.
+       At least one TLP must be lost, the link must retrain once for each
+       overflow and stay up, and the block's Naks and ERR_BAD_TLP events must
+       equal those that the receive rules give for the stream presented. The
+       partner replays, every TLP reaches the ingress once and in order,
+       every UpdateFC presented is taken, and no replay discard or other
+       error is reported. On seed 1 the hold passes its bound once, one TLP
+       is lost, one Nak and 11 ERR_BAD_TLP events follow and the partner
+       replays 12 TLPs
    * - ``fc_init``
      - Partner limits from InitFC, infinite completion data, our advertised
        values at the partner, InitFC resent, link status

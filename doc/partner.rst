@@ -34,12 +34,23 @@ cycle and spends the bytes of each beat plus 2 bytes of framing per packet.
    * - Gen3
      - 2.564
 
-Gen3 x4 therefore carries 10.26 bytes, or 0.64 full beats, per cycle. Packets
-from the partner reach the block beat by beat. ``tx_ready`` toward the block
-follows the same budget, and packets from the block are passed on whole. A
-packet that ends with ``tx_nullify`` is marked nullified. The model reports an
-error when ``tx_valid`` falls inside a packet, when a stalled beat changes,
-when ``tx_nbytes`` is out of range or when a byte beyond it is not zero.
+Gen3 x4 therefore carries 10.26 bytes, or 0.64 full beats, per cycle.
+
+The link carries the partner's packets back to back and never holds the
+partner back. A beat is presented to the block once the link has carried its
+bytes, so the model holds what the link has carried and the receive stream
+has not yet presented, and it presents a beat in every cycle while it holds
+one. The hold is bounded at 384 bytes (Interface specification, section
+"Receive and transmit streams"). The packet that would take it past the
+bound is lost together with every packet already on the link behind it, the
+packets held whole are still presented, and the link retrains for 24 cycles
+in which it carries nothing.
+
+``tx_ready`` toward the block follows the same budget, and packets from the
+block are passed on whole. A packet that ends with ``tx_nullify`` is marked
+nullified. The model reports an error when ``tx_valid`` falls inside a packet,
+when a stalled beat changes, when ``tx_nbytes`` is out of range or when a byte
+beyond it is not zero.
 
 .. list-table::
    :header-rows: 1
@@ -54,12 +65,17 @@ when ``tx_nbytes`` is out of range or when a byte beyond it is not zero.
    * - ``rate``, ``width``
      - Speed taken at the next training or retraining
    * - ``retrain_request``
-     - Retrains once. ``link_up`` stays high and neither direction moves for
-       24 cycles, then the new speed applies
+     - Retrains once. ``link_up`` stays high and the link carries nothing in
+       either direction for 24 cycles, then the new speed applies. Beats held
+       behind the receive stream are still presented
 
 ``link_disable`` from the block takes the link down for as long as it is high,
 and a ``link_retrain`` pulse retrains at the speed last set. Link downs and
-retrains are counted in ``link_downs`` and ``retrains``.
+retrains are counted in ``link_downs`` and ``retrains``. ``rx_hold_peak`` is
+the largest hold in thousandths of a byte. It is taken before a lost packet
+is removed, so it lies just above the bound after an overflow.
+``rx_overflows`` counts the overflows of the bound, and ``rx_lost_tlps`` and
+``rx_lost_dllps`` count the packets lost at them.
 
 Data link layer
 ---------------
@@ -189,10 +205,11 @@ boundaries.
        partner are each seen exactly. Traffic with 10% of the DLLPs dropped
        or repeated still completes with every byte right
    * - ``link``
-     - A retrain to Gen2 x2 under traffic keeps ``link_up`` high, sends no
-       beat for at least 20 cycles and takes effect. ``link_disable`` takes
-       the link and the data link layer down within 4 cycles, and the link
-       trains again at Gen3 x4 when it is released
+     - A retrain to Gen2 x2 under traffic keeps ``link_up`` high and takes
+       effect after at least 20 cycles, in which the partner presents at
+       most the 384 bytes it held, in consecutive cycles, and then nothing.
+       ``link_disable`` takes the link and the data link layer down within 4
+       cycles, and the link trains again at Gen3 x4 when it is released
    * - ``credits``
      - With the block's UpdateFCs held, exactly 64 of 80 reads arrive, and the
        rest follow the next UpdateFC. With 4 posted header credits and the

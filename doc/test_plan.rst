@@ -466,6 +466,16 @@ Data link layer (dll)
      - 12-byte TLPs from the partner back to back cross the receive stream in
        the link time of their packets and the partner's DLLPs
      - Exists (fails)
+   * - ``rx_hold_catch_up``
+     - A run of 64 DLLPs fills the physical layer's hold, the TLPs behind it
+       are presented one beat per cycle until the hold drains, and every TLP
+       and DLLP takes effect once and in order
+     - Exists
+   * - ``rx_hold_overflow``
+     - A run past the hold's bound loses a TLP and retrains the link, the
+       block Naks the next TLP and raises ERR_BAD_TLP as the receive rules
+       give, and the partner's replay delivers every TLP once and in order
+     - Exists
    * - ``ack_mid_replay``
      - An Ack during a replay frees packets ahead of the walk, which skips them
        and reads no freed word

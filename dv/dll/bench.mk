@@ -7,7 +7,7 @@ dll_TESTS := traffic fc_init rx_bad_lcrc rx_duplicate rx_nullified egress_nullif
   replay_dbe_split_lcrc nak_scrub_replay unacked_limit dllp_priority link_down_replay \
   contain_mid_replay ack_mid_replay scrub_race replay_backpressure buffer_full retrain_width \
   reset_mid reset_partner_active buffer_full_wrap tx_latency tx_stream rx_latency rx_short_stream egress_gaps link_down_none \
-  link_down_one link_down_many
+  link_down_one link_down_many rx_hold_catch_up rx_hold_overflow
 dll_SEED := 1
 # failing tests that ci excuses, each with its line in the README known issues, as "test: line"
 # for every failure line of its log, less the simulator's time stamp and source location and the

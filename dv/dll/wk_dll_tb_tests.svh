@@ -309,10 +309,23 @@ task automatic test_rx_short_stream();
     end
   end
   link_cycles = (20.0 * tlps + 8.0 * dllps) / LINK_BYTES_PER_CYCLE;
-  $display("rx_short_stream: %0d tlps and %0d dllps crossed the receive stream in %0d cycles,",
-           tlps, dllps, last - first + 1, " the link took %0.1f", link_cycles);
+  $display(
+      "rx_short_stream: %0d tlp and %0d dllp packets crossed the receive stream in %0d cycles,",
+      tlps, dllps, last - first + 1, " the link took %0.1f", link_cycles);
   wait_idle();
+  $display("rx_short_stream: hold peak %0.1f bytes, %0d overflows, %0d tlps lost, %0d replayed",
+           real'(wk_lp_pkg::lp[PORT].rx_hold_peak) / 1000.0, wk_lp_pkg::lp[PORT].rx_overflows,
+           wk_lp_pkg::lp[PORT].rx_lost_tlps, wk_lp_pkg::lp[PORT].tlps_replayed);
   if (block_delivered != SHORT_TLPS) fail("not every tlp was delivered");
+  if (naks_sent != rx_expect_naks || err_count[ERR_BAD_TLP] != rx_expect_bad_tlps) begin
+    fail($sformatf(
+         "%0d naks and %0d bad tlps, the receive rules give %0d and %0d",
+         naks_sent,
+         err_count[ERR_BAD_TLP],
+         rx_expect_naks,
+         rx_expect_bad_tlps
+         ));
+  end
   // the physical layer model may start the stream with a beat's budget in hand
   if (real'(last - first + 1) > link_cycles + 4.0) begin
     fail($sformatf(
@@ -321,6 +334,219 @@ task automatic test_rx_short_stream();
          link_cycles
          ));
   end
+endtask
+
+// UpdateFC DLLPs placed on the partner's link at once, so that they leave back to back
+function automatic void partner_updates(int count, int hdr, int data, int data_step);
+  for (int k = 1; k <= count; k++) begin
+    wk_lp_pkg::packet_t packet;
+    packet.bytes = wk_tb_pkg::dllp_packet(
+        wk_tb_pkg::dllp_fc(wk_tb_pkg::DLLP_UPDATE_FC, 0, 8'(hdr), 12'(data + data_step * k)), 1'b0);
+    packet.dllp = 1'b1;
+    packet.nullified = 1'b0;
+    packet.cut = 1'b0;
+    packet.tlp = null;
+    wk_lp_pkg::lp[PORT].to_block.push_back(packet);
+  end
+endfunction
+
+// partner tlps that cycle through a 12-byte read and writes of 1, 8, 35, 16 and 3 dwords
+localparam int MIXED_DWORDS[6] = '{0, 1, 8, 35, 16, 3};
+
+function automatic void partner_mixed(int count, int tag);
+  for (int i = 0; i < count; i++) begin
+    int dwords = MIXED_DWORDS[i%6];
+    send_partner(dwords == 0 ? make_tlp(1, 1, tag + i) : make_tlp(0, dwords, tag + i));
+  end
+endfunction
+
+// Waits for the partner's link to empty, so that the next packets start on an idle link.
+task automatic partner_link_quiet();
+  int waited;
+  waited = 0;
+  while (wk_lp_pkg::lp[PORT].to_block.size() != 0 || wk_lp_pkg::lp[PORT].tx_busy) begin
+    @(posedge clk);
+    waited++;
+    if (waited > IDLE_TIMEOUT) begin
+      fail("the partner's link did not empty");
+      return;
+    end
+  end
+  repeat (20) @(posedge clk);
+endtask
+
+// The first run of receive beats in consecutive cycles, with the link bytes of
+// its beats, framing included, and its UpdateFC-P DLLPs.
+int rx_run_cycles;
+int rx_run_bytes;
+int rx_run_dllps;
+int posted_limits_q[$];
+
+task automatic watch_rx_run();
+  rx_run_cycles = 0;
+  rx_run_bytes  = 0;
+  rx_run_dllps  = 0;
+  while (!rx_valid) @(posedge clk);
+  while (rx_valid) begin
+    rx_run_cycles++;
+    rx_run_bytes += (rx_eop ? int'(rx_nbytes) : BEAT_BYTES) + (rx_sop ? 2 : 0);
+    if (rx_type == PKT_DLLP && rx_data[7:0] == wk_tb_pkg::DLLP_UPDATE_FC) rx_run_dllps++;
+    @(posedge clk);
+  end
+endtask
+
+// posted limits the block takes, and the UpdateFC-P DLLPs presented to it
+int posted_updates_presented;
+
+initial
+  forever begin
+    @(posedge clk);
+    if (rst_n && fc.lim_valid[0]) posted_limits_q.push_back(int'(fc.lim_data[0]));
+    if (rst_n && rx_valid && rx_type == PKT_DLLP && rx_data[7:0] == wk_tb_pkg::DLLP_UPDATE_FC)
+      posted_updates_presented++;
+  end
+
+// 64 DLLPs back to back fill the hold by about 2.3 bytes each, TLPs longer than
+// 12 bytes empty it again, and the physical layer presents a beat in every
+// cycle until it has caught up with the link.
+localparam int CATCH_UP_DLLPS = 64;
+localparam int CATCH_UP_TLPS = 60;
+localparam int CATCH_UP_STEP = 4;
+localparam int CATCH_UP_HOLD_BYTES = 120;
+
+task automatic test_rx_hold_catch_up();
+  int  base;
+  real behind;
+  start();
+  wk_lp_pkg::lp[PORT].hold_updates[0] = 1'b1;
+  partner_link_quiet();
+  posted_limits_q.delete();
+  base = wk_lp_pkg::lp[PORT].adv_data[0];
+  partner_updates(CATCH_UP_DLLPS, wk_lp_pkg::lp[PORT].adv_hdr[0], base, CATCH_UP_STEP);
+  partner_mixed(CATCH_UP_TLPS, 0);
+  watch_rx_run();
+  wait_idle();
+  wk_lp_pkg::lp[PORT].hold_updates[0] = 1'b0;
+
+  behind = LINK_BYTES_PER_CYCLE * real'(rx_run_cycles) - real'(rx_run_bytes);
+  $display("rx_hold_catch_up: %0d beats in consecutive cycles carrying %0d link bytes, %0d dllps,",
+           rx_run_cycles, rx_run_bytes, rx_run_dllps, " hold peak %0.1f bytes",
+           real'(wk_lp_pkg::lp[PORT].rx_hold_peak) / 1000.0);
+
+  // the hold built up and drained one beat per cycle
+  if (wk_lp_pkg::lp[PORT].rx_hold_peak < 1000 * CATCH_UP_HOLD_BYTES) begin
+    fail($sformatf(
+         "the hold reached only %0d of %0d bytes",
+         wk_lp_pkg::lp[PORT].rx_hold_peak / 1000,
+         CATCH_UP_HOLD_BYTES
+         ));
+  end
+  if (rx_run_dllps != CATCH_UP_DLLPS || rx_run_cycles <= CATCH_UP_DLLPS)
+    fail("the tlps did not follow the dllps in consecutive cycles");
+  if (behind >= real'(BEAT_BYTES + 2))
+    fail($sformatf("the stream paused %0.1f bytes behind the link", behind));
+  if (wk_lp_pkg::lp[PORT].rx_overflows != 0 || wk_lp_pkg::lp[PORT].rx_lost_tlps != 0 ||
+      wk_lp_pkg::lp[PORT].rx_lost_dllps != 0)
+    fail("the hold passed its bound");
+
+  // every tlp once and in order, every dllp's limit taken
+  if (block_delivered != CATCH_UP_TLPS) fail("not every tlp was delivered");
+  if (posted_limits_q.size() != CATCH_UP_DLLPS) begin
+    fail($sformatf(
+         "%0d posted limits taken for %0d UpdateFCs", posted_limits_q.size(), CATCH_UP_DLLPS));
+  end
+  foreach (posted_limits_q[k]) begin
+    if (posted_limits_q[k] != (base + CATCH_UP_STEP * (k + 1)) % 4096) begin
+      fail($sformatf(
+           "posted limit %0d is %0d, the UpdateFC carried %0d",
+           k,
+           posted_limits_q[k],
+           (base + CATCH_UP_STEP * (k + 1)) % 4096
+           ));
+    end
+  end
+  if (naks_sent != 0 || wk_lp_pkg::lp[PORT].tlps_replayed != 0)
+    fail("nak or replay on a clean link");
+  foreach (err_count[e]) if (err_count[e] != 0) fail($sformatf("error bit %0d raised", e));
+endtask
+
+// A run of DLLPs close to the bound and 12-byte reads take the hold past it, so
+// the physical layer loses packets and retrains. The block Naks the first TLP
+// ahead of NEXT_RCV_SEQ and the partner replays.
+localparam int OVERFLOW_DLLPS = 150;
+localparam int OVERFLOW_READS = 200;
+localparam int OVERFLOW_TLPS = 30;
+localparam int HOLD_BOUND_BYTES = 384;
+
+task automatic test_rx_hold_overflow();
+  int retrains;
+  int downs;
+  int limits;
+  start();
+  wk_lp_pkg::lp[PORT].hold_updates[0] = 1'b1;
+  partner_link_quiet();
+  posted_limits_q.delete();
+  posted_updates_presented = 0;
+  retrains = wk_lp_pkg::lp[PORT].retrains;
+  downs = wk_lp_pkg::lp[PORT].link_downs;
+  partner_updates(OVERFLOW_DLLPS, wk_lp_pkg::lp[PORT].adv_hdr[0], wk_lp_pkg::lp[PORT].adv_data[0],
+                  0);
+  for (int i = 0; i < OVERFLOW_READS; i++) send_partner(make_tlp(1, 1, i));
+  partner_mixed(OVERFLOW_TLPS, OVERFLOW_READS);
+  watch_rx_run();
+  wait_idle();
+  wk_lp_pkg::lp[PORT].hold_updates[0] = 1'b0;
+  limits = 0;
+  foreach (posted_limits_q[k]) if (posted_limits_q[k] == wk_lp_pkg::lp[PORT].adv_data[0]) limits++;
+
+  $display("rx_hold_overflow: hold peak %0.1f bytes, %0d overflows, %0d tlps and %0d dllps lost,",
+           real'(wk_lp_pkg::lp[PORT].rx_hold_peak) / 1000.0, wk_lp_pkg::lp[PORT].rx_overflows,
+           wk_lp_pkg::lp[PORT].rx_lost_tlps, wk_lp_pkg::lp[PORT].rx_lost_dllps,
+           " %0d retrains, %0d naks, %0d bad tlps, %0d replayed",
+           wk_lp_pkg::lp[PORT].retrains - retrains, naks_sent, err_count[ERR_BAD_TLP],
+           wk_lp_pkg::lp[PORT].tlps_replayed);
+
+  // the hold reached its bound, lost tlps and retrained
+  if (wk_lp_pkg::lp[PORT].rx_hold_peak < 1000 * (HOLD_BOUND_BYTES - BEAT_BYTES))
+    fail($sformatf("the hold reached only %0d bytes", wk_lp_pkg::lp[PORT].rx_hold_peak / 1000));
+  if (rx_run_cycles < OVERFLOW_DLLPS - wk_lp_pkg::lp[PORT].rx_lost_dllps)
+    fail("the dllps were not presented in consecutive cycles");
+  if (wk_lp_pkg::lp[PORT].rx_overflows == 0 || wk_lp_pkg::lp[PORT].rx_lost_tlps == 0)
+    fail("no tlp was lost at the bound");
+  if (wk_lp_pkg::lp[PORT].retrains - retrains != wk_lp_pkg::lp[PORT].rx_overflows)
+    fail("the link did not retrain once for each overflow");
+  if (wk_lp_pkg::lp[PORT].link_downs != downs || !link_up) fail("the link went down");
+
+  // a nak for each loss, a replay, and every tlp once and in order
+  if (naks_sent == 0 || naks_sent != rx_expect_naks) begin
+    fail($sformatf("the block sent %0d naks, the receive rules give %0d", naks_sent, rx_expect_naks
+         ));
+  end
+  if (wk_lp_pkg::lp[PORT].naks_received != naks_sent) fail("the partner did not take every nak");
+  if (wk_lp_pkg::lp[PORT].tlps_replayed < wk_lp_pkg::lp[PORT].rx_lost_tlps)
+    fail("the partner replayed fewer tlps than were lost");
+  if (block_delivered != OVERFLOW_READS + OVERFLOW_TLPS) fail("not every tlp was delivered");
+
+  // counters
+  if (err_count[ERR_BAD_TLP] != rx_expect_bad_tlps) begin
+    fail($sformatf(
+         "ERR_BAD_TLP raised %0d times for %0d tlps ahead of NEXT_RCV_SEQ",
+         err_count[ERR_BAD_TLP],
+         rx_expect_bad_tlps
+         ));
+  end
+  if (posted_updates_presented < OVERFLOW_DLLPS - wk_lp_pkg::lp[PORT].rx_lost_dllps)
+    fail("UpdateFCs went missing beyond those lost at the bound");
+  if (limits != posted_updates_presented || posted_limits_q.size() != limits) begin
+    fail($sformatf(
+         "%0d posted limits taken for %0d UpdateFCs presented",
+         posted_limits_q.size(),
+         posted_updates_presented
+         ));
+  end
+  if (drop_reports != 0 || uncorr_count != 0) fail("discards reported without a link down");
+  foreach (err_count[e])
+    if (e != ERR_BAD_TLP && err_count[e] != 0) fail($sformatf("error bit %0d raised", e));
 endtask
 
 task automatic test_nak_ackd_seq();
@@ -1031,6 +1257,8 @@ initial begin
     "rx_latency": test_rx_latency();
     "rx_short_stream": test_rx_short_stream();
     "egress_gaps": test_egress_gaps();
+    "rx_hold_catch_up": test_rx_hold_catch_up();
+    "rx_hold_overflow": test_rx_hold_overflow();
     default: fail($sformatf("unknown test %s", test));
   endcase
   finish();

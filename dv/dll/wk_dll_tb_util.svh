@@ -591,6 +591,72 @@ task automatic forget_sent();
   last_ack_seq = 12'hfff;
 endtask
 
+// The receive rules of the interface specification applied to the stream the
+// block is given, for the bad tlps and naks to expect from it.
+int             rx_expect_bad_tlps = 0;
+int             rx_expect_naks = 0;
+bit      [11:0] rx_expect_seq = 0;
+bit             rx_expect_nak_scheduled = 1'b0;
+bytes_t         rx_stream_packet;
+bit             rx_stream_open = 1'b0;
+wk_pkt_e        rx_stream_type;
+
+function automatic void rx_expect_bad();
+  rx_expect_bad_tlps++;
+  if (!rx_expect_nak_scheduled) rx_expect_naks++;
+  rx_expect_nak_scheduled = 1'b1;
+endfunction
+
+function automatic void rx_expect_judge(bytes_t packet);
+  int size;
+  bit [31:0] sent;
+  bit [31:0] good;
+  bit [11:0] seq;
+  int behind;
+  size = packet.size();
+  if (size < 18) begin
+    rx_expect_bad();
+    return;
+  end
+  sent = {packet[size-1], packet[size-2], packet[size-3], packet[size-4]};
+  good = lcrc(packet[0:size-5]);
+  if (sent == ~good) return;
+  if (sent != good) begin
+    rx_expect_bad();
+    return;
+  end
+  seq = {packet[0][3:0], packet[1]};
+  behind = seq_distance(seq, rx_expect_seq);
+  if (seq == rx_expect_seq) begin
+    rx_expect_seq = seq_add(seq, 1);
+    rx_expect_nak_scheduled = 1'b0;
+  end else if (behind < 1 || behind > 2048) begin
+    rx_expect_bad();
+  end
+endfunction
+
+initial
+  forever begin
+    @(posedge clk);
+    if (!dll_rst_n || !link_up || link_disable) begin
+      rx_expect_seq = 0;
+      rx_expect_nak_scheduled = 1'b0;
+      rx_stream_open = 1'b0;
+    end else if (rx_valid && (fc_init2 || fc.init_done)) begin
+      if (rx_sop) begin
+        // a start inside an open packet drops the open one as bad
+        if (rx_stream_open && rx_stream_type == PKT_TLP) rx_expect_bad();
+        rx_stream_packet = {};
+        rx_stream_type   = rx_type;
+      end
+      for (int k = 0; k < (rx_eop ? int'(rx_nbytes) : BEAT_BYTES); k++) begin
+        rx_stream_packet.push_back(rx_data[8*k+:8]);
+      end
+      rx_stream_open = !rx_eop;
+      if (rx_eop && rx_stream_type == PKT_TLP) rx_expect_judge(rx_stream_packet);
+    end
+  end
+
 // error events
 int err_count[NUM_ERR];
 int retrain_count = 0;
@@ -637,9 +703,11 @@ function automatic void clear_counts();
   foreach (err_count[e]) err_count[e] = 0;
   retrain_count = 0;
   discard_count = 0;
-  drop_reports  = 0;
-  uncorr_count  = 0;
-  upset_count   = 0;
+  drop_reports = 0;
+  uncorr_count = 0;
+  upset_count = 0;
+  rx_expect_bad_tlps = 0;
+  rx_expect_naks = 0;
 endfunction
 
 // physical layer of the partner

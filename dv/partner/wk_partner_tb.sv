@@ -9,6 +9,8 @@ module wk_partner_tb;
   localparam int UPDATE_CYCLES = 64;
   localparam int FC_INIT_CYCLES = 128;
   localparam int REPLAY_CYCLES = 3000;
+  // the bound of the link data held behind the receive stream
+  localparam int RX_HOLD_BYTES = 384;
   localparam logic [63:0] BAR0 = 64'h0000_0000_9000_0000;
   localparam int BAR0_BYTES = 65536;
   localparam logic [15:0] BLOCK_ID = 16'h0000;

@@ -393,12 +393,20 @@ task automatic test_link();
       wait_clocks(3);
       begin
         int paused = 0;
+        int held_bytes = 0;
+        bit drained = 1'b0;
+
+        // the link carries nothing, so only beats it held at the start leave, one per cycle
         while (link_rate != RATE_GEN2 || link_width != WIDTH_X2) begin
           if (!link_up) error("link went down in a retrain");
-          if (rx_valid) error("a beat from the partner in a retrain");
+          if (rx_valid && drained) error("a beat from the partner in a retrain after a gap");
+          if (rx_valid) held_bytes += (rx_eop ? int'(rx_nbytes) : BEAT_BYTES) + (rx_sop ? 2 : 0);
+          else drained = 1'b1;
           wait_clocks(1);
           if (++paused > 100) break;
         end
+        if (held_bytes > RX_HOLD_BYTES)
+          error($sformatf("%0d bytes from the partner in a retrain", held_bytes));
         if (link_rate != RATE_GEN2 || link_width != WIDTH_X2) error("retrain did not take effect");
         else if (paused < 20) error($sformatf("a retrain of %0d cycles", paused));
       end
