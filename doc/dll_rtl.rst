@@ -296,11 +296,11 @@ DL_Inactive, in its second cycle, with the whole count.
        cycle), and all must reach the ingress once and in order, with the
        Naks and ERR_BAD_TLP events that the receive rules give. It fails.
        Every packet starts a beat, so a 12-byte TLP takes two cycles and a
-       DLLP one, and the first 2,000 TLP packets and 195 UpdateFCs on the
-       stream took 4,195 cycles against 4,052 of link time. The physical
+       DLLP one, and the first 2,000 TLP packets and 192 UpdateFCs on the
+       stream took 4,192 cycles against 4,050 of link time. The physical
        layer holds the difference and passes its bound five times. It loses
-       7 TLPs there, the block discards the 50 that arrive ahead of them
-       with five Naks, and the partner's 57 replays deliver every read
+       4 TLPs there, the block discards the TLPs that arrive ahead of them,
+       and the partner's 46 replays deliver every read
    * - ``rx_hold_catch_up``
      - 64 UpdateFC-P DLLPs, each raising the posted data limit by 4 credits,
        followed at once by 60 TLPs (a 12-byte read and writes of 1, 8, 35, 16

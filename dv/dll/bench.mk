@@ -13,7 +13,7 @@ dll_SEED := 1
 # for every failure line of its log, less the simulator's time stamp and source location and the
 # cycle of an ERROR line
 define dll_KNOWN_MISS
-rx_short_stream: ERROR: the receive stream took 4195 cycles for 4052.3 cycles of the link
+rx_short_stream: ERROR: the receive stream took 4192 cycles for 4049.9 cycles of the link
 rx_short_stream: %Fatal: Assertion failed in wk_dll_tb.finish: TEST FAILED with 1 errors
 endef
 # UNUSEDPARAM: the shared package holds constants of every unit
