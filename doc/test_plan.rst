@@ -1393,6 +1393,10 @@ Each top-level test runs the reference model and checks the three invariants.
 At the end of a test that has passed so far, the discard counters and
 ERR_STATUS of every root port are read and compared with the model's count and
 expected errors. Correctable classes are left free unless a test expects them.
+A test also fails when the physical layer model of a port has let its hold
+pass the bound given under Receive and transmit streams in the `Interface
+specification <interface.rst>`_ and lost packets, unless the test sets that
+up.
 The model keeps a forwarded peer read until its final completion has left, so a
 UR answer from the forwarded-request table is accepted only while no final
 completion was delivered, and it must carry the Byte Count, Lower Address and
@@ -2073,6 +2077,36 @@ copy, at the next falling clock edge.
        pieces carried wrong bytes, and in the 160-byte stream write 19 was
        lost without an error or a discard and port 7's partner stayed 1
        header and 10 data credits short
+   * - ``hold_dllp_split_writes``
+     - Ports 7 (MPS 512) and 2 (MPS 128) at Gen3 x4 in DL_Active. Port 7's
+       partner sends 64 UpdateFC-P DLLPs back to back, each repeating the
+       posted limit it has granted, and right behind them 30 writes of 140
+       bytes with a three-DW header at 7Ch of successive 4 KB blocks of port
+       2's memory window. The physical layer must hold at least 126.4 bytes
+       (64 x 2.256 less 18 for the start of the run and the turn to the
+       writes). The checks of
+       ``split_stream_link_rate`` apply to the writes, each in pieces of 4,
+       128 and 8 bytes
+     - Exists
+   * - ``hold_cpl_split_writes``
+     - As ``hold_dllp_split_writes``, with 300 UR completions without data
+       ahead of the writes instead of the DLLPs, which must build a hold of
+       at least 135.6 bytes (300 x 0.512 less 18). They
+       carry the requester ID of port 2's device and tags that match no
+       entry of port 7's forwarded-request table. Each must reach port 2
+       once, unchanged and in the order sent, its device must see 300
+       unexpected completions, and no ERR_STATUS or discard counter may
+       change
+     - Exists
+   * - ``hold_overflow_split_writes``
+     - As ``hold_dllp_split_writes`` with 200 DLLPs, so that the hold passes
+       384 bytes while a write is on the link. The physical layer must lose
+       a TLP and retrain, the partner must receive a Nak and replay, and
+       every write must still reach port 2 once in its pieces with its data
+       and in address order. Port 7 must show ERR_BAD_TLP alone in
+       ERR_STATUS with Correctable Error Detected set, and no discard counter
+       of ports 2 and 7 may change
+     - Exists
 
 Cover points of the top level:
 

@@ -16,7 +16,8 @@ top_TESTS := reset_first_access smoke enumerate cpu_mem cpu_cfg dma peer reset_m
   cpu_read_records cpl_digest contain_late_tag init_axi_quiet dma_read_ca_error \
   split_link_rate ur_credit_return peer_cpl_blocked_requester reset_block_links_up \
   split_cpl_stream_link_rate \
-  peer_ur_partial ur_ido_enable split_cut_short err_fatal_32h split_stream_link_rate
+  peer_ur_partial ur_ido_enable split_cut_short err_fatal_32h split_stream_link_rate \
+  hold_dllp_split_writes hold_cpl_split_writes hold_overflow_split_writes
 # ci runs every top test that has passed, the two longest first
 top_CI_TESTS := init_scrub scrub_dbe_once reset_first_access smoke enumerate cpu_cfg peer intx_msg link_faults \
   continuation_credits ordering mps_split_credits cpu_mem timeout_race packed_relaxation \
@@ -33,7 +34,8 @@ top_CI_TESTS := init_scrub scrub_dbe_once reset_first_access smoke enumerate cpu
   random_faults peer_requester_reset split_link_rate ur_credit_return reset_block_links_up \
   split_cpl_stream_link_rate \
   peer_ur_partial ur_ido_enable split_cut_short err_fatal_32h cpu_read_records cpl_digest \
-  contain_late_tag init_axi_quiet dma_read_ca_error peer_cpl_blocked_requester split_stream_link_rate
+  contain_late_tag init_axi_quiet dma_read_ca_error peer_cpl_blocked_requester split_stream_link_rate \
+  hold_dllp_split_writes hold_cpl_split_writes hold_overflow_split_writes
 top_SEED := 1
 # the block simulates at about a thousand cycles a second, and a main-path test runs for tens of
 # thousands of cycles after its setup

@@ -45,6 +45,7 @@ dv/top/wk_rc_link_case_pkg.sv
 dv/top/wk_rc_split_case_pkg.sv
 dv/top/wk_rc_stress_pkg.sv
 dv/top/wk_rc_split_cpl_case_pkg.sv
+dv/top/wk_rc_hold_case_pkg.sv
 dv/top/wk_rc_test_pkg.sv
 dv/top/wk_rc_link_util_pkg.sv
 dv/prim/wk_ram_1rw_upset.sv

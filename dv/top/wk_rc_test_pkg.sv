@@ -12,6 +12,7 @@ package wk_rc_test_pkg;
   import wk_rc_reset_pkg::*;
   import wk_rc_link_case_pkg::*;
   import wk_rc_split_case_pkg::*;
+  import wk_rc_hold_case_pkg::*;
   import wk_scrub_mon_pkg::*;
 
   // gen3 x4 link rate in bytes per core cycle
@@ -1659,6 +1660,8 @@ package wk_rc_test_pkg;
         "split_link_rate", "ur_credit_return", "reset_block_links_up": return 300_000;
         "split_stream_link_rate": return 200_000;
         "split_cpl_stream_link_rate": return 300_000;
+        "hold_dllp_split_writes", "hold_cpl_split_writes", "hold_overflow_split_writes":
+        return 150_000;
         "peer_cpl_blocked_requester", "peer_ur_partial", "ur_ido_enable", "split_cut_short",
             "err_fatal_32h":
         return 150_000;
@@ -1763,6 +1766,9 @@ package wk_rc_test_pkg;
         "split_cut_short": wk_rc_link_case::test_split_cut_short();
         "err_fatal_32h": wk_rc_link_case::test_err_fatal_32h();
         "split_stream_link_rate": wk_rc_split_case::test_split_stream_link_rate();
+        "hold_dllp_split_writes": wk_rc_hold_case::test_hold_dllp_split_writes();
+        "hold_cpl_split_writes": wk_rc_hold_case::test_hold_cpl_split_writes();
+        "hold_overflow_split_writes": wk_rc_hold_case::test_hold_overflow_split_writes();
         default: error($sformatf("unknown test %s", name));
       endcase
     endtask

@@ -13,6 +13,9 @@ package wk_rc_util_pkg;
     // host bridge drops that each port's discard counters left out at its last check
     static int bridge_shortfall_seen[NUM_ROOT_PORTS];
 
+    // ports whose physical layer a test lets pass its hold bound and lose packets
+    static bit hold_loss_expected[NUM_ROOT_PORTS];
+
     static task reset_block(int cycles = 16);
       foreach (free_errors[p]) free_errors[p] = ERR_CORRECTABLE_MASK;
       foreach (bridge_shortfall_seen[p]) bridge_shortfall_seen[p] = 0;
@@ -378,6 +381,17 @@ package wk_rc_util_pkg;
     static task finish_test();
       wait_idle(20000);
       ref_model.final_check();
+
+      // losses past the hold bound of a physical layer
+      foreach (lp[p])
+        if (lp[p].rx_overflows != 0 && !hold_loss_expected[p])
+          error($sformatf(
+                "port %0d: the physical layer's hold passed its bound %0d times, losing %0d tlps and %0d dllps",
+                p,
+                lp[p].rx_overflows,
+                lp[p].rx_lost_tlps,
+                lp[p].rx_lost_dllps
+                ));
 
       // discard counters and error status of every port, for a test that has passed so far
       if (errors == 0)
