@@ -47,7 +47,7 @@ module wk_voq_write
   localparam int SPARE = SPLIT_CELLS;
   localparam int SPARE_W = $clog2(SPARE + 1);
   localparam int HOST_MARGIN = SPLIT_CELLS + 1;
-  localparam int SKID_DEPTH = 8;
+  localparam int SKID_DEPTH = 32;
 
   typedef struct packed {
     logic [BEAT_W-1:0]   data;
@@ -178,18 +178,30 @@ module wk_voq_write
     logic unused_nullify;
     assign unused_nullify = tlp_in.nullify;
   end else begin : g_port_ready
+    typedef struct packed {
+      logic                sop;
+      logic                eop;
+      logic [NBYTES_W-1:0] nbytes;
+      logic                good;
+      wk_tlp_meta_t        meta;
+    } side_t;
+
     logic skid_ready;
     logic [$clog2(SKID_DEPTH+1)-1:0] skid_count;
-    beat_t skid_in;
+    logic [BEAT_W-1:0] skid_data;
+    side_t side_in;
+    side_t skid_side;
 
     logic unused_free_cells;
     logic unused_skid;
+    logic side_ready;
+    logic side_valid;
+    logic [$clog2(SKID_DEPTH+1)-1:0] side_count;
     assign unused_free_cells = ^free_cells || hold;
     assign quiet = 1'b0;
-    assign unused_skid = ^skid_count || tlp_in.nullify;
+    assign unused_skid = ^skid_count || ^side_count || side_ready || side_valid || tlp_in.nullify;
 
-    assign skid_in = '{
-            data: tlp_in.data,
+    assign side_in = '{
             sop: tlp_in.sop,
             eop: tlp_in.eop,
             nbytes: tlp_in.nbytes,
@@ -197,20 +209,47 @@ module wk_voq_write
             meta: tlp_in.meta
         };
 
+    // The beat data and its sideband sit in two queues that move together,
+    // because one array of whole beats would exceed the synthesis flow's
+    // 4,096-bit limit for a memory that is not a macro.
     wk_fifo #(
-        .WIDTH($bits(beat_t)),
+        .WIDTH(BEAT_W),
         .DEPTH(SKID_DEPTH)
     ) u_skid (
         .clk      (clk),
         .rst_n    (rst_n),
         .in_valid (tlp_in.valid && init_done && !reinit),
         .in_ready (skid_ready),
-        .in_data  (skid_in),
+        .in_data  (tlp_in.data),
         .out_valid(split_valid),
         .out_ready(split_ready),
-        .out_data (split_beat),
+        .out_data (skid_data),
         .count    (skid_count)
     );
+
+    wk_fifo #(
+        .WIDTH($bits(side_t)),
+        .DEPTH(SKID_DEPTH)
+    ) u_skid_side (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (tlp_in.valid && init_done && !reinit),
+        .in_ready (side_ready),
+        .in_data  (side_in),
+        .out_valid(side_valid),
+        .out_ready(split_ready),
+        .out_data (skid_side),
+        .count    (side_count)
+    );
+
+    assign split_beat = '{
+            data: skid_data,
+            sop: skid_side.sop,
+            eop: skid_side.eop,
+            nbytes: skid_side.nbytes,
+            good: skid_side.good,
+            meta: skid_side.meta
+        };
 
     assign tlp_in.ready = skid_ready && init_done && !reinit;
   end
