@@ -389,6 +389,7 @@ module wk_voq_harness
   // the store takes beats once its free list is built
   task automatic set_feed(feed_e how);
     while (!tlp_in.ready) @(posedge clk);
+    hold_reset();
     feed = how;
   endtask
 
@@ -417,6 +418,132 @@ module wk_voq_harness
     link_budget -= cost;
   endtask
 
+  // The physical layer of the interface specification (Receive and transmit
+  // streams) at Gen3 x4. The partner sends every packet queued, back to back,
+  // with its sequence number, LCRC and framing, and is never held back. A
+  // packet beat is presented, one per cycle at most, once the link has carried
+  // it. Behind the stream the data link layer sends tlp beat k in the cycle
+  // after packet beat k + 1 and the last one two cycles after the last packet
+  // beat, and the ingress adds a fixed delay that the stream need not model.
+  localparam int HOLD_DLL_BYTES = 6;
+  localparam int HOLD_FRAMING = 2;
+  localparam int HOLD_BYTES = 384;
+
+  typedef struct {
+    voq_tlp tlp;
+    int     beat;
+    int     at;
+  } hold_beat_t;
+
+  voq_tlp     hold_q      [$];
+  hold_beat_t hold_out    [$];
+  longint     link_sent = 0;
+  longint     link_carried = 0;
+  longint     link_presented = 0;
+  int         hold_offset = 0;
+  // the largest hold in thousandths of a byte, cleared by tests
+  int         hold_peak = 0;
+  bit         hold_beat_up = 0;
+  hold_beat_t hold_now;
+
+  task automatic hold_reset();
+    hold_q.delete();
+    hold_out.delete();
+    link_sent = 0;
+    link_carried = 0;
+    link_presented = 0;
+    hold_offset = 0;
+  endtask
+
+  always @(negedge clk) begin
+    if (feed == FEED_HOLD && rst_n) begin
+      // stream beat of this cycle
+      hold_beat_up = hold_out.size() != 0 && hold_out[0].at == cycle;
+      if (hold_beat_up) begin
+        voq_tlp t;
+        logic [BEAT_W-1:0] beat;
+        wk_tlp_meta_t meta;
+        int n;
+        hold_now = hold_out.pop_front();
+        t = hold_now.tlp;
+        n = t.beats();
+        beat = '0;
+        for (int b = 0; b < BEAT_BYTES; b++) begin
+          if (16 * hold_now.beat + b < t.bytes.size()) beat[8*b+:8] = t.bytes[16*hold_now.beat+b];
+        end
+        meta = '0;
+        meta.dest = PORT_W'(t.dest);
+        meta.cls = t.cls;
+        meta.ro = t.ro;
+        meta.ido = t.ido;
+        meta.relaxed_cpl = t.relaxed;
+        meta.order_id = t.order_id;
+        tlp_in.valid = 1'b1;
+        tlp_in.data = beat;
+        tlp_in.sop = hold_now.beat == 0;
+        tlp_in.eop = hold_now.beat == n - 1;
+        tlp_in.nbytes = (hold_now.beat == n - 1) ? NBYTES_W'(t.bytes.size() - 16 * hold_now.beat) :
+            NBYTES_W'(16);
+        tlp_in.good = (hold_now.beat == n - 1) ? t.good : 1'b0;
+        tlp_in.meta = meta;
+      end else begin
+        tlp_in.valid = 1'b0;
+        tlp_in.sop = 1'b0;
+        tlp_in.eop = 1'b0;
+      end
+
+      // link time of this cycle, and the packet beat that it completes
+      link_carried += LINK_MILLI;
+      if (link_carried > link_sent) link_carried = link_sent;
+      if (hold_q.size() != 0) begin
+        automatic voq_tlp t = hold_q[0];
+        automatic int size = t.bytes.size() + (t.dllp ? 0 : HOLD_DLL_BYTES);
+        automatic int left = size - hold_offset;
+        automatic int bytes = (left > BEAT_BYTES) ? BEAT_BYTES : left;
+        automatic int cost = 1000 * (bytes + ((hold_offset == 0) ? HOLD_FRAMING : 0));
+        if (link_carried - link_presented >= cost) begin
+          automatic int k = hold_offset / BEAT_BYTES;
+          link_presented += cost;
+          hold_offset += bytes;
+          if (!t.dllp) begin
+            automatic int last = t.beats() - 1;
+            if (k >= 1 && k - 1 < last) hold_out.push_back('{t, k - 1, cycle + 1});
+            if (hold_offset >= size) hold_out.push_back('{t, last, cycle + 2});
+          end
+          if (hold_offset >= size) begin
+            void'(hold_q.pop_front());
+            hold_offset = 0;
+            if (t.dllp) t.sent = 1;
+          end
+        end
+      end
+      if (link_carried - link_presented > 64'(hold_peak))
+        hold_peak = int'(link_carried - link_presented);
+      if (link_carried - link_presented > 1000 * HOLD_BYTES)
+        fail($sformatf("link hold of %0d bytes, past the physical layer's bound",
+                       (link_carried - link_presented) / 1000));
+    end
+  end
+
+  always @(posedge clk) begin
+    if (feed == FEED_HOLD && rst_n && hold_beat_up) begin
+      automatic voq_tlp t = hold_now.tlp;
+      if (!tlp_in.ready) begin
+        lost_beats++;
+        fail($sformatf("beat %0d of serial %0d lost", hold_now.beat, t.serial));
+      end
+      if (hold_now.beat == 0) tlp_starts++;
+      if (hold_now.beat == t.beats() - 1) begin
+        settle(t);
+        t.sent = 1;
+        if (verbose) begin
+          $display("%0t sent serial %0d kind %s to %0d beats %0d", $time, t.serial,
+                   t.kind.name(), t.dest, t.beats());
+        end
+      end
+    end
+  end
+
   // Tests queue tlps and wait for them, and one process drives the stream.
   voq_tlp tx_q            [$];
   int     tx_gap          [$];
@@ -434,8 +561,21 @@ module wk_voq_harness
       while (tx_q.size() == 0) @(posedge clk);
       t   = tx_q.pop_front();
       gap = tx_gap.pop_front();
-      drive(t, gap);
-      t.sent = 1;
+      if (feed == FEED_HOLD) begin
+        automatic int size = t.bytes.size() + (t.dllp ? 0 : HOLD_DLL_BYTES);
+        // A packet that finds the link idle started just too late for its
+        // first beat to be presented in the cycle before, the phase of the
+        // partner's clock that leaves the most link data held.
+        if (link_carried == link_sent) begin
+          link_carried = link_sent - 1 +
+              1000 * (((size > BEAT_BYTES) ? BEAT_BYTES : size) + HOLD_FRAMING);
+        end
+        hold_q.push_back(t);
+        link_sent += 1000 * (size + HOLD_FRAMING);
+      end else begin
+        drive(t, gap);
+        t.sent = 1;
+      end
     end
   end
 
@@ -1033,6 +1173,7 @@ module wk_voq_harness
     returns.delete();
     tx_q.delete();
     tx_gap.delete();
+    hold_reset();
     beat_in_cell = 0;
     for (int c = 0; c < NUM_CLASSES; c++) begin
       charged_hdr[c]   = 0;

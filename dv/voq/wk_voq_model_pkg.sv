@@ -14,12 +14,14 @@ package wk_voq_model_pkg;
   // How the stream into an input is paced. FEED_READY and FEED_PACED hold a
   // beat while ready is low, which a root port's ingress cannot do, so at
   // input 3 the skid checker fails the test if that happens outside the
-  // initialization of the store.
+  // initialization of the store. FEED_HOLD is the physical layer that holds
+  // link data behind the receive stream.
   typedef enum int {
     FEED_READY,
     FEED_PACED,
     FEED_LINK,
-    FEED_BEAT
+    FEED_BEAT,
+    FEED_HOLD
   } feed_e;
 
   // One tlp as the testbench sends it. The requester id field (bytes 4 and 5
@@ -36,6 +38,8 @@ package wk_voq_model_pkg;
     bit                  relaxed;
     bit           [15:0] order_id;
     bit                  good               = 1;
+    // a dllp takes link time and a stream cycle and never reaches the store
+    bit                  dllp;
     int                  arrival;
     bit                  converted;
     bit                  at_verdict;
@@ -62,6 +66,14 @@ package wk_voq_model_pkg;
       return has_data() ? (length_dw() + 3) / 4 : 0;
     endfunction
   endclass
+
+  function automatic voq_tlp make_dllp();
+    /* verilator no_inline_task */
+    voq_tlp t = new();
+    t.dllp = 1;
+    repeat (6) t.bytes.push_back(8'h00);
+    return t;
+  endfunction
 
   function automatic int serial_of(byte unsigned b[$]);
     /* verilator no_inline_task */

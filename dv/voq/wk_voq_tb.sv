@@ -894,6 +894,129 @@ module wk_voq_tb;
     h.check_discards();
   endtask
 
+  // A run of dllps or 12-byte tlps, which the stream carries slower than the
+  // link, leaves link data held in the physical layer, which then presents
+  // the split tlps behind the run one beat per cycle until it has caught up.
+  localparam int HOLD_COPIES = 30;
+  localparam int HOLD_SWEEP_DLLPS = 166;
+  localparam int HOLD_SWEEP_COPIES = 10;
+
+  function automatic void push_dllps(ref voq_tlp stream[$], input int count);
+    repeat (count) stream.push_back(make_dllp());
+  endfunction
+
+  function automatic void push_short(ref voq_tlp stream[$], input int count);
+    int outputs[5] = '{0, 1, 2, 4, 7};
+    for (int n = 0; n < count; n++) begin
+      voq_tlp t;
+      int s = h.next_serial();
+      t = (n % 2 == 0) ? make_mrd(s, addr_of(s), 1) : make_cpl(s, 0, 7'h00, 4);
+      t.relaxed = t.cls == CLS_CPL;
+      t.dest = outputs[n%5];
+      stream.push_back(t);
+    end
+  endfunction
+
+  // a lead of dllps or short tlps, then copies of one split tlp, all queued at once
+  task automatic hold_stream(string lead, int dllps, int shorts, split_kind_e kind, int j, int dw,
+                             int len, int copies, int pieces, bit report);
+    voq_tlp stream[$];
+    int delivered = h.delivered;
+    push_dllps(stream, dllps);
+    push_short(stream, shorts);
+    for (int n = 0; n < copies; n++) stream.push_back(split_copy(kind, j, dw, len));
+    h.skid_peak = 0;
+    h.hold_peak = 0;
+    send_stream(stream, 0, report);
+    if (!report) return;
+    h.wait_drained();
+    $display("%s, then %0d %s of %0d bytes at %0h toward %0d: hold peak %0d bytes, skid peak %0d",
+             lead, copies, kind.name(), 4 * len, 4 * dw, j, h.hold_peak / 1000, h.skid_peak);
+    if (h.delivered - delivered != shorts + copies * pieces) begin
+      h.fail($sformatf(
+             "%0d tlps delivered, %0d expected", h.delivered - delivered, shorts + copies * pieces
+             ));
+    end
+  endtask
+
+  task automatic hold_outputs();
+    h.mps[STREAM_RCB64] = MPS_128;
+    h.rcb128[STREAM_RCB64] = 0;
+    h.mps[STREAM_RCB128] = MPS_128;
+    h.rcb128[STREAM_RCB128] = 1;
+  endtask
+
+  // 140-byte writes at 7Ch with both header sizes and 140-byte completions
+  // at Lower Address 7Ch and RCB 128, each in pieces of 4, 128 and 8 bytes
+  task automatic hold_runs(int dllps, int shorts);
+    string lead = $sformatf("%0d 12-byte tlps", shorts);
+    if (dllps != 0) lead = $sformatf("%0d dllps", dllps);
+    h.set_feed(FEED_HOLD);
+    hold_outputs();
+    hold_stream(lead, dllps, shorts, SPLIT_WRITE3, STREAM_RCB64, 31, 35, HOLD_COPIES, 3, 1);
+    hold_stream(lead, dllps, shorts, SPLIT_WRITE4, STREAM_RCB64, 31, 35, HOLD_COPIES, 3, 1);
+    hold_stream(lead, dllps, shorts, SPLIT_CPL, STREAM_RCB128, 31, 35, HOLD_COPIES, 3, 1);
+    h.feed = FEED_READY;
+    h.check_returns();
+    h.check_discards();
+  endtask
+
+  // Every split tlp of split_stream_sweep at MPS 128, ten copies each, behind
+  // 166 dllps, which fill the hold to 382.5 bytes. Ten copies outlast the
+  // hold, and at MPS 256 and for longer tlps the split path adds fewer
+  // cycles per beat.
+  task automatic t_hold_split_sweep();
+    int made = h.pieces_made;
+    int delivered = h.delivered;
+    int largest = 0;
+    int hold_largest = 0;
+    string worst = "";
+    watchdog_cycles = SWEEP_WATCHDOG;
+    h.set_feed(FEED_HOLD);
+    h.mps[SWEEP_OUTPUT[0][0]] = MPS_128;
+    h.rcb128[SWEEP_OUTPUT[0][0]] = 0;
+    h.mps[SWEEP_OUTPUT[0][1]] = MPS_128;
+    h.rcb128[SWEEP_OUTPUT[0][1]] = 1;
+    for (int group = 0; group < 4; group++) begin
+      split_kind_e kind = (group < 2) ? split_kind_e'(group) : SPLIT_CPL;
+      int rcb_dw = (group == 3) ? 32 : 16;
+      int j = SWEEP_OUTPUT[0][rcb_dw/32];
+      int peak = 0;
+      string first = "";
+      int streams = 0;
+      for (int len = 33; len <= 72; len++) begin
+        for (int dw = 0; dw < 32; dw++) begin
+          while (h.pending_total() > SWEEP_BACKLOG) @(posedge clk);
+          hold_stream("", HOLD_SWEEP_DLLPS, 0, kind, j, dw, len, HOLD_SWEEP_COPIES, 0, 0);
+          streams++;
+          sweep_pieces += HOLD_SWEEP_COPIES * piece_count(kind, 32, rcb_dw, dw, len);
+          if (h.hold_peak > hold_largest) hold_largest = h.hold_peak;
+          if (h.skid_peak > peak) begin
+            peak  = h.skid_peak;
+            first = $sformatf("%s of %0d bytes at %0h", kind.name(), 4 * len, 4 * dw);
+          end
+        end
+      end
+      $display("MPS 128 %s%s: %0d streams, skid peak %0d, first reached by %s", kind.name(),
+               (kind == SPLIT_CPL) ? $sformatf(" RCB %0d", 4 * rcb_dw) : "", streams, peak, first);
+      if (peak > largest) begin
+        largest = peak;
+        worst   = first;
+      end
+    end
+    h.wait_drained(100000);
+    h.feed = FEED_READY;
+    $display(
+        "%0d pieces expected, %0d made by the model, %0d delivered, %0d beats lost, hold peak %0d bytes, skid peak %0d by %s",
+        sweep_pieces, h.pieces_made - made, h.delivered - delivered, h.lost_beats,
+        hold_largest / 1000, largest, worst);
+    if (h.pieces_made - made != sweep_pieces || h.delivered - delivered != sweep_pieces) begin
+      h.fail("pieces delivered differ from the count of the splitting rules");
+    end
+    h.check_returns();
+    h.check_discards();
+  endtask
+
   // credits of committed, diverted and flushed tlps all come back
   task automatic t_credit_return_idle();
     for (int n = 0; n < 200; n++) begin
@@ -2174,6 +2297,9 @@ module wk_voq_tb;
       "split_cut_replay": t_split_cut_replay();
       "split_stream_link": t_split_stream_link();
       "split_stream_sweep": t_split_stream_sweep();
+      "hold_dllp_split": hold_runs(64, 0);
+      "hold_short_split": hold_runs(0, 300);
+      "hold_split_sweep": t_hold_split_sweep();
       "credit_return_idle": t_credit_return_idle();
       "flush_ur": t_flush();
       "ur_ido": t_ur_ido();
@@ -2248,7 +2374,7 @@ module wk_voq_tb;
       "two_cell_next_order": t_two_cell_next_order();
       "two_cell_next_posted": t_two_cell_next_posted();
       "two_cell_pack_random": t_two_cell_pack_random();
-      "link_rate_12_byte": stream_one_beat(12, 1200);
+      "link_rate_12_byte": stream_one_beat(12, 2400);
       "link_rate_16_byte": stream_one_beat(16, 1200);
       "one_beat_fresh_cells": t_one_beat_fresh_cells();
       "one_beat_then_two": t_one_beat_then_two();
