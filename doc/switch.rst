@@ -135,10 +135,12 @@ loaded from the descriptor memory and misses one timeslot.
 Ingress write path
 ------------------
 
-At a root-port input the beats first pass an eight-beat skid queue, because the
-ingress has no back-pressure and the write path stops for a few cycles after a
-split TLP (see `Splitting on entry`_). At the host input ``ready`` holds the
-host bridge back instead.
+At a root-port input the beats first pass a 32-beat skid queue, because the
+ingress has no back-pressure and a split TLP takes more cycles of the write
+path than it has beats (see `Splitting on entry`_). The queue keeps the beat
+data and its sideband in two arrays that move together, so that neither
+exceeds the synthesis flow's 4,096-bit limit for a memory that is not a macro.
+At the host input ``ready`` holds the host bridge back instead.
 
 The first four beats of every TLP go to a four-beat staging register. A TLP
 that ends within them is small and waits there for its verdict. A TLP whose
@@ -200,8 +202,10 @@ also takes at least two cycles for it, because its packet of 18 bytes or more
 fills two beats, so unsplit traffic from the link leaves at most two beats in
 the skid queue by the cycle accounting of the data link layer and the write
 path (voq test ``one_beat_then_two``). A Gen3 x4 link sends a 12-byte TLP in
-1.95 cycles, so the write path would fall behind a receive stream that kept
-up with the link for such TLPs (voq test ``link_rate_12_byte``).
+1.95 cycles. The physical layer holds the link data that the stream leaves
+behind (interface specification, Receive and transmit streams), and the write
+path would fall behind a stream that carried such TLPs at the link rate (voq
+test ``link_rate_12_byte``).
 
 Splitting on entry
 ------------------
@@ -266,11 +270,32 @@ against 15.6. Larger TLPs add a header beat for every 128 bytes, which the link
 takes 12.5 cycles to deliver, and completions split no worse than writes with
 a three-DW header, because their first piece ends at a completion boundary.
 The split path therefore needs fewer cycles than the link for every TLP of a
-stream, and the skid queue holds only the beats that arrive while the splitter
-sends header beats within one TLP. The same holds when split TLPs alternate
-with short unsplit ones, which wait for the pieces to commit but take fewer
-cycles than the link needs for them. The voq tests ``split_stream_link`` and
-``split_stream_sweep`` send such streams at the Gen3 x4 rate.
+stream, and at the link rate the skid queue holds only the beats that arrive
+while the splitter sends header beats within one TLP. The same holds when
+split TLPs alternate with short unsplit ones, which wait for the pieces to
+commit but take fewer cycles than the link needs for them. The voq tests
+``split_stream_link`` and ``split_stream_sweep`` send such streams at the
+Gen3 x4 rate.
+
+The receive stream can also run ahead of the link for a while. A run of DLLPs
+or 12-byte TLPs takes more stream cycles than link time, so the physical layer
+holds up to 384 bytes of link data behind the stream and then presents the
+TLPs that follow one beat per cycle until it has caught up (interface
+specification, Receive and transmit streams). A TLP of N beats whose packet
+fills P beats and takes B bytes of link time with its framing lowers that
+hold by B - 10.26 P bytes while it is presented at one beat per cycle, and
+if it takes W cycles of the write path, the skid queue gains N (1 - P / W)
+beats meanwhile. Once the hold is empty the TLPs arrive at the link rate and
+the queue drains. The 140-byte write above (N = P = 10, B = 160, W = 15)
+lowers the hold by 57.4 bytes, so a full hold lasts 6.7 such writes, and the
+queue gains 3.3 beats with each, about 22 beats in all. No other split
+stream at MPS 128 or 256 gives a larger count. At MPS 256 it stays below
+15 beats, and for TLPs above 288 bytes below 18, because their header beats
+are fewer per beat of payload. The count leaves out that the splitter takes
+beats ahead of the pieces it sends within one TLP, which moves the peak by a
+few beats. The skid queue holds 32 beats, ten more than the count.
+The voq tests ``hold_dllp_split``, ``hold_short_split`` and
+``hold_split_sweep`` send split streams behind such holds.
 
 Packing
 -------
@@ -681,6 +706,23 @@ that no TLP becomes more than five pieces, and that the skid queue of a
 root-port input takes every beat offered once the store is initialized and
 while the port is not blocked.
 
+The ``hold_`` tests pace input 3 as the physical layer of the interface
+specification (Receive and transmit streams) at Gen3 x4. The link partner
+sends every queued packet back to back at 10.26 bytes per cycle, each with its
+sequence number, LCRC and 2 bytes of framing. A packet beat is presented, one
+per cycle at most, as soon as the link has carried it, and what the link has
+carried and the stream has not yet presented is the hold. A packet that
+reaches an idle link starts at the phase that leaves the most link data held,
+just too late for its first beat to be presented a cycle earlier. Behind the
+physical layer, TLP beat k is sent in the cycle after packet beat k + 1 and
+the last beat two cycles after the last packet beat, as the data link layer
+realigns the stream (Data link layer microarchitecture, Receive path). A DLLP
+takes a stream cycle and never reaches the store. A hold above 384 bytes
+fails the test, because the stimulus would then exceed the specification. The
+pass criterion is ``a_skid_takes_every_beat``, the check on every beat
+offered and the scoreboard. The skid queue occupancy that the tests print is
+read from the RTL and only reported.
+
 Memory errors are injected through ``wk_ram_1rw_upset``, which is bound to
 every RAM of the testbench and flips stored bits of a logical word wherever
 the tiling placed it. The tracker stand-in of input 8 sees ``depart.purge``,
@@ -773,8 +815,8 @@ to the tracker, and any other TLP is expected on ``discard`` with port 8.
        or with both, and the 136-byte four-DW write and the 140-byte
        completion at RCB 128 with both. Every TLP arrives in the pieces
        expected (two or three), no beat is lost, and the credits return
-     - Passes (largest skid queue occupancy 3 of 8 beats, in the streams
-       with reads). Before the splitter planned the first piece from the
+     - Passes (largest skid queue occupancy 3 beats, in the streams with
+       reads). Before the splitter planned the first piece from the
        header beat, ``a_skid_takes_every_beat`` fired at the eighth write of
        the first stream
    * - ``split_stream_sweep``
@@ -792,9 +834,39 @@ to the tracker, and any other TLP is expected on ``discard`` with port 8.
        rules, no beat is lost, and the credits return. The largest skid queue
        occupancy is printed
      - Passes (8,392 streams, 127,368 pieces, largest skid queue occupancy
-       2 of 8 beats). Before the splitter planned the first piece from the
+       2 beats). Before the splitter planned the first piece from the
        header beat, ``a_skid_takes_every_beat`` fired at the fifth copy of a
        144-byte three-DW write at 7Ch
+   * - ``hold_dllp_split``
+     - 64 DLLPs, then at once 30 writes of 140 bytes at 7Ch with a three-DW
+       header toward MPS 128, each in pieces of 4, 128 and 8 bytes, paced by
+       the physical layer's hold. Then the same with a four-DW header, and
+       with completions of 140 bytes at Lower Address 7Ch and RCB 128. Every
+       TLP arrives in its three pieces, no beat is lost, and the credits
+       return
+     - Passes (hold 152 bytes, largest skid queue occupancy 8, 7 and 8
+       beats). Fails on ``a_skid_takes_every_beat`` with a skid queue of 8
+       beats
+   * - ``hold_short_split``
+     - The same with 300 TLPs of 12 bytes (three-DW reads and completions
+       without data toward five outputs) ahead of each stream instead of the
+       DLLPs. Every TLP leaves
+     - Passes (hold 171 bytes, largest skid queue occupancy 9, 7 and 9
+       beats). Fails on ``a_skid_takes_every_beat`` with a skid queue of 8
+       beats
+   * - ``hold_split_sweep``
+     - The MPS 128 part of ``split_stream_sweep`` (writes with three- and
+       four-DW headers and completions at RCB 64 and 128, every length from
+       33 to 72 DW at every offset), ten copies of each TLP behind 166 DLLPs
+       that fill the hold to 382.5 bytes. The pieces delivered equal the
+       count from the splitting rules, no beat is lost, and the credits
+       return. MPS 256 and longer TLPs are left out, because by the count of
+       `Splitting on entry`_ they fill the queue less
+     - Passes (5,120 streams, 130,760 pieces, hold 382 bytes, largest skid
+       queue occupancy 21 beats for three-DW writes and completions at RCB
+       128, both of 140 bytes at 7Ch, 19 for four-DW writes, 13 for
+       completions at RCB 64). Fails on ``a_skid_takes_every_beat`` with a
+       skid queue of 8 beats
    * - ``flush_ur``
      - Flush with each class queued, UR completion contents, arrivals for
        the blocked port
@@ -966,11 +1038,11 @@ to the tracker, and any other TLP is expected on ``discard`` with port 8.
        TLP leaves
      - Passes (2,805 cycles against 2,808 of link time)
    * - ``link_rate_12_byte``
-     - The same with 12-byte TLPs (three-DW reads and completions without
-       data), one every 1.95 cycles
+     - The same with 2,400 TLPs of 12 bytes (three-DW reads and completions
+       without data), one every 1.95 cycles
      - Fails. The write path takes a one-beat TLP every two cycles, so the
        skid queue gains a beat about every 40 TLPs, and the first beat of TLP
-       274 is lost
+       1,236 is lost
    * - ``one_beat_fresh_cells``
      - 1,200 completions without data toward one output, one every two
        cycles, with IDO alternating so that each takes a new cell and writes
@@ -1002,11 +1074,11 @@ slow corner before placement, on data pins, at 384 MHz (2604 ps).
      - Worst setup slack
      - Worst path
    * - 0 (root port)
-     - 218,845
-     - 45,222
-     - +317.8 ps
-     - Grant into the write data of the link memory, through its SECDED
-       encoder (38 levels)
+     - 249,012
+     - 49,344
+     - +235.5 ps
+     - Grant through the posted departure count of the ordering engine (41
+       levels)
    * - 8 (host)
      - 214,946
      - 44,566
@@ -1015,7 +1087,8 @@ slow corner before placement, on data pins, at 384 MHz (2604 ps).
        levels)
 
 Hold before placement is +61.7 ps at worst in both, on flops driving output
-ports.
+ports. Input 0 was mapped with the 32-beat skid queue, whose worst path has
++1116.0 ps of slack. Input 8, which has no skid queue, was not mapped again.
 
 Limits
 ------
@@ -1025,12 +1098,14 @@ Limits
   the descriptor memory and would lose the next timeslot. A deep queue of
   one-cell units therefore moves one cell per grant until three units are
   left.
-* The skid queue of a root-port input holds eight beats. It relies on the
-  link delivering beats no faster than Gen3 x4 allows, because the ingress
-  cannot be held back. Each piece of a split TLP adds a header beat, so split
-  TLPs that arrive faster than a Gen3 x4 link delivers them can overflow it.
-  At one beat per cycle, two split 512-byte writes back to back overflow it,
-  while one followed by an unsplit 512-byte write fills seven beats.
+* The skid queue of a root-port input holds 32 beats. It relies on the
+  physical layer presenting beats faster than the link only while it empties
+  a hold of at most 384 bytes (interface specification, Receive and transmit
+  streams), because the ingress cannot be held back. The margin over the
+  largest count of `Splitting on entry`_ is shown by simulation, not proved.
+  Split TLPs presented at one beat per cycle for longer can overflow the
+  queue, which by the same count fills within about ten of the 140-byte
+  writes.
 * The index of a host request whose header beat had a double-bit error at
   input 8 stays out of allocation until input 8 next holds no host request.
   The request itself ends at its timeout.
