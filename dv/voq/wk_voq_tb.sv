@@ -884,7 +884,7 @@ module wk_voq_tb;
 
     h.wait_drained(100000);
     $display(
-        "%0d streams, %0d pieces expected, %0d made by the model, %0d delivered, %0d beats lost, skid peak %0d of 8",
+        "%0d streams, %0d pieces expected, %0d made by the model, %0d delivered, %0d beats lost, skid peak %0d",
         sweep_streams, sweep_pieces, h.pieces_made - made, h.delivered - delivered, h.lost_beats,
         largest);
     if (h.pieces_made - made != sweep_pieces || h.delivered - delivered != sweep_pieces) begin
