@@ -527,3 +527,36 @@ cases.
        of the bank waits, which is once in 256 timeslots at the scrubber's
        pace and never less often than once in 64 timeslots when it asks
      - switch_out bench, test ``short_cells`` (passes). ``make link-util``
+
+Receive stream and the link
+---------------------------
+
+A later finding showed that the receive stream, which starts every packet on
+a beat, is slower than a Gen3 x4 link for DLLPs and 12-byte TLPs, while the
+physical layer cannot hold its partner back.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 30 28
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Port 7's partner sends 64 UpdateFC-P DLLPs and then 30 writes of 140
+       bytes at 7Ch toward port 2 at MPS 128. The physical layer presents the
+       writes one beat per cycle to catch up, each write needs 15 cycles of
+       the split path for its 10 beats, and the 8-beat skid queue of input 7
+       overflows during the third write, so a piece leaves with wrong bytes
+       under a good LCRC. A run of 300 completions without data does the same
+     - Serious
+     - The interface specification bounds the physical layer's hold at 384
+       bytes and states that a packet past it is lost and the link retrains,
+       so that the partner's replay recovers it. The skid queue holds 32
+       beats, ten more than the count of the write path's cycles behind a
+       full hold
+     - Built. top bench, tests ``hold_dllp_split_writes``,
+       ``hold_cpl_split_writes`` and ``hold_overflow_split_writes``. voq
+       bench, tests ``hold_dllp_split``, ``hold_short_split`` and
+       ``hold_split_sweep``. dll bench, tests ``rx_hold_catch_up`` and
+       ``rx_hold_overflow``. Results in the test plan

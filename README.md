@@ -137,7 +137,7 @@ not been measured.
 | Idle latency of a 64-byte posted write, 48 cycles or fewer | 35 cycles (met), 2 of them in the data link layer's write-through transmit path | `make latency` |
 | Link utilization at least 95% of the cycles with credits and traffic, every link, full peer-to-peer load | 16, 32, 64 and 128-byte TLPs 100%, 76, 140 and 268-byte TLPs 99.9%, 524-byte TLPs 99.8%, alternating 76 and 16-byte TLPs 99.8%, alternating 20 and 36-byte TLPs 100%, 68-byte TLPs 95.9% (met), 12-byte reads with alternating RO from three ports 44.3% (missed), each the worst link of its run | `make link-util` |
 | 384 MHz at the ASAP7 slow corner, `wk_sched` alone | 117,552 cells, 14,418 um2, worst setup slack +636 ps before placement (A1 to A3 iteration path +715 ps), no failing path | `make synth SYNTH_TOP=wk_sched` |
-| Same, `wk_voq` for a root-port input alone | 225,323 cells, 46,054 um2, worst setup slack +277.4 ps (port to flop, from `sched.grant_valid` into the link memory), +569.1 ps between flops (the link memory's read pipeline into the discard count), hold +61.7 ps, no failing path, with four reported words in each SECDED memory, on the RTL with the split path kept within the link rate | `make synth SYNTH_TOP=wk_voq SYNTH_PARAMS="INPUT 0"` |
+| Same, `wk_voq` for a root-port input alone | 249,012 cells, 49,344 um2, worst setup slack +235.5 ps (port to flop, from `sched.grant_valid` through the posted departure count of the ordering engine, 41 levels), the 32-beat skid queue's worst path +1116.0 ps, hold +61.7 ps, no failing path, with four reported words in each SECDED memory, on the final RTL | `make synth SYNTH_TOP=wk_voq SYNTH_PARAMS="INPUT 0"` |
 | Same, `wk_voq` for input 8 alone | 217,911 cells, 44,966 um2, worst setup slack +215.4 ps (from `sched.grant_valid` into the link memory), +350.8 ps between flops (the write stage's commit into the count of TLPs lost at a reinitialization), hold +61.7 ps, no failing path, with four reported words in each SECDED memory, on the RTL with the split path kept within the link rate but before the pieces read a held copy of their header | `make synth SYNTH_TOP=wk_voq SYNTH_PARAMS="INPUT 8"` |
 | Same, `wk_reasm` for a root-port output alone | 97,246 cells, 15,621 um2, worst setup slack +533.7 ps with the pool scan (port to flop, from `reasm_valid` through the moved counts into the class discard count), +1,500 ps between flops, hold +61.7 ps, no failing path | `make synth SYNTH_TOP=wk_reasm SYNTH_PARAMS="OUTPUT 0"` |
 | Same, `wk_reasm` for output 8 alone | 103,914 cells, 16,437 um2, worst setup slack +693.0 ps with the pool scan (from the `contain.blocked` input to `dropped_q`), +1,030 ps from a register (the list head into the pool macros' write enable), hold +61.7 ps, no failing path | `make synth SYNTH_TOP=wk_reasm SYNTH_PARAMS="OUTPUT 8"` |
@@ -184,11 +184,11 @@ Each line gives an open problem and its reason.
 - Not proved formally: the IDO relaxation of the ordering engine (the proof would need the per-hash posted counts), the scheduler's merge and fill stages (a bounded run over three timeslots did not finish within its time bound), the tracker's bound of timeout plus one sweep (it needs the prescaler's depth), and the bound on a whole containment sequence, which is asserted only in simulation (`a_sequence_bound`). The tracker's exactly-once proof is bounded to 16 cycles and the containment turns proof to 26 cycles. Each proof rests on assumptions stated in the test plan. The tracker's proof ran past its former limit of 240 seconds in the last `.ci/run`, on a machine busy with other builds, with the same RTL and proof that finished within it in the run before. Run again there with a longer limit, it passed at depth 16 in 330 and 389 seconds, so its limit is now 400 seconds, below the 420 seconds that `make formal` allows any proof.
 - A grant takes the first cell of the unit behind a head with one cell left only when that unit is eligible, its class stays selected and, for a one-cell unit, at most one more unit follows it, so a deep queue of one-cell TLPs moves one cell per grant until three units are left.
 - The three-entry bank write queues of a VOQ store are checked by an assertion under a random voq test (`two_cell_pack_random`) and with a one-beat TLP in a new cell every two cycles (`one_beat_fresh_cells`), not proven for the worst case.
-- The receive stream of a root port is slower than a Gen3 x4 link for 12-byte TLPs (three-DW reads and completions without data) and for DLLPs. Every packet starts a beat, so a 12-byte TLP takes two cycles against 1.95 of link time (20 bytes) and a DLLP one cycle against 0.78 (8 bytes). The dll test `rx_short_stream`, which CI excuses by its two failure lines in `dll_KNOWN_MISS`, took 4,195 cycles for 2,000 such TLPs and 195 UpdateFCs that the link carries in 4,052. Nothing is lost in simulation, because the physical layer model drops the rate it cannot spend and so holds the partner back, which a real link does not do. Every TLP of 16 bytes or more takes no more cycles on the stream than on the link.
-- A root port's input store takes a one-beat TLP every two cycles, because its write path takes no beat in the cycle after one, so it keeps up with the receive stream but not with the link for 12-byte TLPs. The voq test `link_rate_12_byte`, which CI excuses by its two failure lines in `voq_KNOWN_MISS`, feeds 12-byte TLPs at the link rate of one every 1.95 cycles, and the skid queue gains a beat about every 40 TLPs and loses the first beat of TLP 274. The same stream of 16-byte TLPs (`link_rate_16_byte`) loses nothing. The store would lose beats only if the receive stream carried 12-byte TLPs faster than it does.
+- The receive stream of a root port is slower than a Gen3 x4 link for 12-byte TLPs (three-DW reads and completions without data) and for DLLPs, because every packet starts a beat: a 12-byte TLP takes two cycles against 1.95 of link time (20 bytes) and a DLLP one cycle against 0.78 (8 bytes). The physical layer holds what the link delivers meanwhile, up to 384 bytes (interface specification, Receive and transmit streams), so about 160 DLLPs or 700 such TLPs back to back, with nothing longer between them, fill the hold. The next packet is then lost on the link and the link retrains, and a lost TLP arrives only by the partner's replay after the block's Nak (top test `hold_overflow_split_writes`, dll test `rx_hold_overflow`). Carrying two packets in a beat would remove the hold and is not built. The dll test `rx_short_stream`, which CI excuses by its two failure lines in `dll_KNOWN_MISS`, takes 4,192 cycles for 2,000 such TLPs and 192 UpdateFCs that the link carries in 4,050, and its hold passes its bound five times and loses 4 TLPs, which the partner replays. Every TLP of 16 bytes or more takes no more cycles on the stream than on the link.
+- A root port's input store takes a one-beat TLP every two cycles, because its write path takes no beat in the cycle after one, so it keeps up with the receive stream but not with the link for 12-byte TLPs. The voq test `link_rate_12_byte`, which CI excuses by its two failure lines in `voq_KNOWN_MISS`, feeds 2,400 12-byte TLPs at the link rate of one every 1.95 cycles, and the 32-beat skid queue gains a beat about every 40 TLPs and loses the first beat of TLP 1,236. The same stream of 16-byte TLPs (`link_rate_16_byte`) loses nothing. The receive stream never carries 12-byte TLPs faster than one every two cycles, so a root port does not reach this miss.
 - If both cells of one grant break the reassembly cell rules, the first one's chain is not recovered until the pool is reinitialized, and a stream of corrupted packed cells on both lanes can outrun the reassembly's discard-record queue. Both are reported as internal errors.
 - The data link layer still cuts a new packet short with a nullified closing beat when the egress leaves a gap inside it. The egress checker asserts that a started TLP never gaps while its port is unblocked, which holds in every output bench test.
-- A root port's input holds the beats of its link in an 8-beat skid queue while the splitter adds the header beats of a split TLP's pieces. That the split path needs fewer cycles than the link for every size and alignment comes from a count of the write path's cycle rules (the switch chapter, Splitting on entry), and is shown by simulation at the Gen3 x4 rate, not proved: the voq test `split_stream_sweep` sends streams of six identical TLPs of every length from 33 to 72 DW at every offset at MPS 128, of 65 to 128 DW at a quarter of the offsets at MPS 256, and 200 random longer ones at MPS 128, with at most 2 of the 8 beats held, and `split_stream_link` and the top tests `split_stream_link_rate` and `split_cpl_stream_link_rate` send streams of 30 of the shortest three-piece TLPs. The worst stream, three-DW writes of 140 bytes starting 4 bytes before a 128-byte boundary, leaves 0.6 cycles per TLP. At one beat per cycle, faster than a Gen3 x4 link delivers, a 512-byte split TLP followed at once by a 512-byte unsplit one fills 7 of the 8 beats, and two split 512-byte TLPs back to back, or a split TLP followed by a short and a long one, overflow the queue and lose beats, which the bound assertion `a_skid_takes_every_beat` reports. These cases were run in a copy of the voq bench and are not tests of the project.
+- A root port's input holds the beats of its link in a 32-beat skid queue while the splitter adds the header beats of a split TLP's pieces. Its depth comes from a count of the write path's cycle rules (the switch chapter, Splitting on entry): behind a full 384-byte hold the physical layer presents beats one per cycle until it has caught up, and the worst split stream, three-DW writes of 140 bytes starting 4 bytes before a 128-byte boundary, leaves about 22 beats in the queue. This is shown by simulation, not proved: the voq test `hold_split_sweep` sends every length from 33 to 72 DW at every offset at MPS 128 behind a hold of 382 bytes and peaks at 21 beats, and MPS 256 and longer TLPs, which the count puts lower, are not swept behind a hold. At the link rate alone the sweep `split_stream_sweep` (33 to 72 DW at every offset at MPS 128, 65 to 128 DW at a quarter of the offsets at MPS 256, and 200 random longer ones) peaks at 2 beats, and the worst stream leaves 0.6 cycles per TLP. Split TLPs presented at one beat per cycle for longer than a hold lasts, faster than a Gen3 x4 link delivers, would fill the queue within about ten of those writes, and the bound assertion `a_skid_takes_every_beat` reports a beat it cannot take.
 - A buffered CPU read also waits while the read buffer's 64 reservation records are held, even with buffer words free, because the records are reclaimed in allocation order.
 - A root port in FC_INIT1 has no time-out. The block takes every link down for 8,192 cycles after a block reset, so a partner never stays in DL_Active across it, but a fault that restarts one port's link state while its partner stays in DL_Active (an upset in the unprotected state register of the flow-control initialization) holds that port until software sets Link Disable or Secondary Bus Reset. A physical layer that takes longer than the hold to drop `link_up` leaves the same state, and a `link_up` that falls inside the hold after initialization starts an empty port-reset flush, which no test exercises because the testbench's physical layer drops `link_up` at once.
 - The CA completion of a DMA read raises its error event when it is formatted. If its port closes and reopens before the completion enters input 8, the completion is dropped but the error stays logged. No test covers it, and the tracker bench's random test does not mix dropped requests into its traffic.
