@@ -556,7 +556,8 @@ physical layer cannot hold its partner back.
        beats, ten more than the count of the write path's cycles behind a
        full hold
      - Built. top bench, tests ``hold_dllp_split_writes``,
-       ``hold_cpl_split_writes`` and ``hold_overflow_split_writes``. voq
-       bench, tests ``hold_dllp_split``, ``hold_short_split`` and
-       ``hold_split_sweep``. dll bench, tests ``rx_hold_catch_up`` and
-       ``rx_hold_overflow``. Results in the test plan
+       ``hold_cpl_split_writes`` and ``hold_overflow_split_writes`` (pass).
+       voq bench, tests ``hold_dllp_split``, ``hold_short_split`` and
+       ``hold_split_sweep`` (pass, and fail with a skid queue of 8 beats).
+       dll bench, tests ``rx_hold_catch_up`` and ``rx_hold_overflow``
+       (pass)

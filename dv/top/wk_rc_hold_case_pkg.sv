@@ -158,9 +158,6 @@ package wk_rc_hold_case_pkg;
     static task test_hold_overflow_split_writes();
       int worked[] = '{4, TARGET_MPS, 8};
       int mark;
-      int delivered = 0;
-      int pieces = 0;
-      logic [63:0] previous = '0;
       logic [31:0] value;
       wk_tlp sent[$];
       string what = "200 UpdateFC-P DLLPs and 30 writes";
@@ -198,24 +195,7 @@ package wk_rc_hold_case_pkg;
                lp[SOURCE_PORT].rx_lost_dllps, lp[SOURCE_PORT].naks_received,
                lp[SOURCE_PORT].tlps_replayed);
 
-      // every write once at port 2, in its pieces with its data, and in address order
-      foreach (sent[k]) begin
-        bytes_t data = pattern(WRITE_BYTES, 1 + k);
-        if (check_write(what, mark, sent[k], data, k, worked)) delivered++;
-      end
-      for (int i = mark; i < ep[TARGET_PORT].received.size(); i++) begin
-        wk_tlp tlp = ep[TARGET_PORT].received[i];
-        if (tlp.kind() != KIND_MWR) continue;
-        if (pieces > 0 && tlp.address() <= previous)
-          error($sformatf("%s: piece %s reached port %0d after the piece at %h", what, tlp.sprint(),
-                          TARGET_PORT, previous));
-        previous = tlp.address();
-        pieces++;
-      end
-      if (pieces != STREAM_WRITES * worked.size() || delivered != STREAM_WRITES)
-        error($sformatf("%s: %0d pieces reached port %0d, expected %0d, and %0d of %0d writes whole",
-                        what, pieces, TARGET_PORT, STREAM_WRITES * worked.size(), delivered,
-                        STREAM_WRITES));
+      check_stream_delivery(what, mark, sent, WRITE_BYTES, 1, worked);
 
       // ERR_BAD_TLP alone at port 7, with Correctable Error Detected, and nothing discarded
       read_port_reg(SOURCE_PORT, 'h108, value);

@@ -184,15 +184,40 @@ package wk_rc_split_case_pkg;
       end
     endtask
 
+    // every write of a stream once at port 2 in its pieces with its data, nothing else, and
+    // everything in address order
+    static function void check_stream_delivery(string what, int mark, wk_tlp sent[$], int count,
+                                               int seed, int worked[]);
+      int delivered = 0;
+      int pieces = 0;
+      logic [63:0] previous = '0;
+      foreach (sent[k]) begin
+        bytes_t data = pattern(count, seed + k);
+        if (check_write(what, mark, sent[k], data, k, worked)) delivered++;
+      end
+      for (int i = mark; i < ep[TARGET_PORT].received.size(); i++) begin
+        wk_tlp tlp = ep[TARGET_PORT].received[i];
+        if (tlp.kind() != KIND_MWR) continue;
+        if (pieces > 0 && tlp.address() <= previous)
+          error($sformatf("%s: piece %s reached port %0d after the piece at %h", what, tlp.sprint(),
+                          TARGET_PORT, previous));
+        previous = tlp.address();
+        pieces++;
+      end
+      if (pieces != sent.size() * worked.size())
+        error($sformatf("%s: %0d pieces reached port %0d, expected %0d", what, pieces, TARGET_PORT,
+                        sent.size() * worked.size()));
+      if (delivered != sent.size())
+        error($sformatf("%s: %0d of %0d writes arrived as their pieces", what, delivered,
+                        sent.size()));
+    endfunction
+
     // Thirty writes from port 7's device toward port 2's, at base + stride x k for k = 0 to 29,
     // queued at once so that the partner sends them back to back at the link rate.
     static task split_stream(logic [63:0] base, int stride, int count, int seed, int worked[]);
       wk_tlp sent[$];
       int mark = ep[TARGET_PORT].received.size();
       int link_bytes = 0;
-      int delivered = 0;
-      int pieces = 0;
-      logic [63:0] previous = '0;
       longint unsigned span;
       string what;
       for (int k = 0; k < STREAM_WRITES; k++) begin
@@ -225,27 +250,7 @@ package wk_rc_split_case_pkg;
               ));
       note($sformatf("%s: last beats over %0d cycles for %0d link bytes", what, span, link_bytes));
 
-      foreach (sent[k]) begin
-        bytes_t data = pattern(count, seed + k);
-        if (check_write(what, mark, sent[k], data, k, worked)) delivered++;
-      end
-
-      // nothing else, and everything in address order
-      for (int i = mark; i < ep[TARGET_PORT].received.size(); i++) begin
-        wk_tlp tlp = ep[TARGET_PORT].received[i];
-        if (tlp.kind() != KIND_MWR) continue;
-        if (pieces > 0 && tlp.address() <= previous)
-          error($sformatf("%s: piece %s reached port %0d after the piece at %h", what, tlp.sprint(),
-                          TARGET_PORT, previous));
-        previous = tlp.address();
-        pieces++;
-      end
-      if (pieces != STREAM_WRITES * worked.size())
-        error($sformatf("%s: %0d pieces reached port %0d, expected %0d", what, pieces, TARGET_PORT,
-                        STREAM_WRITES * worked.size()));
-      if (delivered != STREAM_WRITES)
-        error($sformatf("%s: %0d of %0d writes arrived as their pieces", what, delivered,
-                        STREAM_WRITES));
+      check_stream_delivery(what, mark, sent, count, seed, worked);
 
       check_port_clean(SOURCE_PORT, what);
       check_port_clean(TARGET_PORT, what);

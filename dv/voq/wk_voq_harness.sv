@@ -460,32 +460,8 @@ module wk_voq_harness
       // stream beat of this cycle
       hold_beat_up = hold_out.size() != 0 && hold_out[0].at == cycle;
       if (hold_beat_up) begin
-        voq_tlp t;
-        logic [BEAT_W-1:0] beat;
-        wk_tlp_meta_t meta;
-        int n;
         hold_now = hold_out.pop_front();
-        t = hold_now.tlp;
-        n = t.beats();
-        beat = '0;
-        for (int b = 0; b < BEAT_BYTES; b++) begin
-          if (16 * hold_now.beat + b < t.bytes.size()) beat[8*b+:8] = t.bytes[16*hold_now.beat+b];
-        end
-        meta = '0;
-        meta.dest = PORT_W'(t.dest);
-        meta.cls = t.cls;
-        meta.ro = t.ro;
-        meta.ido = t.ido;
-        meta.relaxed_cpl = t.relaxed;
-        meta.order_id = t.order_id;
-        tlp_in.valid = 1'b1;
-        tlp_in.data = beat;
-        tlp_in.sop = hold_now.beat == 0;
-        tlp_in.eop = hold_now.beat == n - 1;
-        tlp_in.nbytes = (hold_now.beat == n - 1) ? NBYTES_W'(t.bytes.size() - 16 * hold_now.beat) :
-            NBYTES_W'(16);
-        tlp_in.good = (hold_now.beat == n - 1) ? t.good : 1'b0;
-        tlp_in.meta = meta;
+        present_beat(hold_now.tlp, hold_now.beat);
       end else begin
         tlp_in.valid = 1'b0;
         tlp_in.sop = 1'b0;
@@ -579,23 +555,33 @@ module wk_voq_harness
     end
   end
 
+  // beat k of a tlp on the input, with the sideband the ingress gives it
+  function automatic void present_beat(voq_tlp t, int k);
+    int n = t.beats();
+    logic [BEAT_W-1:0] beat = '0;
+    wk_tlp_meta_t meta = '0;
+    for (int b = 0; b < BEAT_BYTES; b++) begin
+      if (16 * k + b < t.bytes.size()) beat[8*b+:8] = t.bytes[16*k+b];
+    end
+    meta.dest = PORT_W'(t.dest);
+    meta.cls = t.cls;
+    meta.ro = t.ro;
+    meta.ido = t.ido;
+    meta.relaxed_cpl = t.relaxed;
+    meta.order_id = t.order_id;
+    tlp_in.valid = 1'b1;
+    tlp_in.data = beat;
+    tlp_in.sop = k == 0;
+    tlp_in.eop = k == n - 1;
+    tlp_in.nbytes = (k == n - 1) ? NBYTES_W'(t.bytes.size() - 16 * k) : NBYTES_W'(16);
+    tlp_in.good = (k == n - 1) ? t.good : 1'b0;
+    tlp_in.meta = meta;
+  endfunction
+
   task automatic drive(voq_tlp t, int gap);
     int n = t.beats();
     int purge_mark = 0;
     for (int k = 0; k < n; k++) begin
-      logic [BEAT_W-1:0] beat;
-      wk_tlp_meta_t meta;
-      beat = '0;
-      for (int b = 0; b < BEAT_BYTES; b++) begin
-        if (16 * k + b < t.bytes.size()) beat[8*b+:8] = t.bytes[16*k+b];
-      end
-      meta = '0;
-      meta.dest = PORT_W'(t.dest);
-      meta.cls = t.cls;
-      meta.ro = t.ro;
-      meta.ido = t.ido;
-      meta.relaxed_cpl = t.relaxed;
-      meta.order_id = t.order_id;
       if (feed == FEED_READY || feed == FEED_PACED) begin
         // a new tlp starts two cycles after the previous one at the earliest
         if (k != 0 || $time != neg_stamp) @(negedge clk);
@@ -605,13 +591,7 @@ module wk_voq_harness
         link_pace(
             1000 * (((k == n - 1) ? t.bytes.size() - 16 * k : 16) + ((k == 0) ? LINK_EXTRA : 0)));
       end
-      tlp_in.valid = 1'b1;
-      tlp_in.data = beat;
-      tlp_in.sop = k == 0;
-      tlp_in.eop = k == n - 1;
-      tlp_in.nbytes = (k == n - 1) ? NBYTES_W'(t.bytes.size() - 16 * k) : NBYTES_W'(16);
-      tlp_in.good = (k == n - 1) ? t.good : 1'b0;
-      tlp_in.meta = meta;
+      present_beat(t, k);
       @(posedge clk);
       if (feed == FEED_LINK || feed == FEED_BEAT) begin
         if (!tlp_in.ready && rst_n) begin
