@@ -44,7 +44,11 @@ one. The hold is bounded at 384 bytes (Interface specification, section
 "Receive and transmit streams"). The packet that would take it past the
 bound is lost together with every packet already on the link behind it, the
 packets held whole are still presented, and the link retrains for 24 cycles
-in which it carries nothing.
+in which it carries nothing. An idle link banks the link time of one full beat
+and its framing (18 bytes), so the first beat of a packet that reaches an idle
+link is presented at once. The bank counts in the hold, so a run that starts
+on an idle link reaches the bound a few packets earlier than one that follows
+other traffic.
 
 ``tx_ready`` toward the block follows the same budget, and packets from the
 block are passed on whole. A packet that ends with ``tx_nullify`` is marked
