@@ -637,6 +637,20 @@ VOQ and ordering engine (voq)
        and a quarter of them at MPS 256, lose no beat and arrive in their
        pieces
      - Exists
+   * - ``hold_dllp_split``
+     - 64 DLLPs, then at once 30 split TLPs of 140 bytes (writes with both
+       header sizes and completions at RCB 128), paced as the physical layer
+       that holds up to 384 bytes and then presents one beat per cycle, lose
+       no beat and arrive in their pieces
+     - Exists
+   * - ``hold_short_split``
+     - The same with 300 TLPs of 12 bytes ahead of each stream
+     - Exists
+   * - ``hold_split_sweep``
+     - Ten copies of every split TLP of ``split_stream_sweep`` at MPS 128,
+       behind a run of DLLPs that fills the hold to 382 bytes, lose no beat
+       and arrive in their pieces
+     - Exists
    * - ``credit_stall``
      - A head waiting STALL_LIMIT timeslots raises the stall event
      - Exists
