@@ -40,8 +40,8 @@ module wk_sched
 
   // matchings, one-hot rows per input
   logic       [NUM_PORTS-1:0][  NUM_PORTS-1:0]               random_match;
-  logic       [NUM_PORTS-1:0][  NUM_PORTS-1:0]               random_real;
   logic       [NUM_PORTS-1:0][  NUM_PORTS-1:0]               merged_match;
+  logic       [NUM_PORTS-1:0][  NUM_PORTS-1:0]               taken;
   logic       [NUM_PORTS-1:0][  NUM_PORTS-1:0]               slot_match;
   logic       [NUM_PORTS-1:0][  NUM_PORTS-1:0]               grant_match;
   logic       [NUM_PORTS-1:0][  NUM_PORTS-1:0]               grant_pair;
@@ -119,8 +119,7 @@ module wk_sched
       .rst_n       (rst_n),
       .phase       (phase),
       .net_weight  (net_weight),
-      .random_real (random_real),
-      .merged_match(merged_match),
+      .taken       (taken),
       .perm        (perm),
       .random_match(random_match)
   );
@@ -138,8 +137,8 @@ module wk_sched
       .net_weight  (net_weight),
       .used_weight (used_weight),
       .used_nonzero(used_nonzero),
-      .random_real (random_real),
-      .merged_match(merged_match)
+      .merged_match(merged_match),
+      .taken       (taken)
   );
 
   wk_sched_fill u_fill (

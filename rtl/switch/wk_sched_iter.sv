@@ -8,8 +8,7 @@ module wk_sched_iter
     input  logic                                              rst_n,
     input  logic [  PHASE_W-1:0]                              phase,
     input  logic [NUM_PORTS-1:0][NUM_PORTS-1:0][WEIGHT_W-1:0] net_weight,
-    input  logic [NUM_PORTS-1:0][NUM_PORTS-1:0]               random_real,
-    input  logic [NUM_PORTS-1:0][NUM_PORTS-1:0]               merged_match,
+    input  logic [NUM_PORTS-1:0][NUM_PORTS-1:0]               taken,
     input  logic [    PERMS-1:0][NUM_PORTS-1:0][  PORT_W-1:0] perm,
     output logic [NUM_PORTS-1:0][NUM_PORTS-1:0]               random_match
 );
@@ -150,13 +149,12 @@ module wk_sched_iter
 
   // The first iteration takes one cell off the edges of M(t-1), as the guess
   // of the matching that stage b is still completing. The later ones take off
-  // the merged S(t-1), registered by b1 in phase 1.
-  matrix_t                                            taken;
+  // the merged S(t-1), registered by b1 in phase 1. The merge keeps the matching
+  // to take off in a register of its own, so no phase decode comes before it.
   matrix_t                                            live;
   logic    [NUM_PORTS-1:0][NUM_PORTS-1:0][DRAW_W-1:0] draw_now;
 
   always_comb begin
-    taken = (phase == 2'd1) ? random_real : merged_match;
     for (int i = 0; i < NUM_PORTS; i++) begin
       for (int j = 0; j < NUM_PORTS; j++) begin
         live[i][j] = draw_weight[i][j] > DRAW_W'(taken[i][j]);

@@ -12,8 +12,8 @@ module wk_sched_merge
     output logic [NUM_PORTS-1:0][NUM_PORTS-1:0][WEIGHT_W-1:0] net_weight,
     output logic [NUM_PORTS-1:0][NUM_PORTS-1:0][WEIGHT_W-1:0] used_weight,
     output logic [NUM_PORTS-1:0][NUM_PORTS-1:0]               used_nonzero,
-    output logic [NUM_PORTS-1:0][NUM_PORTS-1:0]               random_real,
-    output logic [NUM_PORTS-1:0][NUM_PORTS-1:0]               merged_match
+    output logic [NUM_PORTS-1:0][NUM_PORTS-1:0]               merged_match,
+    output logic [NUM_PORTS-1:0][NUM_PORTS-1:0]               taken
 );
 
   localparam int DELTA_W = WEIGHT_W + 2;
@@ -41,6 +41,7 @@ module wk_sched_merge
   endfunction
 
   matrix_t net_nonzero;
+  matrix_t random_real;
   matrix_t same_component;
   logic    [NUM_PORTS-1:0][DELTA_W-1:0] delta;
 
@@ -77,39 +78,52 @@ module wk_sched_merge
     reach = square(square(square(reach)));
   end
 
+  // The difference of input i is formed for each edge that M(t) may hold, and
+  // for none, before M(t) picks one of them: M(t) is drawn by iteration 4 in
+  // this same cycle, while S(t-1), the weights and the grants are known at its
+  // start. The matchings share no row, so the pick is a one-hot select.
   for (genvar i = 0; i < NUM_PORTS; i++) begin : g_delta
-    logic [WEIGHT_W-1:0]              prev_weight;
-    logic [WEIGHT_W-1:0]              random_weight;
-    logic [         1:0]              prev_granted;
-    logic [         1:0]              random_granted;
-    logic [         2:0][DELTA_W-1:0] term;
-    logic [ DELTA_W-1:0]              total;
+    logic [WEIGHT_W-1:0]                            prev_weight;
+    logic [         1:0]                            prev_granted;
+    logic [NUM_PORTS:0][         2:0][DELTA_W-1:0] term;
+    logic [NUM_PORTS:0][DELTA_W-1:0]                choice;
+    logic [ DELTA_W-1:0]                            total;
 
     always_comb begin
-      prev_weight   = '0;
-      random_weight = '0;
-      for (int j = 0; j < NUM_PORTS; j++) begin
-        prev_weight |= slot_match[i][j] ? weight[i][j] : '0;
-        random_weight |= random_match[i][j] ? weight[i][j] : '0;
-      end
+      prev_weight = '0;
+      for (int j = 0; j < NUM_PORTS; j++) prev_weight |= slot_match[i][j] ? weight[i][j] : '0;
       prev_granted =
           granted(prev_weight, |(grant_match[i] & slot_match[i]), |(grant_pair[i] & slot_match[i]));
-      random_granted = granted(random_weight, |(grant_match[i] & random_match[i]),
-                               |(grant_pair[i] & random_match[i]));
 
-      // prev - random - prev_granted + random_granted, with ~random carrying -1
-      term[0] = DELTA_W'(prev_weight);
-      term[1] = ~DELTA_W'(random_weight);
-      term[2] = DELTA_W'(1) + DELTA_W'(random_granted) - DELTA_W'(prev_granted);
+      // prev - random - prev_granted + random_granted, with ~random carrying
+      // -1; term NUM_PORTS is an input that M(t) leaves unmatched
+      for (int j = 0; j <= NUM_PORTS; j++) begin
+        logic [WEIGHT_W-1:0] random_weight;
+        logic [         1:0] random_granted;
+        random_weight = (j < NUM_PORTS) ? weight[i][j%NUM_PORTS] : '0;
+        random_granted = (j < NUM_PORTS) ? granted(random_weight, grant_match[i][j%NUM_PORTS],
+                                                   grant_pair[i][j%NUM_PORTS]) : 2'd0;
+        term[j][0] = DELTA_W'(prev_weight);
+        term[j][1] = ~DELTA_W'(random_weight);
+        term[j][2] = DELTA_W'(1) + DELTA_W'(random_granted) - DELTA_W'(prev_granted);
+      end
+
     end
 
-    wk_sched_sum #(
-        .NUM  (3),
-        .WIDTH(DELTA_W)
-    ) u_delta (
-        .operand(term),
-        .total  (total)
-    );
+    always_comb begin
+      total = (random_match[i] == '0) ? choice[NUM_PORTS] : '0;
+      for (int j = 0; j < NUM_PORTS; j++) total |= random_match[i][j] ? choice[j] : '0;
+    end
+
+    for (genvar j = 0; j <= NUM_PORTS; j++) begin : g_choice
+      wk_sched_sum #(
+          .NUM  (3),
+          .WIDTH(DELTA_W)
+      ) u_delta (
+          .operand(term[j]),
+          .total  (choice[j])
+      );
+    end
 
     always_ff @(posedge clk) begin
       if (!rst_n) delta[i] <= '0;
@@ -141,6 +155,17 @@ module wk_sched_merge
     assign take_random[i] = total[SUM_W-1];
   end
 
+  matrix_t merged_next;
+
+  always_comb begin
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      merged_next[i] = (take_random[i] ? random_real[i] : slot_match[i]) & used_nonzero[i];
+    end
+  end
+
+  // Stage a takes one cell off M(t-1) in its first iteration and off the
+  // merged S(t-1) in the others: taken holds M(t-1) in phase 1, and S(t-1)
+  // from phase 2 on, the same values as random_real and merged_match then.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       random_real <= '0;
@@ -148,15 +173,16 @@ module wk_sched_merge
       used_weight <= '0;
       used_nonzero <= '0;
       merged_match <= '0;
+      taken <= '0;
     end else if (phase == 2'd0) begin
       random_real <= random_match;
+      taken <= random_match;
       same_component <= reach;
       used_weight <= net_weight;
       used_nonzero <= net_nonzero;
     end else if (phase == 2'd1) begin
-      for (int i = 0; i < NUM_PORTS; i++) begin
-        merged_match[i] <= (take_random[i] ? random_real[i] : slot_match[i]) & used_nonzero[i];
-      end
+      merged_match <= merged_next;
+      taken <= merged_next;
     end
   end
 
