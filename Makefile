@@ -31,7 +31,7 @@ BENCHES :=
 -include dv/coverage/coverage.mk
 -include dv/formal/formal.mk
 
-.PHONY: all lint test test-full elab synth synth-block synth-glue synth-unit synth-units pnr model clean $(addprefix test-,$(BENCHES)) \
+.PHONY: all lint test test-full elab synth synth-block synth-glue synth-unit synth-units pnr pnr-unit pnr-units model clean $(addprefix test-,$(BENCHES)) \
   $(addsuffix -full,$(addprefix test-,$(BENCHES)))
 
 all: lint test elab
@@ -146,27 +146,64 @@ synth-block: $(BLOCK_SPLIT)/units.txt
 	  DESIGN_NAME=wk_rc sta -no_splash -exit syn/sta.tcl > $(BLOCK_REPORTS)/sta.log
 	$(PYTHON) syn/paths.py $(BLOCK_REPORTS) $(BLOCK_WORK)/reports/asap7 | tee $(BLOCK_REPORTS)/summary.txt
 
-# Layout of one unit alone (PNR_TOP, PNR_PARAMS) by the OpenROAD flow from the
-# same config and constraints, to every net routed, with the slack of both
-# corners and the router's violations reported.
-PNR_TOP ?= wk_sched
+# Layout by the OpenROAD flow from the same config and constraints, to every
+# net routed, with the slack of both corners and the router's violations
+# reported. The block is far past the requirements' 40,000 cells, so it is laid
+# out unit by unit, every unit at full size: plain make pnr lays out each unit
+# of PNR_UNITS (top, parameter and value joined by commas), PNR_JOBS at a time,
+# goes on past a failing unit so that every unit is laid out, prints one
+# verdict line per unit and fails if any unit failed. PNR_TOP (with
+# PNR_PARAMS) lays out that one unit alone. A unit named in PNR_FLAT is
+# synthesized flat, as make synth maps it.
+PNR_UNITS ?= wk_host_bridge wk_voq,INPUT,0 wk_voq,INPUT,8 wk_root_port,PORT,0 wk_sched \
+  wk_reasm,OUTPUT,8 wk_reasm,OUTPUT,0 wk_contain,NUM_DISCARD_SRC,43 wk_cpl_tracker wk_cfg \
+  wk_scrub,NUM_RAMS,73,NUM_UPSET_SRC,17 wk_xbar wk_reasm_quota
+PNR_FLAT ?= wk_root_port
+PNR_TOP ?=
 PNR_PARAMS ?=
+PNR_CORES ?= $(shell nproc)
+PNR_JOBS ?= 1
 PNR_NAME = $(subst $(space),_,$(strip $(PNR_TOP) $(PNR_PARAMS)))
-PNR_REPORTS = $(abspath $(BUILD))/pnr/reports/asap7/$(PNR_NAME)/base
+PNR_WORK = $(abspath $(BUILD))/pnr
+PNR_REPORTS = $(PNR_WORK)/reports/asap7/$(PNR_NAME)/base
 ORFS_PNR = MAKEFLAGS= TMPDIR=/tmp $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
   DESIGN_NAME=$(PNR_TOP) DESIGN_NICKNAME=$(PNR_NAME) VERILOG_TOP_PARAMS="$(PNR_PARAMS)" \
-  WORK_HOME=$(abspath $(BUILD))/pnr NUM_CORES=$(SYNTH_CORES) \
-  POST_FINAL_REPORT_TCL=$(CURDIR)/syn/pnr_check.tcl
+  WORK_HOME=$(PNR_WORK) NUM_CORES=$(PNR_CORES) POST_FINAL_REPORT_TCL=$(CURDIR)/syn/pnr_check.tcl \
+  $(if $(filter $(PNR_TOP),$(PNR_FLAT)),SYNTH_HIERARCHICAL=0)
 
-# fails on negative setup or hold slack in either corner, an unrouted net or a
-# router violation, and on a report that lacks any of them. The final report
-# runs again each time, because it writes the slack and routing check.
-pnr:
+ifeq ($(PNR_TOP),)
+pnr: pnr-units
+else
+pnr: pnr-unit
+endif
+
+# one unit: fails on negative setup or hold slack in either corner, an unrouted
+# net or a router violation, and on a report that lacks any of them. The final
+# report runs again each time, because it writes the slack and routing check.
+pnr-unit:
+	@test -n "$(PNR_TOP)" || { echo "pnr: PNR_TOP must name a unit"; exit 1; }
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME must name the OpenROAD flow"; exit 1; }
-	rm -f $(PNR_REPORTS)/6_pnr_check.txt $(abspath $(BUILD))/pnr/logs/asap7/$(PNR_NAME)/base/6_report.log
+	rm -f $(PNR_REPORTS)/6_pnr_check.txt $(PNR_WORK)/logs/asap7/$(PNR_NAME)/base/6_report.log
 	$(ORFS_PNR) finish
 	grep -h -A3 -E "report_(tns|wns|worst_slack)" $(PNR_REPORTS)/6_finish.rpt
 	$(PYTHON) syn/pnr_check.py $(PNR_REPORTS)
+
+# every unit, each with its own log; a unit that stops anywhere in the flow fails
+pnr-units:
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME must name the OpenROAD flow"; exit 1; }
+	mkdir -p $(PNR_WORK)/units
+	rm -f $(PNR_WORK)/units/*.verdict
+	printf '%s\n' $(PNR_UNITS) | xargs -P $(PNR_JOBS) -I {} bash -c 'unit="{}"; set -- $${unit//,/ }; \
+	  top=$$1; shift; log=$(PNR_WORK)/units/$${unit//,/_}.log; \
+	  if $(MAKE) --no-print-directory pnr-unit PNR_TOP=$$top PNR_PARAMS="$$*" > $$log 2>&1; \
+	  then echo "PASS pnr $$unit"; else echo "FAIL pnr $$unit (log $$log)"; fi \
+	  > $(PNR_WORK)/units/$${unit//,/_}.verdict'
+	fail=0; for unit in $(PNR_UNITS); do name=$$(echo $$unit | tr , _); \
+	  if [ -f $(PNR_WORK)/units/$$name.verdict ]; then cat $(PNR_WORK)/units/$$name.verdict; \
+	  else echo "FAIL pnr $$unit: no verdict"; fi; \
+	  grep -h '^pnr: ' $(PNR_WORK)/units/$$name.log 2> /dev/null | sed 's/^/  /' || true; \
+	  grep -q '^PASS' $(PNR_WORK)/units/$$name.verdict 2> /dev/null || fail=1; \
+	done; exit $$fail
 
 # the top bench's build and tests are the longest chain, so make -j starts them first
 TEST_FIRST ?= top
