@@ -36,3 +36,12 @@ export ADDER_MAP_FILE :=
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.55
 export MACRO_PLACE_HALO = 2 2
+
+# Several units have more ports than a die of their cell area has pin slots
+# two tracks apart, so pins may sit on every track of the pin layers.
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
+# more room for hold buffers in the timing repair after clock tree synthesis
+# and global routing (see the script)
+export PRE_CTS_TCL = $(WK_ROOT)/syn/repair_buffers.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(WK_ROOT)/syn/repair_buffers.tcl
