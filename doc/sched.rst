@@ -120,6 +120,10 @@ Iteration           Cells taken off
                     the end of phase 1
 =================== ======================================================
 
+The merge keeps the matching to take off in a register of its own, loaded with
+M(t-1) at the end of phase 0 and with the merged S(t-1) at the end of phase 1,
+so the iterations read it without decoding the phase first.
+
 Both are guesses of S(t-1), whose grants leave the VOQs after stage A has
 sampled them. An edge is live in an iteration when its draw weight is non-zero
 there. An edge whose last cell the merged S(t-1) takes is therefore not drawn
@@ -202,7 +206,10 @@ alternating cycle or an alternating path, and a path is treated as a cycle
 closed by an edge of zero weight. Three squarings of the one-step adjacency
 give the inputs of every component. For each input the difference between its
 S(t-1) edge weight and its M(t) edge weight is formed in B0, and in B1 the
-differences of its component are summed. The M(t) half of a component is kept
+differences of its component are summed. M(t) is drawn by iteration 4 in that
+same B0 cycle, so the difference is formed for each of the nine edges that M(t)
+may hold at the input and for none, from the weights, grants and S(t-1) known
+at the start of the cycle, and the drawn edge then selects one of the ten. The M(t) half of a component is kept
 when that sum is negative, so ties keep S(t-1). Edges of zero stage B weight
 are then dropped.
 
@@ -491,3 +498,20 @@ B3, weights and needs to grants 1,134 ps     revalidation
 B2, merged matching to S(t)     1,233 ps     offer and accept round, wavefront
 B1, edge differences to merged  1,390 ps     component sum, sign, row select
 =============================== ============ =====================================
+
+These figures come from the RTL before the two changes described next, and
+``make synth`` was not run again after them.
+
+The layout flow (``make pnr PNR_TOP=wk_sched``) found two paths that the
+figures before placement did not show. With the phase decode in front of the
+subtraction of stage A and the difference of B0 formed after iteration 4's
+draw, the worst path after detailed placement ran from the phase register
+through iteration 4 into the B0 differences, at -14.1 ps, and the A1 to A3
+marks followed at +17.9 ps; the whole layout then ended at -98.3 ps at the slow
+corner. The subtraction now reads its own register and the differences are
+formed ahead of the draw, as described above, with the same grants in every
+cycle (the scheduler bench and ``make sched-perf`` give the same figures). On
+that RTL the layout reached +187.5 ps after detailed placement, +162.2 ps after
+clock tree synthesis and +52.2 ps after global routing at the slow corner; its
+detailed routing was stopped when the machine ran out of memory, so no routed
+figure exists yet (see the README known issues).
