@@ -113,9 +113,17 @@ same config and constraints, the glue with the units as black boxes, and times
 the linked netlists at 384 MHz at the slow corner with OpenSTA, printing the
 cell count, the area and the worst paths grouped by unit.
 `make synth SYNTH_TOP=wk_sched` synthesizes one unit alone, and
-`SYNTH_PARAMS="INPUT 8"` sets its parameters. `make pnr` lays out one unit
-(`PNR_TOP`, default `wk_sched`) and fails on negative setup or hold slack at
-either corner, an unrouted net or a router violation. The tools are Verilator 5.052, slang, Yosys
+`SYNTH_PARAMS="INPUT 8"` sets its parameters. The block is far past 40,000
+cells, so `make pnr` lays it out unit by unit, every unit at full size: each
+unit of `PNR_UNITS` (the thirteen distinct units of `make synth-units`, with the
+root port synthesized flat) is taken alone from the same config and
+constraints through the OpenROAD flow on all cores (`PNR_CORES`), `PNR_JOBS`
+units at a time, with one verdict line per unit, and the target fails if any
+unit fails on negative setup or hold slack at either corner, an unrouted net,
+a router violation or a flow step that stops. `make pnr PNR_TOP=wk_sched`
+lays out one unit. The glue of `wk_rc` (the ready flag, the block counters and
+the interrupt merge) is not laid out alone; its paths are timed only by `make
+synth`. The tools are Verilator 5.052, slang, Yosys
 with `read_slang`, SymbiYosys with yices and bitwuzla, Python 3 with NumPy and
 SciPy, and rumur for the models.
 
@@ -177,7 +185,7 @@ Each line gives an open problem and its reason.
 - The index of a host request whose header beat takes a double-bit error in input 8 stays out of allocation until input 8 next holds no host request, and the request ends at its timeout, because its tag cannot be read. The reinitialization of input 8 waits for every TLP already crossing, so an output that stops taking cells without being flushed holds up the host input.
 - `make synth` times the block before placement with root-port copies 0 and 1 of each unit linked, because all eight copies take OpenSTA to 11.8 GB, so the nets that fan out to every port miss the pin load of six copies. Linking every copy does not give the true load either, because every copy is port 0's netlist and loads bit 0 of each per-port signal with its own-port logic. The worst path crosses such a net, `contain.blocked[0]`, driven by a single unbuffered gate before placement, and its slack is +382.7 ps with two copies and +51.9 ps with eight. Hold was timed with an ideal clock only.
 - The whole-block `make synth` figures come from an RTL before the latest changes to the host bridge, the reassembly scan, the SECDED wrapper, the containment unit, the forwarded-request table, the VOQ's completion reports and the input store's split path. Each changed unit was synthesized alone since and has no failing path at 384 MHz before placement, and the root port as a whole was not.
-- `make pnr` has not been run on a unit of the block, so no release layout exists. It was run once on the LFSR primitive alone (`make pnr PNR_TOP=wk_lfsr`), which passed its slack, routing and router checks, to show that the target reads them. `wk_sched` alone has about 117,000 cells, which at the flow's rate of about 30,000 cells routed an hour and 18 GB for 60,000 cells does not fit the machine's 24 GB and time, and the scheduler has no reduced size. No layout of the block has been run, and the gate-level check from X in Icarus has not been run. `wk_sched` has not been timed after layout.
+- `make pnr` fails: no unit but `wk_reasm_quota` and `wk_scrub` has a finished layout, so no release layout exists. Results of the runs made with the make pnr target, each unit alone at full size: `wk_reasm_quota` passed (+1,044.0 ps setup and +35.6 ps hold at the slow corner, +48.7 ps hold at the fast one, no router violation), before pins were allowed on every track and before the hold-buffer limit was raised. `wk_scrub` passed (+882.3 ps setup, hold +34.7 ps and +49.4 ps, no router violation) with the current flow settings. `wk_cfg`, `wk_xbar`, `wk_contain` and `wk_scrub` first stopped at pin placement, because they have more ports than pin slots two tracks apart on a die of their cell area, and `wk_xbar`, `wk_contain` and `wk_scrub` then stopped in the repair after clock tree synthesis at the resizer's buffer limit, with thousands of input-to-flop paths short of hold by up to 167 ps (the ports' earliest change, 130 ps after the ideal edge, comes before the unit's own clock insertion delay); the flow settings now allow pins on every track and raise that limit. With those settings, `wk_cfg`, `wk_xbar`, `wk_contain` and `wk_cpl_tracker` reached detailed routing and stopped there when five layouts running at once used up the machine's memory (peaks of 10.8, 15.3, 9.2 and 13.1 GB); `wk_cfg` still had 12,531 and `wk_xbar` 5,995 router violations at their last iteration, from the pins that now sit on every track, and were not run again alone. `wk_cpl_tracker` had +619.7 ps setup after clock tree synthesis. `wk_sched` on the RTL before its B0 change failed at -98.3 ps setup at the slow corner (measured outside this repository's runs, from a clean checkout); on the current RTL it reached +52.2 ps after global routing and its detailed routing was stopped by the same memory shortage (peak 24.3 GB). `wk_voq` (inputs 0 and 8), `wk_host_bridge`, `wk_reasm` (outputs 0 and 8) and `wk_root_port` were not laid out: at the rate seen here (117,552 cells of `wk_sched` from synthesis to the end of global routing in 2.2 hours on 8 cores shared with other layouts) their 100,000 to 280,000 cells each take most of a day, more than a working session. The gate-level check from X in Icarus has not been run. `make synth` was not run again after the scheduler change; its figures in the table above are from the earlier RTL.
 - The root port is synthesized flat in `make synth`. With its submodules kept, the modport outputs that its ingress and egress leave unassigned become undriven output ports, which Yosys reports as 43 second drivers. None is a real driver, and `make synth SYNTH_TOP=wk_root_port` with the hierarchical unit configuration still stops at that check.
 - `make coverage` is not part of CI and was not run on the current RTL. Its last run (every unit bench and the top bench's CI tests) was on the RTL before the last merges, and the tracker bench's cover properties were bound after it, so their hits come from a coverage build of that bench alone.
 - The coverage target is missed for the test plan's cover points: most of them have no cover property yet, so `make coverage` measures only those that have one. `make coverage` fails on any miss of what it measures. `c_peer_pair` counts the 56 peer pairs as one point, because Verilator merges the cover properties of a generate loop.
