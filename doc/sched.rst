@@ -209,9 +209,9 @@ S(t-1) edge weight and its M(t) edge weight is formed in B0, and in B1 the
 differences of its component are summed. M(t) is drawn by iteration 4 in that
 same B0 cycle, so the difference is formed for each of the nine edges that M(t)
 may hold at the input and for none, from the weights, grants and S(t-1) known
-at the start of the cycle, and the drawn edge then selects one of the ten. The M(t) half of a component is kept
-when that sum is negative, so ties keep S(t-1). Edges of zero stage B weight
-are then dropped.
+at the start of the cycle, and the drawn edge then selects one of the ten. The
+M(t) half of a component is kept when that sum is negative, so ties keep
+S(t-1). Edges of zero stage B weight are then dropped.
 
 Completing both matchings to permutations would also give cycles, but the
 completion edges and the edges of zero weight join unrelated paths, and the
@@ -502,8 +502,9 @@ B1, edge differences to merged  1,390 ps     component sum, sign, row select
 These figures come from the RTL before the two changes described next, and
 ``make synth`` was not run again after them.
 
-The layout flow (``make pnr PNR_TOP=wk_sched``) found two paths that the
-figures before placement did not show. With the phase decode in front of the
+The layout flow (``make pnr PNR_TOP=wk_sched``) took the two paths at the top
+of this table below zero once wires and the phase register's fan-out were
+placed. With the phase decode in front of the
 subtraction of stage A and the difference of B0 formed after iteration 4's
 draw, the worst path after detailed placement ran from the phase register
 through iteration 4 into the B0 differences, at -14.1 ps, and the A1 to A3
