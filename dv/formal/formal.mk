@@ -14,11 +14,14 @@ formal: $(addprefix formal-,$(subst /,-,$(FORMAL_PROOFS)))
 
 # A proof passes only when sby reports PASS. A failure, an undecided result
 # and a time-out all fail, unless the proof is a listed known failure.
+# sby runs outside make's job server: as a client of it, sby waits at exit for
+# a job slot that it asked for while another job of make -j2 holds the only
+# free one, so a finished proof ran into the time-out.
 define FORMAL_RULES
 formal-$(subst /,-,$(1)):
 	@mkdir -p $(BUILD)/formal
 	@name=$(subst /,-,$(1)); dir=$(BUILD)/formal/$$$$name; rm -rf $$$$dir; start=$$$$(date +%s); \
-	if timeout $(FORMAL_TIMEOUT) $(SBY) -f -d $$$$dir dv/formal/$(word 1,$(subst /, ,$(1)))/$(word 1,$(subst /, ,$(1))).sby \
+	if timeout $(FORMAL_TIMEOUT) env -u MAKEFLAGS $(SBY) -f -d $$$$dir dv/formal/$(word 1,$(subst /, ,$(1)))/$(word 1,$(subst /, ,$(1))).sby \
 	     $(word 2,$(subst /, ,$(1))) > $(BUILD)/formal/$$$$name.log 2>&1 && grep -q '^PASS' $$$$dir/status; then \
 	  echo "PASS formal $(1) in $$$$(( $$$$(date +%s) - start )) s"; \
 	elif echo " $(FORMAL_KNOWN_FAIL) " | grep -q " $(1) "; then \
