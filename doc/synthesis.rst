@@ -78,18 +78,9 @@ block, so the two slacks of one unit can differ.
 Results
 -------
 
-``make synth`` last ran to its end on an earlier RTL, every unit synthesized
-from the block's own netlist. Since that run the reassembly has gained its pool
-scan (``wk_reasm_scan``), the host bridge walks a CPU write burst to a blocked
-port through the write splitter and counts each write that it drops, and the
-SECDED memory wrapper, the replay buffer and the containment unit's discard
-sources have changed, and the forwarded-request table of each root port has
-gained its orphan marks. The whole-block figures in this section are of the
-earlier RTL and have not been taken again. The host bridge, the reassembly,
-both kinds of input, the containment unit and the forwarded-request table have
-since been synthesized alone (see Units alone), but the root port as a whole
-has not. The block had 4,278,670 cells and 775,993 um2 before placement,
-memory macros included.
+``make synth`` ran to its end on the current RTL, every unit synthesized from
+the block's own netlist. The block has 4,742,909 cells and 833,185 um2 before
+placement, memory macros included.
 
 .. list-table::
    :header-rows: 1
@@ -101,48 +92,48 @@ memory macros included.
      - Area (um2)
    * - Glue (``wk_rc``)
      - 1
-     - 10,419
-     - 1,017
+     - 11,980
+     - 1,194
    * - ``wk_voq`` (input 0)
      - 8
-     - 216,410
-     - 44,847
+     - 249,988
+     - 49,326
    * - ``wk_voq`` (input 8)
      - 1
-     - 213,079
-     - 44,301
+     - 222,955
+     - 45,398
    * - ``wk_root_port`` (port 0, flat)
      - 8
-     - 117,406
-     - 18,927
+     - 128,631
+     - 20,134
    * - ``wk_reasm`` (output 0)
      - 8
-     - 88,330
-     - 14,559
+     - 97,849
+     - 15,621
    * - ``wk_reasm`` (output 8)
      - 1
-     - 99,052
-     - 15,933
+     - 105,001
+     - 16,538
    * - ``wk_host_bridge``
      - 1
-     - 285,166
-     - 50,766
+     - 286,085
+     - 50,929
    * - ``wk_sched``
      - 1
-     - 120,417
-     - 14,650
+     - 131,310
+     - 15,716
    * - ``wk_xbar``
      - 1
      - 41,174
      - 4,739
    * - ``wk_cpl_tracker``
      - 1
-     - 34,709
-     - 4,364
+     - 34,953
+     - 4,401
    * - ``wk_contain``
      - 1
-     - 31,364
-     - 4,646
+     - 31,585
+     - 4,703
    * - ``wk_cfg``
      - 1
      - 29,296
@@ -156,48 +147,15 @@ memory macros included.
      - 15,304
      - 2,250
 
-No setup path fails at 384 MHz. The worst path, at +382.7 ps over 44 cells,
+No setup path fails at 384 MHz. The worst path, at +97.0 ps over 54 levels,
 starts at the flow-control state of root port 0's data link layer
-(``u_dll.u_fc.state``) and leaves the port as its link-active flag
-(``dl_active``). ``wk_contain`` merges that flag into ``contain.blocked[0]``,
-which holds back the output valid of the host bridge's multiplexer
-(``u_mux``), and the path ends at the credit-return accumulator of input 8
-(``acc_data_q``). The worst path inside each unit is given below.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 14 56
-
-   * - Unit
-     - Setup slack (ps)
-     - Worst path
-   * - ``wk_voq`` (input 0)
-     - +415.5
-     - ``u_head/link_pipe_kind_q`` to the address of the link memory
-   * - ``wk_voq`` (input 8)
-     - +459.1
-     - ``u_write/commit_q`` to ``acc_data_q``
-   * - ``wk_root_port`` (port 0)
-     - +520.2
-     - ``u_dll.u_fc.state`` to the data credits of ``u_egress``, through
-       ``wk_contain`` and output 0
-   * - ``wk_sched``
-     - +583.3
-     - ``phase`` to ``u_merge/delta``
-   * - ``wk_host_bridge``
-     - +636.8
-     - ``u_sub_rd/bu_addr_q`` to ``u_sub_rd/u_req_fifo``
-
-On the RTL before the count of TLPs held at a reinitialization was taken off
-the commit decision, the path from the write stage's commit register
-(``u_write/commit_q``) to the discard counters (``discard_q``) of every
-root-port input failed by -17.5 ps. The worst path from that register now ends
-at ``stored_q`` with +568.1 ps, and the worst path into ``discard_q`` starts
-at the read pipeline of the link memory with +592.7 ps.
-
-No path between units fails either. The ones that start at root port 0's
-flow-control state pass through ``wk_contain``, and the one from the host
-bridge to ``wk_cfg`` passes through the glue.
+(``u_dll.u_fc.state``) and leaves the port as its link-active flag.
+``wk_contain`` merges that flag into ``contain.blocked[0]``, which holds back
+the output valid of the host bridge's multiplexer (``u_mux``). The path then
+runs through the split stage of input 8's write path (``u_write/u_split``) and
+ends at the credit-return accumulator of input 8 (``acc_data_q``). It crosses
+four units without a register, so no unit laid out alone times it. The same
+path had +382.7 ps on an earlier RTL, before the input store's split path.
 
 .. list-table::
    :header-rows: 1
@@ -209,52 +167,69 @@ bridge to ``wk_cfg`` passes through the glue.
      - Endpoint
    * - ``wk_root_port`` (``u_dll.u_fc.state``)
      - ``wk_voq`` (input 8)
-     - +382.7
+     - +97.0
      - ``acc_data_q``
+   * - ``wk_root_port`` (``u_dll.u_fc.state``)
+     - ``wk_cfg``
+     - +169.2
+     - ``u_blk/u_host_discards``
+   * - ``wk_root_port`` (``u_dll.u_fc.state``)
+     - ``wk_host_bridge``
+     - +304.3
+     - ``u_mux/data_avail_q``
+   * - ``wk_root_port`` (``u_dll.u_fc.state``)
+     - ``wk_reasm`` (output 0)
+     - +379.9
+     - ``uncorr_q``
+   * - ``wk_root_port`` (``u_dll.u_fc.state``)
+     - ``wk_sched``
+     - +506.9
+     - ``u_merge/delta``
    * - ``wk_root_port`` (port 0)
      - ``wk_root_port`` (port 1)
-     - +520.2
+     - +573.6
      - Data credits of ``u_egress``
-   * - ``wk_root_port``
-     - ``wk_sched``
-     - +525.3
-     - ``u_merge/same_component``
+
+The worst path inside each unit that reaches the report is given below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 56
+
+   * - Unit
+     - Setup slack (ps)
+     - Worst path
+   * - ``wk_voq`` (input 8)
+     - +397.9
+     - ``u_write/commit_q`` to the count of TLPs lost at a reinitialization
+       (``host_lost_q``)
    * - ``wk_voq`` (input 0)
-     - ``wk_root_port`` (port 0)
-     - +619.7
-     - ``u_peer.free`` (forwarded-request table)
-   * - ``wk_root_port``
-     - ``wk_reasm``
-     - +684.3
-     - ``dropped_q``
+     - +428.2
+     - ``u_flush/state_q`` to the row registers of the link memory
    * - ``wk_host_bridge``
-     - ``wk_cfg``
-     - +757.9
-     - ``u_blk/u_host_discards``
+     - +529.8
+     - ``s_axi_arlen`` to ``s_axi_arready``, port to port
+   * - ``wk_root_port`` (port 0)
+     - +565.8
+     - ``u_peer.sweep_q`` to ``u_peer.free`` (forwarded-request table)
 
-The report keeps the worst path to each of the 20,000 worst endpoints, whose
-slack reaches +818.2 ps, so every other path has at least that much. Apart
-from the paths between units above, no endpoint of ``wk_reasm``, ``wk_cfg``,
-``wk_xbar``, ``wk_cpl_tracker``, ``wk_contain``, ``wk_reasm_quota`` or
-``wk_scrub`` is among them.
-
-The worst hold slack is +61.7 ps, on flops that drive output ports, with
-the clock still ideal.
+The report keeps the worst path to each of the 20,000 worst endpoints, so
+every other path has at least the slack of the last of them. The worst hold
+slack is +61.7 ps, on flops that drive output ports, with the clock still
+ideal.
 
 Note that ``contain.blocked[0]`` fans out to every port and is driven by a
-single OR3x1 gate before placement. With every copy linked
+single OR3x1 gate before placement. On the earlier RTL, with every copy linked
 (``make synth SYNTH_STA_COPIES="0 1 2 3 4 5 6 7" SYNTH_PATHS=1000``), that
-gate takes 425.6 ps instead of 149.7 ps, the same path has +51.9 ps, and the
-worst hold slack stays +61.7 ps. Every one of the 1,000 worst endpoints of
-that run, up to +409.3 ps, is reached from root port 0's flow-control state.
-That figure is pessimistic for this net. A root port and a root-port output
-load only their own bit of ``contain.blocked``, but every copy is port 0's
-netlist, so all eight copies load bit 0 and bits 1 to 7 carry none of that
-load. Only the inputs load every bit.
+gate took 425.6 ps instead of 149.7 ps and the worst path lost 330.8 ps. That
+run was not repeated on the current RTL, where the same loss would take the
+worst path below zero. The figure is pessimistic for this net. A root port and
+a root-port output load only their own bit of ``contain.blocked``, but every
+copy is port 0's netlist, so all eight copies load bit 0 and bits 1 to 7 carry
+none of that load. Only the inputs load every bit.
 
-On the shared eight-core machine the units took 47 minutes, two or three at a
-time, and the timing run took 31 minutes with 5 GB. The run with every copy
-linked took 6 minutes, because it reports 1,000 endpoints.
+On the eight-core machine, shared with a layout and a gate-level simulation,
+the run took 120 minutes from the split to the report.
 
 Units alone
 -----------

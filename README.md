@@ -153,7 +153,7 @@ not been measured.
 | Same, `wk_contain` alone | 30,940 cells, 4,624 um2, worst setup slack +1,305.3 ps (the DISCARD_REPLAY increment, between flops), containment sequencing +1,689 ps with no multicycle path, hold +61.7 ps, with the block's 43 discard sources | `make synth SYNTH_TOP=wk_contain SYNTH_PARAMS="NUM_DISCARD_SRC 43"` |
 | Same, `wk_peer_table` (forwarded-request table of root port 0) alone | 43,248 cells, 5,684 um2, worst setup slack +538.3 ps (from `answer` into `free`), +1,094 ps between flops (from a registered completion key through the match into an entry's Byte Count), hold +61.7 ps, no failing path | `make synth SYNTH_TOP=wk_peer_table` |
 | Same, `wk_cpl_tracker`, `wk_xbar` and `wk_cfg` alone | +1,091 ps, +1,814 ps and +1,344 ps, measured on an earlier RTL | `make synth SYNTH_TOP=...` |
-| Same, whole block (`wk_rc`), every unit mapped from the block's netlist and linked in one timing run, on the RTL before the reassembly's pool scan, the count of dropped CPU writes, the last SECDED wrapper, replay and containment changes and the forwarded-request table's orphan marks | 4,278,670 cells, 775,993 um2 with macros. No failing setup path: worst +382.7 ps, from port 0's flow-control state through `contain.blocked[0]` to input 8, between units. Worst inside a unit +415.5 ps (root-port `wk_voq`, into the link memory address), and +592.7 ps into the root-port `wk_voq` discard counters, which failed by -17.5 ps before the count of TLPs held at a reinitialization was taken off the commit decision. Hold +61.7 ps with an ideal clock. The timing run links root-port copies 0 and 1 of each unit. With every copy linked, the same path has +51.9 ps and hold +61.7 ps, which overstates the load on `contain.blocked[0]` | `make synth`, `make synth SYNTH_STA_COPIES="0 1 2 3 4 5 6 7" SYNTH_PATHS=1000` |
+| Same, whole block (`wk_rc`), every unit mapped from the block's netlist and linked in one timing run | 4,742,909 cells, 833,185 um2 with macros. No failing setup path: worst +97.0 ps, from port 0's flow-control state (`u_dll.u_fc.state`) to the data accumulator of input 8 (`acc_data_q`), 54 levels, between units. Next +169.2 ps from the same register into the block counter of dropped host writes in `wk_cfg`. Worst inside a unit +397.9 ps (input 8, from the write stage's commit into the count of TLPs lost at a reinitialization). Hold +61.7 ps with an ideal clock. The timing run links root-port copies 0 and 1 of each unit. On an earlier RTL the worst path from the same register ended in input 8 with +382.7 ps with two copies linked and +51.9 ps with every copy linked, which overstates the load on `contain.blocked[0]` | `make synth`, `make synth SYNTH_STA_COPIES="0 1 2 3 4 5 6 7" SYNTH_PATHS=1000` |
 | Formal proofs: FIFO order and fill, triplicated register voting, peer table ownership, scheduler grants as revalidated matchings, VOQ free list, posted-first ordering, containment step bounds and turns | 9 full proofs pass, the tracker's exactly-once tag ends bounded to 16 cycles and the containment turns bounded to 26 cycles pass | `make formal` |
 | Mutants: 30 one-line faults, at most two waived | 28 killed, m12 and m19 waived. m29 and m32 lost their lines to the reworked containment sequencer and retention draw and were replaced by m36 and m37, drawn by the same script, both killed | `make mutants` |
 | Coverage: 90% of RTL lines and branches, and the test plan's cover points | 96.6% of lines (1,339 of 1,386) and 98.2% of branches (2,272 of 2,314) over every unit bench and the top bench's CI tests, no exclusion, on the RTL before the last merges. 20 of 22 cover properties hit, and the other two (`c_cpl_with_timeout`, `c_cpl_with_own_timeout`, a completion and a timeout in one cycle) are bound in the tracker bench since, whose tests random and reset_mid hit them 5,011 and 27 times in a coverage build of that bench alone | `make coverage` |
@@ -183,9 +183,8 @@ Each line gives an open problem and its reason.
 - Output 8 keeps no scrub flags for its pool, so a partial TLP that it drops at the containment of its input is counted by class even when the scrubber found an error in its chain. Every other TLP in the pool of output 8 is read, and the read finds the error.
 - A double-bit error stays in its word until the word is written again, because the scrubber never writes back a word with an uncorrectable lane. Each SECDED memory keeps four such words and reports each of them to the scrubber once, but a fifth word of one memory that keeps its error is reported on every scrub pass, so it is counted in ECC_UNCORRECTABLE and contains its root port, or reinitializes input 8, once per pass. The prim bench runs repeated passes over such words at the memory (`ecc_ram_dbe_once`, `ecc_ram_dbe_words`). The top test scrub_dbe_once runs two passes over one such word in each of two memories and passes, and no top test runs passes over a fifth word.
 - The index of a host request whose header beat takes a double-bit error in input 8 stays out of allocation until input 8 next holds no host request, and the request ends at its timeout, because its tag cannot be read. The reinitialization of input 8 waits for every TLP already crossing, so an output that stops taking cells without being flushed holds up the host input.
-- `make synth` times the block before placement with root-port copies 0 and 1 of each unit linked, because all eight copies take OpenSTA to 11.8 GB, so the nets that fan out to every port miss the pin load of six copies. Linking every copy does not give the true load either, because every copy is port 0's netlist and loads bit 0 of each per-port signal with its own-port logic. The worst path crosses such a net, `contain.blocked[0]`, driven by a single unbuffered gate before placement, and its slack is +382.7 ps with two copies and +51.9 ps with eight. Hold was timed with an ideal clock only.
-- The whole-block `make synth` figures come from an RTL before the latest changes to the host bridge, the reassembly scan, the SECDED wrapper, the containment unit, the forwarded-request table, the VOQ's completion reports and the input store's split path. Each changed unit was synthesized alone since and has no failing path at 384 MHz before placement, and the root port as a whole was not.
-- `make pnr` fails: no unit but `wk_reasm_quota` and `wk_scrub` has a finished layout, so no release layout exists. Results of the runs made with the make pnr target, each unit alone at full size: `wk_reasm_quota` passed (+1,044.0 ps setup and +35.6 ps hold at the slow corner, +48.7 ps hold at the fast one, no router violation), before pins were allowed on every track and before the hold-buffer limit was raised. `wk_scrub` passed (+882.3 ps setup, hold +34.7 ps and +49.4 ps, no router violation) with the current flow settings. `wk_cfg`, `wk_xbar`, `wk_contain` and `wk_scrub` first stopped at pin placement, because they have more ports than pin slots two tracks apart on a die of their cell area, and `wk_xbar`, `wk_contain` and `wk_scrub` then stopped in the repair after clock tree synthesis at the resizer's buffer limit, with thousands of input-to-flop paths short of hold by up to 167 ps (the ports' earliest change, 130 ps after the ideal edge, comes before the unit's own clock insertion delay); the flow settings now allow pins on every track and raise that limit. With those settings, `wk_cfg`, `wk_xbar`, `wk_contain` and `wk_cpl_tracker` reached detailed routing and stopped there when five layouts running at once used up the machine's memory (peaks of 10.8, 15.3, 9.2 and 13.1 GB); `wk_cfg` still had 12,531 and `wk_xbar` 5,995 router violations at their last iteration, from the pins that now sit on every track, and were not run again alone. `wk_cpl_tracker` had +619.7 ps setup after clock tree synthesis. `wk_sched` on the RTL before its B0 change failed at -98.3 ps setup at the slow corner (measured outside this repository's runs, from a clean checkout); on the current RTL it reached +52.2 ps after global routing and its detailed routing was stopped by the same memory shortage (peak 24.3 GB). `wk_voq` (inputs 0 and 8), `wk_host_bridge`, `wk_reasm` (outputs 0 and 8) and `wk_root_port` were not laid out: at the rate seen here (117,552 cells of `wk_sched` from synthesis to the end of global routing in 2.2 hours on 8 cores shared with other layouts) their 100,000 to 280,000 cells each take most of a day, more than a working session. The gate-level check from X in Icarus has not been run. `make synth` was not run again after the scheduler change; its figures in the table above are from the earlier RTL.
+- `make synth` times the block before placement with root-port copies 0 and 1 of each unit linked, because all eight copies take OpenSTA to 11.8 GB, so the nets that fan out to every port miss the pin load of six copies. Linking every copy does not give the true load either, because every copy is port 0's netlist and loads bit 0 of each per-port signal with its own-port logic. The worst path (+97.0 ps) runs from root port 0's flow-control state through `contain.blocked[0]`, the host bridge's multiplexer and the split stage of input 8 to its credit-return accumulator, across four units without a register, so no unit laid out alone times it. `contain.blocked[0]` is driven by a single unbuffered gate before placement. On an earlier RTL the same path lost 330.8 ps when every copy was linked; that run was not repeated, and the same loss would now take the path below zero. Registering `contain.blocked` where the host bridge reads it would cut the path, and is not built. Hold was timed with an ideal clock only.
+- `make pnr` fails: no unit but `wk_reasm_quota` and `wk_scrub` has a finished layout, so no release layout exists. Results of the runs made with the make pnr target, each unit alone at full size: `wk_reasm_quota` passed (+1,044.0 ps setup and +35.6 ps hold at the slow corner, +48.7 ps hold at the fast one, no router violation), before pins were allowed on every track and before the hold-buffer limit was raised. `wk_scrub` passed (+882.3 ps setup, hold +34.7 ps and +49.4 ps, no router violation) with the current flow settings. `wk_cfg`, `wk_xbar`, `wk_contain` and `wk_scrub` first stopped at pin placement, because they have more ports than pin slots two tracks apart on a die of their cell area, and `wk_xbar`, `wk_contain` and `wk_scrub` then stopped in the repair after clock tree synthesis at the resizer's buffer limit, with thousands of input-to-flop paths short of hold by up to 167 ps (the ports' earliest change, 130 ps after the ideal edge, comes before the unit's own clock insertion delay); the flow settings now allow pins on every track and raise that limit. With those settings, `wk_cfg`, `wk_xbar`, `wk_contain` and `wk_cpl_tracker` reached detailed routing and stopped there when five layouts running at once used up the machine's memory (peaks of 10.8, 15.3, 9.2 and 13.1 GB); `wk_cfg` still had 12,531 and `wk_xbar` 5,995 router violations at their last iteration, from the pins that now sit on every track, and were not run again alone. `wk_cpl_tracker` had +619.7 ps setup after clock tree synthesis. `wk_sched` on the RTL before its B0 change failed at -98.3 ps setup at the slow corner (measured outside this repository's runs, from a clean checkout); on the current RTL it reached +52.2 ps after global routing and its detailed routing was stopped by the same memory shortage (peak 24.3 GB). `wk_voq` (inputs 0 and 8), `wk_host_bridge`, `wk_reasm` (outputs 0 and 8) and `wk_root_port` were not laid out: at the rate seen here (117,552 cells of `wk_sched` from synthesis to the end of global routing in 2.2 hours on 8 cores shared with other layouts) their 100,000 to 280,000 cells each take most of a day, more than a working session. The gate-level check from X in Icarus has not been run.
 - The root port is synthesized flat in `make synth`. With its submodules kept, the modport outputs that its ingress and egress leave unassigned become undriven output ports, which Yosys reports as 43 second drivers. None is a real driver, and `make synth SYNTH_TOP=wk_root_port` with the hierarchical unit configuration still stops at that check.
 - `make coverage` is not part of CI and was not run on the current RTL. Its last run (every unit bench and the top bench's CI tests) was on the RTL before the last merges, and the tracker bench's cover properties were bound after it, so their hits come from a coverage build of that bench alone.
 - The coverage target is missed for the test plan's cover points: most of them have no cover property yet, so `make coverage` measures only those that have one. `make coverage` fails on any miss of what it measures. `c_peer_pair` counts the 56 peer pairs as one point, because Verilator merges the cover properties of a generate loop.
