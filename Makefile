@@ -30,6 +30,7 @@ BENCHES :=
 -include dv/mutants/mutants.mk
 -include dv/coverage/coverage.mk
 -include dv/formal/formal.mk
+-include dv/gate/gate.mk
 
 .PHONY: all lint test test-full elab synth synth-block synth-glue synth-unit synth-units pnr pnr-unit pnr-units model clean $(addprefix test-,$(BENCHES)) \
   $(addsuffix -full,$(addprefix test-,$(BENCHES)))
@@ -171,8 +172,15 @@ ORFS_PNR = MAKEFLAGS= TMPDIR=/tmp $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR
   WORK_HOME=$(PNR_WORK) NUM_CORES=$(PNR_CORES) POST_FINAL_REPORT_TCL=$(CURDIR)/syn/pnr_check.tcl \
   $(if $(filter $(PNR_TOP),$(PNR_FLAT)),SYNTH_HIERARCHICAL=0)
 
+# plain make pnr also runs the gate-level checks of make synth's netlists,
+# after the layouts, so that they do not compete for memory
 ifeq ($(PNR_TOP),)
-pnr: pnr-units
+pnr:
+	@fail=0; \
+	$(MAKE) --no-print-directory pnr-units || fail=1; \
+	$(MAKE) --no-print-directory gate-x || fail=1; \
+	$(MAKE) --no-print-directory gate-test || fail=1; \
+	exit $$fail
 else
 pnr: pnr-unit
 endif

@@ -400,3 +400,159 @@ reassembly runs is reported, and the worst path into the pool scan
 On two cores each input took 15 minutes, the forwarded-request table 2
 minutes, the containment unit 3 minutes, the bridge 27 minutes, and each
 reassembly 6 to 7 minutes.
+
+Gate-level checks
+-----------------
+
+``make pnr`` ends with two checks of the netlists that ``make synth`` leaves
+in the same build folder (``GATE_BLOCK`` can name the block folder of another
+build). ``make gate-x`` and ``make gate-test`` run them alone. Both need the
+PDK's cell models from ``FLOW_HOME``. The flops of those models are
+user-defined primitives that start at X in Icarus and that Verilator 5.052
+also accepts.
+
+From X
+~~~~~~
+
+``make gate-x`` simulates every unit netlist of the block run (the units of
+``split/units.txt``) alone in Icarus, ``GATE_JOBS`` at a time. Every flop and
+every word of the memory macro models (``rtl/prim_sim_macros.f``) starts at X,
+and the unit's inputs are held at zero, which is the idle state of every valid
+and request. ``rst_n`` is held low for 16 cycles and then released. Every
+output of the unit is checked in every cycle from the second clock edge of the
+reset to its end, and again from INIT_CYCLES (1,024 cycles) after the reset
+for 64 cycles. An output bit at x or z fails the unit.
+
+A data output may be X while every output that qualifies it is known to be
+low. ``dv/gate/qualified.tsv`` lists each such output with its qualifiers and
+the reason (for example ``tlp_out.data`` of ``wk_reasm``, qualified by
+``tlp_out.valid``). A line names a unit or every copy of it (``wk_voq`` for
+inputs 0 and 8).
+
+The block is checked the same way once its netlist can be simulated whole.
+Its control outputs are the ones below. The transmit beat fields and the AXI
+payloads, IDs and responses are qualified by their valid.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Group
+     - Control outputs of ``wk_rc``
+   * - Link
+     - ``link_disable``, ``link_retrain``, ``tx_valid``
+   * - AXI subordinate
+     - ``s_axi_awready``, ``s_axi_wready``, ``s_axi_arready``,
+       ``s_axi_bvalid``, ``s_axi_rvalid``
+   * - AXI manager
+     - ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_arvalid``,
+       ``m_axi_bready``, ``m_axi_rready``
+   * - Interrupts
+     - ``intx``, ``irq``
+
+Top test
+~~~~~~~~
+
+``make gate-test`` builds the top bench with Verilator, with the netlist of
+each unit in ``GATE_TEST_UNITS`` (default ``wk_sched``) in place of its RTL
+and the rest of the block as RTL, and runs the top tests of ``GATE_TESTS``
+(default ``reset_first_access`` and ``smoke``). A wrapper with the unit's RTL
+ports instantiates the netlist (``dv/gate/wrap_unit.py``), so a listed unit
+must have one instance in the block, and the checkers that bind into its RTL
+are left out of that build.
+
+Results of the gate-level checks
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make gate-x`` ran on the thirteen unit netlists of the last ``make synth``
+of the current RTL, one at a time, in 12 minutes with at most 3.0 GB. Every
+unit passed. The check fails as it should on a copy of the scheduler's netlist
+in which the reset of one flop of the phase counter was removed: the phase and
+39 outputs that depend on it are X from the second reset edge on.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 16 16 18
+
+   * - Unit netlist
+     - Cell instances
+     - Outputs
+     - Qualified
+     - Result
+   * - ``wk_host_bridge``
+     - 286,077
+     - 101
+     - 36
+     - pass
+   * - ``wk_voq_0`` (input 0)
+     - 249,962
+     - 89
+     - 8
+     - pass
+   * - ``wk_voq_8`` (input 8)
+     - 222,929
+     - 89
+     - 8
+     - pass
+   * - ``wk_sched``
+     - 131,310
+     - 77
+     - 0
+     - pass
+   * - ``wk_root_port_0`` (port 0, flat)
+     - 128,629
+     - 61
+     - 12
+     - pass
+   * - ``wk_reasm_8`` (output 8)
+     - 104,991
+     - 49
+     - 13
+     - pass
+   * - ``wk_reasm_0`` (output 0)
+     - 97,839
+     - 49
+     - 13
+     - pass
+   * - ``wk_xbar``
+     - 41,174
+     - 90
+     - 9
+     - pass
+   * - ``wk_cpl_tracker``
+     - 34,953
+     - 49
+     - 7
+     - pass
+   * - ``wk_contain``
+     - 31,585
+     - 39
+     - 0
+     - pass
+   * - ``wk_cfg``
+     - 29,296
+     - 170
+     - 2
+     - pass
+   * - ``wk_reasm_quota``
+     - 21,522
+     - 8
+     - 0
+     - pass
+   * - ``wk_scrub``
+     - 15,304
+     - 109
+     - 0
+     - pass
+
+Output 3's reassembly, synthesized alone
+(``make synth SYNTH_TOP=wk_reasm SYNTH_PARAMS="OUTPUT 3"``, 97,208 cells in
+4 minutes 48 seconds on two cores), passes the same check. No other root-port
+copy has been synthesized, and the glue has not been simulated, because it
+instantiates the units.
+
+The block as one netlist has not been checked. Its root-port copies 1 to 7
+would need netlists of their own, its glue would have to connect each bit of
+``credit[j].claim_req`` to the input that drives it, and at about 11 KB a cell
+Icarus would need about 50 GB for its 4.7 million cells. The README known
+issues give the details.
