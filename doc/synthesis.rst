@@ -429,9 +429,10 @@ the reason (for example ``tlp_out.data`` of ``wk_reasm``, qualified by
 ``tlp_out.valid``). A line names a unit or every copy of it (``wk_voq`` for
 inputs 0 and 8).
 
-The block is checked the same way once its netlist can be simulated whole.
-Its control outputs are the ones below. The transmit beat fields and the AXI
-payloads, IDs and responses are qualified by their valid.
+A check of the whole block would take the same form, with the control outputs
+below required to be known, and with the transmit beat fields and the AXI
+payloads, IDs and responses qualified by their valid. Its qualified outputs
+are not yet listed, because the block netlist has not been simulated.
 
 .. list-table::
    :header-rows: 1
@@ -467,8 +468,9 @@ Results of the gate-level checks
 ``make gate-x`` ran on the thirteen unit netlists of the last ``make synth``
 of the current RTL, one at a time, in 12 minutes with at most 3.0 GB. Every
 unit passed. The check fails as it should on a copy of the scheduler's netlist
-in which the reset of one flop of the phase counter was removed: the phase and
-39 outputs that depend on it are X from the second reset edge on.
+in which the reset of one flop of the phase counter was removed. 39 of its 77
+outputs are then X after initialization, 9 of them (the phase of every input)
+from the second reset edge on.
 
 .. list-table::
    :header-rows: 1
@@ -544,6 +546,13 @@ in which the reset of one flop of the phase counter was removed: the phase and
      - 109
      - 0
      - pass
+
+``make gate-test`` with the scheduler's netlist in the top bench passed
+``reset_first_access`` (1,994 cycles) and ``smoke`` (9,794 cycles, 16 TLPs
+delivered through the crossbar). Verilator took about 12 minutes and 3.9 GB to
+build the bench, and the C++ compiler up to 4.0 GB per file, and ``smoke`` ran
+at 97 cycles per second of CPU time, against about 1,375 with the RTL. The
+build was finished with one compile job, because a layout shared the machine.
 
 Output 3's reassembly, synthesized alone
 (``make synth SYNTH_TOP=wk_reasm SYNTH_PARAMS="OUTPUT 3"``, 97,208 cells in

@@ -196,7 +196,7 @@ Each line gives an open problem and its reason.
 - `make synth` times the block before placement with root-port copies 0 and 1 of each unit linked, because all eight copies take OpenSTA to 11.8 GB, so the nets that fan out to every port miss the pin load of six copies. Linking every copy does not give the true load either, because every copy is port 0's netlist and loads bit 0 of each per-port signal with its own-port logic. The worst path crosses such a net, `contain.blocked[0]`, driven by a single unbuffered gate before placement, and its slack is +382.7 ps with two copies and +51.9 ps with eight. Hold was timed with an ideal clock only.
 - The whole-block `make synth` figures come from an RTL before the latest changes to the host bridge, the reassembly scan, the SECDED wrapper, the containment unit, the forwarded-request table, the VOQ's completion reports and the input store's split path. Each changed unit was synthesized alone since and has no failing path at 384 MHz before placement, and the root port as a whole was not.
 - `make pnr` fails: no unit but `wk_reasm_quota` and `wk_scrub` has a finished layout, so no release layout exists. Results of the runs made with the make pnr target, each unit alone at full size: `wk_reasm_quota` passed (+1,044.0 ps setup and +35.6 ps hold at the slow corner, +48.7 ps hold at the fast one, no router violation), before pins were allowed on every track and before the hold-buffer limit was raised. `wk_scrub` passed (+882.3 ps setup, hold +34.7 ps and +49.4 ps, no router violation) with the current flow settings. `wk_cfg`, `wk_xbar`, `wk_contain` and `wk_scrub` first stopped at pin placement, because they have more ports than pin slots two tracks apart on a die of their cell area, and `wk_xbar`, `wk_contain` and `wk_scrub` then stopped in the repair after clock tree synthesis at the resizer's buffer limit, with thousands of input-to-flop paths short of hold by up to 167 ps (the ports' earliest change, 130 ps after the ideal edge, comes before the unit's own clock insertion delay); the flow settings now allow pins on every track and raise that limit. With those settings, `wk_cfg`, `wk_xbar`, `wk_contain` and `wk_cpl_tracker` reached detailed routing and stopped there when five layouts running at once used up the machine's memory (peaks of 10.8, 15.3, 9.2 and 13.1 GB); `wk_cfg` still had 12,531 and `wk_xbar` 5,995 router violations at their last iteration, from the pins that now sit on every track, and were not run again alone. `wk_cpl_tracker` had +619.7 ps setup after clock tree synthesis. `wk_sched` on the RTL before its B0 change failed at -98.3 ps setup at the slow corner (measured outside this repository's runs, from a clean checkout); on the current RTL it reached +52.2 ps after global routing and its detailed routing was stopped by the same memory shortage (peak 24.3 GB). `wk_voq` (inputs 0 and 8), `wk_host_bridge`, `wk_reasm` (outputs 0 and 8) and `wk_root_port` were not laid out: at the rate seen here (117,552 cells of `wk_sched` from synthesis to the end of global routing in 2.2 hours on 8 cores shared with other layouts) their 100,000 to 280,000 cells each take most of a day, more than a working session. The gate-level checks fail for the block as a whole (see the next line). `make synth` was not run again after the scheduler change; its figures in the table above are from the earlier RTL.
-- `make gate-x` and `make gate-test` fail for the block as a whole, so the gate-level part of `make pnr` is not met. Every unit netlist of `make synth` passes `make gate-x` alone, and the top tests of `make gate-test` run with the scheduler's netlist in place of its RTL (see the synthesis chapter, Gate-level checks). Three things stand in the way of the whole block. First, `make synth` maps root ports, inputs and outputs 1 to 7 with copy 0's netlist, but each copy's logic depends on its index: it reads and drives its own bit of the shared interface arrays (for example `contain.blocked[OUTPUT]`, the crossbar selects and `credit[j].claim_req[c][INPUT]`), stamps its own port number on cells and discards, and compares destinations with it. A copy alone (`make synth SYNTH_TOP=wk_reasm SYNTH_PARAMS="OUTPUT 3"`) took 4 minutes 48 seconds on two cores and passes `make gate-x`, but the other copies are not synthesized and no glue links them. Second, the glue connects every bit of `credit[j].claim_req` to input 0, the first instance in name order (`syn/shared_outputs.py`), and leaves the bits of inputs 1 to 8 open, while each input's netlist ties the bits that it does not own to 0. In the block netlist only input 0's claims therefore reach the outputs, and `make synth` does not time the claim registers of input 8 into the claim arbiters. Third, the block netlist has about 4.7 million cell instances. Icarus needed 2.7 GB to compile the 250,000 cells of one input (about 11 KB a cell), and Verilator at least 2.9 GB to verilate the 120,000 cells of the scheduler alone in a harness that left its outputs unread, so the whole block would need about 50 GB in Icarus and more in Verilator, against the 24 GB of this machine. The top bench and the RTL packages do not compile in Icarus (unpacked array parameters, among 924 errors).
+- `make gate-x` and `make gate-test` fail for the block as a whole, so the gate-level part of `make pnr` is not met. Every unit netlist of `make synth` passes `make gate-x` alone, and the top tests `reset_first_access` and `smoke` of `make gate-test` pass with the scheduler's netlist in place of its RTL (see the synthesis chapter, Gate-level checks). No other unit netlist has been run in the top bench. Three things stand in the way of the whole block. First, `make synth` maps root ports, inputs and outputs 1 to 7 with copy 0's netlist, but each copy's logic depends on its index: it reads and drives its own bit of the shared interface arrays (for example `contain.blocked[OUTPUT]`, the crossbar selects and `credit[j].claim_req[c][INPUT]`), stamps its own port number on cells and discards, and compares destinations with it. A copy alone (`make synth SYNTH_TOP=wk_reasm SYNTH_PARAMS="OUTPUT 3"`) took 4 minutes 48 seconds on two cores and passes `make gate-x`, but the other copies are not synthesized and no glue links them. Second, the glue connects every bit of `credit[j].claim_req` to input 0, the first instance in name order (`syn/shared_outputs.py`), and leaves the bits of inputs 1 to 8 open, while each input's netlist ties the bits that it does not own to 0. In the block netlist only input 0's claims therefore reach the outputs, and `make synth` does not time the claim registers of input 8 into the claim arbiters. Third, the block netlist has about 4.7 million cell instances. Icarus needed 2.7 GB to compile the 250,000 cells of one input (about 11 KB a cell), and Verilator at least 2.9 GB to verilate the 120,000 cells of the scheduler alone in a harness that left its outputs unread, so the whole block would need about 50 GB in Icarus and more in Verilator, against the 24 GB of this machine. The top bench and the RTL packages do not compile in Icarus (unpacked array parameters, among 924 errors).
 - The root port is synthesized flat in `make synth`. With its submodules kept, the modport outputs that its ingress and egress leave unassigned become undriven output ports, which Yosys reports as 43 second drivers. None is a real driver, and `make synth SYNTH_TOP=wk_root_port` with the hierarchical unit configuration still stops at that check.
 - `make coverage` is not part of CI and was not run on the current RTL. Its last run (every unit bench and the top bench's CI tests) was on the RTL before the last merges, and the tracker bench's cover properties were bound after it, so their hits come from a coverage build of that bench alone.
 - The coverage target is missed for the test plan's cover points: most of them have no cover property yet, so `make coverage` measures only those that have one. `make coverage` fails on any miss of what it measures. `c_peer_pair` counts the 56 peer pairs as one point, because Verilator merges the cover properties of a generate loop.
