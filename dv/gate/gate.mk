@@ -47,7 +47,6 @@ GATE_TOP = $(BUILD)/gate_top
 gate_top_TOP := wk_rc_tb
 gate_top_SEED := 1
 gate_top_TIMEOUT := 3600
-gate_top_OPT := $(top_OPT)
 
 gate-test-units:
 	@test -n "$(FLOW_HOME)" || { echo "gate: FLOW_HOME must name the OpenROAD flow"; exit 1; }

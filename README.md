@@ -164,6 +164,7 @@ not been measured.
 | Same, `wk_peer_table` (forwarded-request table of root port 0) alone | 43,248 cells, 5,684 um2, worst setup slack +538.3 ps (from `answer` into `free`), +1,094 ps between flops (from a registered completion key through the match into an entry's Byte Count), hold +61.7 ps, no failing path | `make synth SYNTH_TOP=wk_peer_table` |
 | Same, `wk_cpl_tracker`, `wk_xbar` and `wk_cfg` alone | +1,091 ps, +1,814 ps and +1,344 ps, measured on an earlier RTL | `make synth SYNTH_TOP=...` |
 | Same, whole block (`wk_rc`), every unit mapped from the block's netlist and linked in one timing run, on the RTL before the reassembly's pool scan, the count of dropped CPU writes, the last SECDED wrapper, replay and containment changes and the forwarded-request table's orphan marks | 4,278,670 cells, 775,993 um2 with macros. No failing setup path: worst +382.7 ps, from port 0's flow-control state through `contain.blocked[0]` to input 8, between units. Worst inside a unit +415.5 ps (root-port `wk_voq`, into the link memory address), and +592.7 ps into the root-port `wk_voq` discard counters, which failed by -17.5 ps before the count of TLPs held at a reinitialization was taken off the commit decision. Hold +61.7 ps with an ideal clock. The timing run links root-port copies 0 and 1 of each unit. With every copy linked, the same path has +51.9 ps and hold +61.7 ps, which overstates the load on `contain.blocked[0]` | `make synth`, `make synth SYNTH_STA_COPIES="0 1 2 3 4 5 6 7" SYNTH_PATHS=1000` |
+| Gate-level checks of `make pnr`: the synthesized netlist passes a top test, and from X in Icarus it leaves reset with every control output known | each of the 13 unit netlists of `make synth` alone from X: every output known in reset and after initialization (data outputs while their valid is low); `reset_first_access` and `smoke` pass with the scheduler's netlist in the top bench; the block as one netlist not run (missed, see the known issues) | `make gate-x`, `make gate-test` |
 | Formal proofs: FIFO order and fill, triplicated register voting, peer table ownership, scheduler grants as revalidated matchings, VOQ free list, posted-first ordering, containment step bounds and turns | 9 full proofs pass, the tracker's exactly-once tag ends bounded to 16 cycles and the containment turns bounded to 26 cycles pass | `make formal` |
 | Mutants: 30 one-line faults, at most two waived | 28 killed, m12 and m19 waived. m29 and m32 lost their lines to the reworked containment sequencer and retention draw and were replaced by m36 and m37, drawn by the same script, both killed | `make mutants` |
 | Coverage: 90% of RTL lines and branches, and the test plan's cover points | 96.6% of lines (1,339 of 1,386) and 98.2% of branches (2,272 of 2,314) over every unit bench and the top bench's CI tests, no exclusion, on the RTL before the last merges. 20 of 22 cover properties hit, and the other two (`c_cpl_with_timeout`, `c_cpl_with_own_timeout`, a completion and a timeout in one cycle) are bound in the tracker bench since, whose tests random and reset_mid hit them 5,011 and 27 times in a coverage build of that bench alone | `make coverage` |
