@@ -76,7 +76,7 @@ for software is `sw/wk_rc_regs.h`.
 | Folder | Contents |
 | --- | --- |
 | `rtl/` | The design, one module per file, and the file lists (`rtl/wk_rc.f` is the block) |
-| `dv/` | Benches (one folder each), bound checkers (`dv/chk`), bus-functional models (`dv/bfm`), reference and Python models (`dv/model`), Murphi models (`dv/murphi`), memory macro models (`dv/macro`) |
+| `dv/` | Benches (one folder each), bound checkers (`dv/chk`), bus-functional models (`dv/bfm`), reference and Python models (`dv/model`), Murphi models (`dv/murphi`), memory macro models (`dv/macro`), gate-level checks (`dv/gate`) |
 | `doc/` | Specification and microarchitecture chapters |
 | `syn/` | Elaboration check, synthesis config, constraints and timing scripts |
 | `sw/` | Register header |
