@@ -1,10 +1,4 @@
 #!/usr/bin/env python3
-"""Writes a module with a unit's RTL ports around the unit's netlist, renamed to <unit>_gate."""Writes a module with a unit's RTL ports that instantiates the unit's netlist.
-
-The netlist's top module is renamed to <unit>_gate, and the wrapper takes the
-unit's own name and port list, so the block's RTL instantiates it unchanged.
-Each flat netlist port (for example voq[3].weight) is connected to the
-interface member or port of the same name.
 """Writes a module with a unit's RTL ports around the unit's netlist, renamed to <unit>_gate."""
 import argparse
 import re
