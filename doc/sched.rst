@@ -476,11 +476,16 @@ changes this. Iteration 1 takes off M(t-1) rather than S(t-2), because that
 gains 0.014 of weight ratio and 0.05 of occupancy ratio under uniform traffic,
 while the diagonal targets are met by both.
 
-Timing was measured before placement only, with ``make synth
-SYNTH_TOP=wk_sched`` (the ASAP7 slow corner, a 2,604 ps clock, an ideal clock
-and no wire load). The scheduler alone maps to 117,552 cells and 14,418 um2,
-and no setup path fails. Stage A (``wk_sched_iter``) takes 55,028 of the cells
-and 6,710 um2.
+Timing before placement is measured with ``make synth SYNTH_TOP=wk_sched``
+(the ASAP7 slow corner, a 2,604 ps clock, an ideal clock and no wire load). On
+the current RTL the scheduler alone maps to 129,290 cells and 15,640 um2, and
+no setup path fails: the worst runs from an input's weights into the merge's
+component marks (+758.6 ps, 24 levels), the next from the merge's taken marks
+into stage A's marks (+932.8 ps, 33 levels) and from an input's weights into
+stage A's row codes (+1,024.0 ps). Hold is +61.7 ps. The table below is from
+the RTL before the two changes described next, when the scheduler mapped to
+117,552 cells and 14,418 um2, of which stage A (``wk_sched_iter``) took 55,028
+cells and 6,710 um2.
 
 =============================== ============ =====================================
 Path                            Worst slack  Logic
@@ -499,8 +504,6 @@ B2, merged matching to S(t)     1,233 ps     offer and accept round, wavefront
 B1, edge differences to merged  1,390 ps     component sum, sign, row select
 =============================== ============ =====================================
 
-These figures come from the RTL before the two changes described next, and
-``make synth`` was not run again after them.
 
 The layout flow (``make pnr PNR_TOP=wk_sched``) took the two paths at the top
 of this table below zero once wires and the phase register's fan-out were
@@ -514,5 +517,5 @@ formed ahead of the draw, as described above, with the same grants in every
 cycle (the scheduler bench and ``make sched-perf`` give the same figures). On
 that RTL the layout reached +187.5 ps after detailed placement, +162.2 ps after
 clock tree synthesis and +52.2 ps after global routing at the slow corner; its
-detailed routing was stopped when the machine ran out of memory, so no routed
-figure exists yet (see the README known issues).
+detailed routing needs more memory than the machine's 24 GB, so no routed
+figure exists (see the README known issues).
