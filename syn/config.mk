@@ -40,6 +40,8 @@ export MACRO_PLACE_HALO = 2 2
 # Several units have more ports than a die of their cell area has pin slots
 # two tracks apart, so pins may sit on every track of the pin layers.
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+# the clock pin keeps the other pins off the tracks beside it (see the script)
+export PRE_IO_PLACEMENT_TCL = $(WK_ROOT)/syn/place_clock_pin.tcl
 
 # more room for hold buffers in the timing repair after clock tree synthesis
 # and global routing (see the script)
